@@ -1,0 +1,256 @@
+Veldt-TLB microarchitecture
+===========================
+
+Veldt-TLB is built from eight units around one lookup pipeline. The request
+front end (``vt_fe``) accepts one request a cycle and owns the pipeline
+registers. The context slot table (``vt_ctx``) turns the request's context into
+a slot in the same cycle. The main array (``vt_arr``) and the superpage array
+(``vt_spa``) are looked up in parallel, the response unit (``vt_rsp``) checks
+permissions, and a miss goes back to the front end, which merges it with other
+misses and starts a walk in the nested walker (``vt_ptw``). The walker reads
+page-table entries through the AXI4 read master (``vt_axi``) and fills the
+arrays when it is done. The fence and sweep engine (``vt_fnc``) retires slots
+and clears their columns in the background.
+
+Every width, field offset and encoding is in ``rtl/vt_defs.vh``, which each
+unit includes inside its body. Ports are declared in the non-ANSI style so that
+their widths can use those localparams. The top level, ``rtl/vt_tlb.v``, wires
+the units by name: an output is named after its unit (``arr_hit_l2``) and an
+input carries the name of the output that drives it.
+
+Pipeline
+--------
+
+A request is presented in cycle n (L0) and its hit answer leaves in cycle n+3
+(L3).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 92
+
+   * - stage
+     - work
+   * - L0
+     - ``vt_fe`` picks a port by round robin and accepts the request if the
+       main array grants the SRAM cycle (``arr_lkp_rdy``). The SRAM read
+       is issued, ``vt_ctx`` compares the key against every slot and allocates
+       or reserves a slot, and the slot's epoch is sampled.
+   * - L1
+     - SRAM data arrives. ``vt_arr`` compares tags and sharer bits in all ways,
+       ``vt_spa`` compares its 32 entries, and the walker looks up its
+       non-leaf cache.
+   * - L2
+     - ``vt_arr`` selects the hitting way and ``vt_spa`` its entry. ``vt_rsp``
+       merges them (the main array wins), checks the address against the
+       context's mode and checks permissions. The walker looks up the G-stage
+       TLB for the first table address.
+   * - L3
+     - ``vt_rsp`` drives the hit lane from its L3 register, or raises
+       ``rsp_miss_l3``. ``vt_fe`` then checks the epoch, merges the miss,
+       and starts a walk or queues the miss.
+
+Unit interfaces
+---------------
+
+Each signal is valid in the cycle given by its stage suffix. A signal without
+a suffix is valid in the cycle it is driven. Pulses are one cycle wide.
+"Registered" means the signal comes straight from a flop of the driving unit.
+
+Front end to the pipeline
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - signal
+     - meaning
+   * - ``fe_req_present``
+     - Either request port has valid high. Combinational from the ports. The
+       main array uses it for the operation rule below.
+   * - ``arr_lkp_rdy``
+     - The SRAM is free for a lookup this cycle. Low during the init pass and
+       in a cycle given to an operation's read or write.
+   * - ``fe_vld_l0``, ``fe_vpn_l0``, ``fe_key_l0``
+     - A request is accepted this cycle, with its VPN and slot key
+       (combinational from the ports). The key zeroes VMID and the G-stage
+       fields when V=0, and in the ``HYP=0`` build V is taken as 0.
+   * - ``ctx_lst_l0``, ``ctx_slot_l0``, ``ctx_epoch_l0``
+     - Combinational answer of the slot table: ``LST_HIT`` (a LIVE slot holds
+       the key), ``LST_NEW`` (the lowest FREE slot was allocated and is LIVE
+       from the next cycle), ``LST_WAIT`` (the key has a reservation, or one
+       was made now) or ``LST_NONE`` (no slot can be had). The slot and epoch
+       are valid for the first three.
+   * - ``fe_*_l1``
+     - Registered copies for L1. ``fe_page_l1`` holds VPN[37:0],
+       ``fe_live_l1`` is ``ctx_lst == LST_HIT``, and ``fe_tc_l1`` holds
+       {V, VMID, ASID, first stage present} for the tag build.
+   * - ``fe_*_l2``
+     - Registered copies for L2, including the request attributes
+       (``ATTR_*`` fields), the full VPN and the two modes.
+   * - ``arr_hit_l2``, ``arr_tr_l2``
+     - Registered in ``vt_arr`` at the end of L1: one way matched, and its
+       translation in ``TR_*`` format. ``vt_arr`` updates the set's PLRU bits
+       for a hit.
+   * - ``spa_hit_l2``, ``spa_size_l2``, ``spa_tr_l2``
+     - The same for the superpage array, with the PPN of the superpage base.
+   * - ``rsp_miss_l3``
+     - Registered. The lookup in L3 leaves as a miss: no hit, or a hit that
+       failed only the G-stage check. The front end holds the rest of the
+       request in its own L3 registers.
+
+A lookup hits only when its slot was LIVE in L0 (``LST_HIT``). With
+``LST_NEW`` and ``LST_WAIT`` it misses, and with ``LST_NONE`` the response unit
+answers RETRY on the hit lane.
+
+Slot table
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - signal
+     - meaning
+   * - ``ctx_state_all``
+     - Registered slot states, two bits a slot (``SLOT_*``).
+   * - ``ctx_epoch_all``
+     - Registered epochs, ``EPOCH_W`` bits a slot.
+   * - ``ctx_key_all``
+     - Registered keys. A reserved slot already holds its new key.
+   * - ``ctx_rsv``
+     - Registered: the slot is RETIRED or SWEEPING and reserved for its key.
+   * - ``ctx_gmask_all``
+     - Combinational from registered state. Row s (bits
+       ``s*SLOTS +: SLOTS``) has a bit set for every LIVE slot with the same
+       V and VMID as slot s and a first stage that is not Bare. A global fill
+       from slot s adds exactly these slots.
+   * - ``ctx_splinter``
+     - Registered splinter flags.
+   * - ``ctx_kill``
+     - Registered pulse, one bit a slot, in the cycle after a slot was
+       retired or a reserved slot was targeted by a fence. That is the first
+       cycle in which the new epoch is visible. Every holder of a request,
+       walk, walk result or fill for the slot (pending table, miss queue,
+       walks, waiting walk answers, the fill the walker holds) marks it stale
+       in this cycle, and the superpage array clears the slot's column.
+   * - ``fnc_fq_*``, ``ctx_fmatch``
+     - Fence query. ``ctx_fmatch`` is combinational: every LIVE slot, and
+       every reserved slot, whose key matches the fence (see the fence table
+       in the interface specification).
+   * - ``fnc_retire_vld``, ``fnc_retire_mask``
+     - Retire these slots. LIVE slots become RETIRED, reserved slots keep
+       their state and reservation, and both advance their epoch.
+   * - ``fnc_sweep_start``, ``fnc_sweep_end``
+     - Pulses. At the start every RETIRED slot becomes SWEEPING. At the end
+       every SWEEPING slot becomes FREE, or LIVE if it is reserved.
+   * - ``fill_splinter_set``
+     - Set the splinter flag of these slots (a fill was written).
+
+The slot table also retires slots on its own, by eviction when a new key finds
+no FREE slot, and ahead of time while FREE, RETIRED and SWEEPING slots number
+fewer than two. Those retirements raise ``ctx_kill`` like a fence. A new key
+first reserves an unreserved RETIRED or SWEEPING slot, and retires and reserves
+the least recently used LIVE slot only if there is none. If neither exists the
+answer is ``LST_NONE``.
+
+Misses and walks
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - signal
+     - meaning
+   * - ``ptw_ws_l3``
+     - Walk start descriptor for the lookup in L3 (``WS_*`` format), from the
+       walk caches. With ``WS_HIT_BIT`` clear the walk starts at the root.
+   * - ``fe_wst_*``
+     - Start walk ``fe_wst_walk`` for (page, slot, epoch) from descriptor
+       ``fe_wst_ws``. At most one start a cycle. A walk started from L3
+       passes ``ptw_ws_l3``; a walk started from the miss queue passes a
+       descriptor with the hit bit clear.
+   * - ``ptw_rd_*``, ``axi_rd_rdy``
+     - Combinational read request in the cycle it is decided: in the start
+       cycle for the first read, and in the check cycle for the others.
+       ``vt_axi`` registers it onto AR, so AR is valid the next cycle.
+       ``axi_rd_rdy`` is high whenever the AR queue has room, which it always
+       has with one read per walk.
+   * - ``axi_rsp_*``
+     - Combinational from the R channel: the beat's walk, the PTE lane picked
+       by address bit 3 of its read, and an error flag for SLVERR or DECERR.
+   * - ``ptw_fin_vld``, ``ptw_fin_walk``, ``ptw_fin_res``
+     - Combinational in the check cycle, the cycle after the last R beat: the
+       walk has finished with result ``ptw_fin_res`` (``RS_*`` format). A
+       stale walk finishes at its next R beat with the retry bit set. At most
+       one finish a cycle.
+   * - ``ptw_res_all``
+     - Registered results of all walks, held until the walk is freed.
+   * - ``ptw_filled``
+     - Registered pulse per walk: the walk's fill was written, dropped or
+       cancelled, or the walk had nothing to fill. Raised once per finished
+       walk.
+   * - ``fe_wfree_vld``, ``fe_wfree_walk``
+     - The front end frees the walk. It does so only after ``ptw_filled``,
+       three cycles later (so that every lookup that read the set before the
+       fill's write has passed L3), and after every waiter was answered.
+
+Walk answers
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - signal
+     - meaning
+   * - ``fe_ans_*``
+     - Per response port (index 0 is the instruction port), combinational:
+       answer request ``fe_ans_id`` on the walk lane this cycle. With
+       ``fe_ans_retry`` the answer is RETRY. Otherwise it is the result of walk
+       ``fe_ans_walk``, taken from ``ptw_fin_res`` when ``fe_ans_fin`` is set
+       (the walk finishes this cycle) and from ``ptw_res_all`` otherwise. The
+       response unit checks the request's attributes ``fe_ans_attr`` against
+       the result and registers the lane, so the answer is seen the next cycle.
+
+A walk's first waiter on each port is answered in the walk's check cycle,
+which puts the walk-lane response two cycles after the last R beat.
+
+Fills and array operations
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - signal
+     - meaning
+   * - ``ptw_fill_*``, ``fill_rdy``
+     - Valid-ready fill request. A 4 KiB fill goes to ``vt_arr`` and a larger
+       one to ``vt_spa``. Each unit raises its ready only for its own size, and
+       the top ORs them into ``fill_rdy``.
+   * - ``arr_fill_done``, ``spa_fill_done``
+     - Pulse in the cycle the fill's write happened or the fill was dropped,
+       with its walk index.
+   * - ``arr_splinter_set``, ``spa_splinter_set``
+     - With a written splinter fill, its sharer set.
+   * - ``fnc_fop_*``, ``arr_fop_rdy``, ``arr_fop_done``
+     - Address-fence set operation: remove ``fnc_fop_mask`` from every entry
+       of the page's set whose tag matches the page. ``arr_fop_done`` pulses
+       in the cycle of the write.
+   * - ``fnc_sop_*``, ``arr_sop_rdy``, ``arr_sop_done``
+     - Sweep operation on one set: clear the columns in ``fnc_sop_mask`` (with
+       ``DEDUP=0``, invalidate entries whose owner is in the mask).
+       ``arr_sop_done`` pulses in the cycle of the write.
+   * - ``fnc_spc_*``
+     - Superpage-array address clear, applied in one cycle.
+   * - ``fnc_gfl_*``
+     - G-stage TLB flush of one VMID, or of all.
+
+Operations on the main array take an SRAM read, a compare, and an SRAM write,
+and hold a lock on their set from the read to the write. The fence operation
+goes first, then fills, then sweeps. While ``fe_req_present`` is high, at most
+one SRAM cycle in any three goes to an operation, and the lookup takes the
+others. A fill's write is dropped if its slot is not LIVE or its epoch is not
+the slot's epoch in the write cycle.

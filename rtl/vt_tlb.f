@@ -1,0 +1,12 @@
++incdir+${VT_ROOT}/rtl
+${VT_ROOT}/rtl/vt_rst_sync.v
+${VT_ROOT}/rtl/vt_ram_1rw.v
+${VT_ROOT}/rtl/vt_fe.v
+${VT_ROOT}/rtl/vt_ctx.v
+${VT_ROOT}/rtl/vt_arr.v
+${VT_ROOT}/rtl/vt_spa.v
+${VT_ROOT}/rtl/vt_ptw.v
+${VT_ROOT}/rtl/vt_axi.v
+${VT_ROOT}/rtl/vt_rsp.v
+${VT_ROOT}/rtl/vt_fnc.v
+${VT_ROOT}/rtl/vt_tlb.v

@@ -4,6 +4,8 @@
 // parameters are overridable with #() from the top; everything below them is
 // derived, so no width is written twice.
 
+/* verilator lint_off UNUSEDPARAM */  // every unit includes the whole set and uses a part
+
 // build options
 parameter DEDUP = 1;
 parameter HYP = 1;
@@ -228,5 +230,7 @@ localparam EV_N = 12;
 
 // AXI
 localparam AXI_DATA_W = 128;
-localparam AXI_ID_W = 3;
+localparam AXI_ID_W = WALK_W;
 localparam PTE_W = 64;
+
+/* verilator lint_on UNUSEDPARAM */

@@ -10,7 +10,9 @@ module vt_rst_sync (
   input rst_n_in;
   output rst_n_out;
 
+  /* verilator lint_off SYNCASYNCNET */  // the last stage is the block's asynchronous reset by design
   reg [1:0] sync;
+  /* verilator lint_on SYNCASYNCNET */
 
   always @(posedge clk or negedge rst_n_in) begin
     if (!rst_n_in) begin

@@ -292,7 +292,9 @@ module vt_tlb (
   wire [EPOCH_W*SLOTS-1:0] ctx_epoch_all;
   wire [KEY_W*SLOTS-1:0] ctx_key_all;
   wire [SLOTS*SLOTS-1:0] ctx_gmask_all;
+  /* verilator lint_off UNUSEDSIGNAL */  // reservation flags are read by the bound checkers only
   wire [SLOTS-1:0] ctx_rsv;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [SLOTS-1:0] ctx_splinter;
   wire [SLOTS-1:0] ctx_kill;
   wire arr_lkp_rdy;

@@ -1,0 +1,573 @@
+// Front-end checker
+
+module vt_fe_chk (
+    clk,
+    rst_n,
+    ireq_valid,
+    ireq_ready,
+    ireq_id,
+    ireq_vpn,
+    ireq_acc,
+    ireq_hlvx,
+    ireq_priv,
+    ireq_sum,
+    ireq_mxr,
+    ireq_vmxr,
+    ireq_v,
+    ireq_vmid,
+    ireq_asid,
+    ireq_s1_mode,
+    ireq_s1_ppn,
+    ireq_s2_mode,
+    ireq_s2_ppn,
+    dreq_valid,
+    dreq_ready,
+    dreq_id,
+    dreq_vpn,
+    dreq_acc,
+    dreq_hlvx,
+    dreq_priv,
+    dreq_sum,
+    dreq_mxr,
+    dreq_vmxr,
+    dreq_v,
+    dreq_vmid,
+    dreq_asid,
+    dreq_s1_mode,
+    dreq_s1_ppn,
+    dreq_s2_mode,
+    dreq_s2_ppn,
+    arr_init_done,
+    arr_lkp_rdy,
+    fe_req_present,
+    fe_vld_l0,
+    fe_vpn_l0,
+    fe_key_l0,
+    ctx_lst_l0,
+    ctx_slot_l0,
+    ctx_epoch_l0,
+    fe_vld_l1,
+    fe_page_l1,
+    fe_slot_l1,
+    fe_live_l1,
+    fe_tc_l1,
+    fe_vld_l2,
+    fe_port_l2,
+    fe_id_l2,
+    fe_vpn_l2,
+    fe_attr_l2,
+    fe_lst_l2,
+    fe_s1mode_l2,
+    fe_s2mode_l2,
+    rsp_miss_l3,
+    ctx_state_all,
+    ctx_epoch_all,
+    ctx_kill,
+    ptw_ws_l3,
+    fe_wst_vld,
+    fe_wst_walk,
+    fe_wst_page,
+    fe_wst_slot,
+    fe_wst_epoch,
+    fe_wst_ws,
+    ptw_fin_vld,
+    ptw_fin_walk,
+    ptw_filled,
+    fe_wfree_vld,
+    fe_wfree_walk,
+    fe_ans_vld,
+    fe_ans_id,
+    fe_ans_attr,
+    fe_ans_walk,
+    fe_ans_retry,
+    fe_ans_fin,
+    fe_ev_walk,
+    fe_pend_lead,
+    fe_pend_follow,
+    fe_pend_stale,
+    fe_pend_wait,
+    fe_pend_leader,
+    fe_pend_write,
+    fe_queue_pick,
+    fe_queue_any,
+    fe_queue_ready,
+    fe_start_l3,
+    fe_walk_busy
+);
+
+  `include "vt_defs.vh"
+
+  // clock and reset
+  input clk;
+  input rst_n;
+
+  // instruction request port
+  input ireq_valid;
+  input ireq_ready;
+  input [ID_W-1:0] ireq_id;
+  input [VPN_W-1:0] ireq_vpn;
+  input [2-1:0] ireq_acc;
+  input ireq_hlvx;
+  input ireq_priv;
+  input ireq_sum;
+  input ireq_mxr;
+  input ireq_vmxr;
+  input ireq_v;
+  input [VMID_W-1:0] ireq_vmid;
+  input [ASID_W-1:0] ireq_asid;
+  input [4-1:0] ireq_s1_mode;
+  input [PPN_W-1:0] ireq_s1_ppn;
+  input [4-1:0] ireq_s2_mode;
+  input [PPN_W-1:0] ireq_s2_ppn;
+
+  // data request port
+  input dreq_valid;
+  input dreq_ready;
+  input [ID_W-1:0] dreq_id;
+  input [VPN_W-1:0] dreq_vpn;
+  input [2-1:0] dreq_acc;
+  input dreq_hlvx;
+  input dreq_priv;
+  input dreq_sum;
+  input dreq_mxr;
+  input dreq_vmxr;
+  input dreq_v;
+  input [VMID_W-1:0] dreq_vmid;
+  input [ASID_W-1:0] dreq_asid;
+  input [4-1:0] dreq_s1_mode;
+  input [PPN_W-1:0] dreq_s1_ppn;
+  input [4-1:0] dreq_s2_mode;
+  input [PPN_W-1:0] dreq_s2_ppn;
+
+  // lookup issue
+  input arr_init_done;
+  input arr_lkp_rdy;
+  input fe_req_present;
+  input fe_vld_l0;
+  input [VPN_W-1:0] fe_vpn_l0;
+  input [KEY_W-1:0] fe_key_l0;
+  input [2-1:0] ctx_lst_l0;
+  input [SLOT_W-1:0] ctx_slot_l0;
+  input [EPOCH_W-1:0] ctx_epoch_l0;
+
+  // lookup pipeline
+  input fe_vld_l1;
+  input [PAGE_W-1:0] fe_page_l1;
+  input [SLOT_W-1:0] fe_slot_l1;
+  input fe_live_l1;
+  input [TC_W-1:0] fe_tc_l1;
+  input fe_vld_l2;
+  input fe_port_l2;
+  input [ID_W-1:0] fe_id_l2;
+  input [VPN_W-1:0] fe_vpn_l2;
+  input [ATTR_W-1:0] fe_attr_l2;
+  input [2-1:0] fe_lst_l2;
+  input [MODE_W-1:0] fe_s1mode_l2;
+  input [MODE_W-1:0] fe_s2mode_l2;
+  input rsp_miss_l3;
+
+  // slot state
+  input [2*SLOTS-1:0] ctx_state_all;
+  input [EPOCH_W*SLOTS-1:0] ctx_epoch_all;
+  input [SLOTS-1:0] ctx_kill;
+
+  // walk start
+  input [WS_W-1:0] ptw_ws_l3;
+  input fe_wst_vld;
+  input [WALK_W-1:0] fe_wst_walk;
+  input [PAGE_W-1:0] fe_wst_page;
+  input [SLOT_W-1:0] fe_wst_slot;
+  input [EPOCH_W-1:0] fe_wst_epoch;
+  input [WS_W-1:0] fe_wst_ws;
+
+  // walk end
+  input ptw_fin_vld;
+  input [WALK_W-1:0] ptw_fin_walk;
+  input [WALKS-1:0] ptw_filled;
+  input fe_wfree_vld;
+  input [WALK_W-1:0] fe_wfree_walk;
+
+  // walk-lane answers
+  input [PORTS-1:0] fe_ans_vld;
+  input [PORTS*ID_W-1:0] fe_ans_id;
+  input [PORTS*ATTR_W-1:0] fe_ans_attr;
+  input [PORTS*WALK_W-1:0] fe_ans_walk;
+  input [PORTS-1:0] fe_ans_retry;
+  input [PORTS-1:0] fe_ans_fin;
+
+  // events
+  input fe_ev_walk;
+
+  // front-end state
+  input [PEND-1:0] fe_pend_lead;
+  input [PEND-1:0] fe_pend_follow;
+  input [PEND-1:0] fe_pend_stale;
+  input [PEND*WALKS-1:0] fe_pend_wait;
+  input [PEND*PEND_W-1:0] fe_pend_leader;
+  input [PEND-1:0] fe_pend_write;
+  input [PEND-1:0] fe_queue_pick;
+  input fe_queue_any;
+  input [PEND-1:0] fe_queue_ready;
+  input fe_start_l3;
+  input [WALKS-1:0] fe_walk_busy;
+
+  localparam IDS = 1 << ID_W;
+
+  wire i_accept = ireq_valid & ireq_ready;
+  wire d_accept = dreq_valid & dreq_ready;
+  wire accept = i_accept | d_accept;
+  wire [PEND_W-1:0] accept_entry = d_accept ? {1'b1, dreq_id} : {1'b0, ireq_id};
+
+  // request handshake
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ireq_valid && !ireq_ready |=> ireq_valid && $stable(
+      {ireq_id, ireq_vpn, ireq_acc, ireq_hlvx,
+      ireq_priv, ireq_sum, ireq_mxr, ireq_vmxr, ireq_v, ireq_vmid, ireq_asid, ireq_s1_mode,
+      ireq_s1_ppn, ireq_s2_mode, ireq_s2_ppn}
+  ));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dreq_valid && !dreq_ready |=> dreq_valid && $stable(
+      {dreq_id, dreq_vpn, dreq_acc, dreq_hlvx,
+      dreq_priv, dreq_sum, dreq_mxr, dreq_vmxr, dreq_v, dreq_vmid, dreq_asid, dreq_s1_mode,
+      dreq_s1_ppn, dreq_s2_mode, dreq_s2_ppn}
+  ));
+
+  assert property (@(posedge clk) disable iff (!rst_n) !(i_accept && d_accept));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ireq_ready || dreq_ready) |-> arr_init_done && arr_lkp_rdy);
+
+  assert property (@(posedge clk) disable iff (!rst_n) fe_vld_l0 == accept);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fe_req_present == (ireq_valid || dreq_valid));
+
+  // the port served last waits when both present
+  reg last_data;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_data <= 1'b1;
+    end else if (accept) begin
+      last_data <= d_accept;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      accept && ireq_valid && dreq_valid |-> d_accept != last_data);
+
+  // shadow of the lookup pipeline
+  reg vld_l1;
+  reg vld_l2;
+  reg vld_l3;
+  reg [EPOCH_W-1:0] epoch_l1;
+  reg [EPOCH_W-1:0] epoch_l2;
+  reg [EPOCH_W-1:0] epoch_l3;
+  reg [SLOT_W-1:0] slot_l2;
+  reg [SLOT_W-1:0] slot_l3;
+  reg [PAGE_W-1:0] page_l2;
+  reg [PAGE_W-1:0] page_l3;
+  reg [1:0] lst_l1;
+  reg [1:0] lst_l3;
+  reg [PEND_W-1:0] entry_l3;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vld_l1 <= 1'b0;
+      vld_l2 <= 1'b0;
+      vld_l3 <= 1'b0;
+    end else begin
+      vld_l1 <= fe_vld_l0;
+      vld_l2 <= vld_l1;
+      vld_l3 <= vld_l2;
+    end
+  end
+
+  always @(posedge clk) begin
+    epoch_l1 <= ctx_epoch_l0;
+    lst_l1   <= ctx_lst_l0;
+    epoch_l2 <= epoch_l1;
+    slot_l2  <= fe_slot_l1;
+    page_l2  <= fe_page_l1;
+    epoch_l3 <= epoch_l2;
+    slot_l3  <= slot_l2;
+    page_l3  <= page_l2;
+    lst_l3   <= fe_lst_l2;
+    entry_l3 <= {fe_port_l2, fe_id_l2};
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) fe_vld_l1 == vld_l1);
+  assert property (@(posedge clk) disable iff (!rst_n) fe_vld_l2 == vld_l2);
+  assert property (@(posedge clk) disable iff (!rst_n) fe_vld_l1 |-> fe_live_l1 == (lst_l1 == LST_HIT));
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_miss_l3 |-> vld_l3);
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_miss_l3 |-> lst_l3 != LST_NONE);
+
+  // shadow of the walk table
+  reg [WALKS-1:0] walk_busy;
+  reg [WALKS-1:0] walk_done;
+  reg [WALKS-1:0] walk_dead;
+  reg [WALKS-1:0] walk_filled;
+  reg [1:0] walk_age[WALKS];
+  reg [PAGE_W-1:0] walk_page[WALKS];
+  reg [SLOT_W-1:0] walk_slot[WALKS];
+  reg [EPOCH_W-1:0] walk_epoch[WALKS];
+  wire [WALKS-1:0] walk_match;
+  wire [WALKS-1:0] walk_same;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_busy   <= '0;
+      walk_done   <= '0;
+      walk_dead   <= '0;
+      walk_filled <= '0;
+      for (int w = 0; w < WALKS; w++) begin
+        walk_age[w] <= 2'd0;
+      end
+    end else begin
+      for (int w = 0; w < WALKS; w++) begin
+        if (walk_filled[w] && walk_age[w] != 2'd3) begin
+          walk_age[w] <= walk_age[w] + 2'd1;
+        end
+        if (ptw_filled[w]) begin
+          walk_filled[w] <= 1'b1;
+          walk_age[w] <= 2'd1;
+        end
+        if (walk_busy[w] && ctx_kill[walk_slot[w]]) begin
+          walk_dead[w] <= 1'b1;
+        end
+        if (ptw_fin_vld && ptw_fin_walk == w) begin
+          walk_done[w] <= 1'b1;
+        end
+        if (fe_wfree_vld && fe_wfree_walk == w) begin
+          walk_busy[w] <= 1'b0;
+        end
+        if (fe_wst_vld && fe_wst_walk == w) begin
+          walk_busy[w] <= 1'b1;
+          walk_done[w] <= 1'b0;
+          walk_dead[w] <= 1'b0;
+          walk_filled[w] <= 1'b0;
+          walk_age[w] <= 2'd0;
+          walk_page[w] <= fe_wst_page;
+          walk_slot[w] <= fe_wst_slot;
+          walk_epoch[w] <= fe_wst_epoch;
+        end
+      end
+    end
+  end
+
+  generate
+    for (genvar w = 0; w < WALKS; w = w + 1) begin : g_walk
+      assign walk_match[w] = walk_busy[w] && !walk_dead[w] && !(walk_filled[w] && walk_age[w] == 2'd3);
+      assign walk_same[w] = walk_match[w] && walk_page[w] == fe_wst_page && walk_slot[w] == fe_wst_slot
+          && walk_epoch[w] == fe_wst_epoch;
+    end
+  endgenerate
+
+  // outstanding requests and pending entries, by {port, id}
+  reg [PEND-1:0] outstanding;
+  reg [PEND-1:0] pending;
+  reg [SLOT_W-1:0] pending_slot[PEND];
+  wire [PEND-1:0] answered;
+  wire [PORTS-1:0] answer_pending;
+
+  genvar p;
+  generate
+    for (p = 0; p < PORTS; p = p + 1) begin : g_port
+      wire [PEND_W-1:0] entry = {p[0], fe_ans_id[p*ID_W+:ID_W]};
+      wire [WALK_W-1:0] walk = fe_ans_walk[p*WALK_W+:WALK_W];
+
+      for (genvar i = 0; i < IDS; i = i + 1) begin : g_id
+        assign answered[p*IDS+i] = fe_ans_vld[p] && fe_ans_id[p*ID_W+:ID_W] == i;
+      end
+
+      // every walk-lane answer goes to a pending request
+      assign answer_pending[p] = !fe_ans_vld[p] || pending[entry];
+
+      assert property (@(posedge clk) disable iff (!rst_n) fe_ans_vld[p] |-> pending[entry]);
+
+      // a request of a slot killed in this cycle gets RETRY
+      assert property (@(posedge clk) disable iff (!rst_n)
+          fe_ans_vld[p] && ctx_kill[pending_slot[entry]] |-> fe_ans_retry[p]);
+
+      // an answer from a finishing walk names that walk
+      assert property (@(posedge clk) disable iff (!rst_n)
+          fe_ans_vld[p] && fe_ans_fin[p] |-> ptw_fin_vld && walk == ptw_fin_walk);
+
+      // an answer from a held result needs a finished walk
+      assert property (@(posedge clk) disable iff (!rst_n)
+          fe_ans_vld[p] && !fe_ans_fin[p] && !fe_ans_retry[p] |-> walk < WALKS && walk_busy[walk]
+          && walk_done[walk]);
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      outstanding <= '0;
+      pending <= '0;
+    end else begin
+      for (int e = 0; e < PEND; e++) begin
+        if (answered[e]) begin
+          outstanding[e] <= 1'b0;
+          pending[e] <= 1'b0;
+        end
+      end
+      if (vld_l3 && !rsp_miss_l3) begin
+        outstanding[entry_l3] <= 1'b0;
+      end
+      if (vld_l3 && rsp_miss_l3) begin
+        pending[entry_l3] <= 1'b1;
+      end
+      if (accept) begin
+        outstanding[accept_entry] <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (vld_l3 && rsp_miss_l3) begin
+      pending_slot[entry_l3] <= slot_l3;
+    end
+  end
+
+  // request IDs are unique among outstanding requests of a port
+  assert property (@(posedge clk) disable iff (!rst_n)
+      accept |-> !outstanding[accept_entry] || (vld_l3 && !rsp_miss_l3 && entry_l3 == accept_entry));
+
+  // the pending table takes a miss only into a free entry
+  assert property (@(posedge clk) disable iff (!rst_n) vld_l3 && rsp_miss_l3 |-> !pending[entry_l3]);
+
+  // no two matchable walks for one (page, slot, epoch)
+  generate
+    for (genvar i = 0; i < WALKS; i = i + 1) begin : g_pair_row
+      for (genvar j = i + 1; j < WALKS; j = j + 1) begin : g_pair_col
+        assert property (@(posedge clk) disable iff (!rst_n)
+            !(walk_match[i] && walk_match[j] && walk_page[i] == walk_page[j]
+            && walk_slot[i] == walk_slot[j] && walk_epoch[i] == walk_epoch[j]));
+      end
+    end
+  endgenerate
+
+  // a walk started from L3 carries the lookup and its descriptor, and one
+  // started from the queue begins at the root
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fe_start_l3 |-> fe_wst_vld && fe_wst_page == page_l3 && fe_wst_slot == slot_l3
+      && fe_wst_epoch == epoch_l3 && fe_wst_ws == ptw_ws_l3);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fe_wst_vld && !fe_start_l3 |-> !fe_wst_ws[WS_HIT_BIT]);
+
+  // walk start and free
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fe_wst_vld |-> fe_wst_walk < WALKS && !walk_busy[fe_wst_walk]);
+
+  assert property (@(posedge clk) disable iff (!rst_n) fe_wst_vld |-> walk_same == '0);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fe_wfree_vld |-> fe_wfree_walk < WALKS && walk_busy[fe_wfree_walk] && walk_done[fe_wfree_walk]
+      && walk_filled[fe_wfree_walk] && walk_age[fe_wfree_walk] == 2'd3);
+
+  assert property (@(posedge clk) disable iff (!rst_n) fe_ev_walk == fe_wst_vld);
+  assert property (@(posedge clk) disable iff (!rst_n) fe_walk_busy == walk_busy);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ptw_fin_vld |-> ptw_fin_walk < WALKS && walk_busy[ptw_fin_walk] && !walk_done[ptw_fin_walk]);
+
+  // pending-entry states are exclusive, and a follower's leader is queued
+  generate
+    for (genvar e = 0; e < PEND; e = e + 1) begin : g_entry
+      wire [ WALKS-1:0] wait_on = fe_pend_wait[e*WALKS+:WALKS];
+      wire [PEND_W-1:0] leader = fe_pend_leader[e*PEND_W+:PEND_W];
+
+      assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+          {fe_pend_lead[e], fe_pend_follow[e], fe_pend_stale[e], wait_on}
+      ));
+
+      assert property (@(posedge clk) disable iff (!rst_n) (wait_on & ~fe_walk_busy) == '0);
+
+      assert property (@(posedge clk) disable iff (!rst_n) fe_pend_follow[e] |-> fe_pend_lead[leader]);
+
+      // a kill turns every request of the slot that is not answered now stale
+      assert property (@(posedge clk) disable iff (!rst_n)
+          pending[e] && ctx_kill[pending_slot[e]] && !answered[e] |=> fe_pend_stale[e]);
+
+      assert property (@(posedge clk) disable iff (!rst_n)
+          pending[e] == (fe_pend_lead[e] || fe_pend_follow[e] || fe_pend_stale[e] || wait_on != '0));
+    end
+  endgenerate
+
+  // the queue takes misses only into idle entries, and starts its oldest
+  // ready leader whenever a walk is free
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (fe_pend_write & (fe_pend_lead | fe_pend_follow | fe_pend_stale)) == '0);
+
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(fe_queue_pick));
+
+  assert property (@(posedge clk) disable iff (!rst_n) fe_queue_any |-> !fe_start_l3);
+
+  // the leader that starts is the oldest one that can
+  reg [31:0] now;
+  reg [31:0] arrival[PEND];
+  reg [31:0] oldest_ready;
+  reg [31:0] picked;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      now <= '0;
+    end else begin
+      now <= now + 1;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (int e = 0; e < PEND; e++) begin
+      if (fe_pend_write[e]) begin
+        arrival[e] <= now;
+      end
+    end
+  end
+
+  always @(*) begin
+    oldest_ready = '1;
+    picked = '1;
+    for (int e = 0; e < PEND; e++) begin
+      if (fe_queue_ready[e] && arrival[e] < oldest_ready) begin
+        oldest_ready = arrival[e];
+      end
+      if (fe_queue_pick[e]) begin
+        picked = arrival[e];
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) fe_queue_any |-> picked == oldest_ready);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fe_queue_any && walk_busy != {WALKS{1'b1}} |-> fe_wst_vld);
+
+  // single-cycle forms for formal
+  always @(posedge clk) begin
+    if (rst_n) begin
+      a_one_accept_imm : assert (!(i_accept && d_accept));
+      a_pend_free_imm : assert (!(vld_l3 && rsp_miss_l3 && pending[entry_l3]));
+      a_start_free_imm : assert (!(fe_wst_vld && fe_walk_busy[fe_wst_walk]));
+      a_free_settled_imm :
+      assert (!(fe_wfree_vld && !(walk_filled[fe_wfree_walk] && walk_age[fe_wfree_walk] == 2'd3)));
+      a_answer_pending_imm : assert (&answer_pending);
+    end
+  end
+
+endmodule
+
+bind vt_fe vt_fe_chk #(
+    .DEDUP(DEDUP),
+    .HYP(HYP),
+    .SETS(SETS),
+    .WAYS(WAYS),
+    .SP_ENTRIES(SP_ENTRIES),
+    .SLOTS(SLOTS),
+    .WALKS(WALKS),
+    .GTLB_ENTRIES(GTLB_ENTRIES),
+    .NLC_ENTRIES(NLC_ENTRIES),
+    .ID_W(ID_W)
+) u_fe_chk (.*);

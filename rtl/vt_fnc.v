@@ -1,3 +1,8 @@
+// Fence and sweep engine. A fence is taken one at a time, its slot targets
+// are retired the cycle after, and it is acknowledged once every lookup from
+// before the retirement has left the pipeline. The sweeper runs passes over
+// every set in the background, clearing the columns of retired slots.
+
 module vt_fnc (
     clk,
     rst_n,
@@ -44,7 +49,7 @@ module vt_fnc (
     fnc_ev_sweep
 );
 
-`include "vt_defs.vh"
+  `include "vt_defs.vh"
 
   // clock and reset
   input clk;
@@ -101,6 +106,156 @@ module vt_fnc (
   output fnc_ev_fence;
   output fnc_ev_sweep;
 
-  // BODY
+  // fence steps
+  localparam FSTEP_W = 3;
+  localparam [FSTEP_W-1:0] FSTEP_IDLE = 3'd0;
+  localparam [FSTEP_W-1:0] FSTEP_RETIRE = 3'd1;
+  localparam [FSTEP_W-1:0] FSTEP_ACK = 3'd5;
+
+  // sweep pass
+  localparam SW_W = 3;
+  localparam [SW_W-1:0] SW_IDLE = 3'd0;
+  localparam [SW_W-1:0] SW_START = 3'd1;
+  localparam [SW_W-1:0] SW_CAPTURE = 3'd2;
+  localparam [SW_W-1:0] SW_RUN = 3'd3;
+  localparam [SW_W-1:0] SW_END = 3'd4;
+  localparam [SET_W:0] SETS_ALL = SETS;
+
+  reg [FSTEP_W-1:0] fnc_fstep_q;
+  reg fnc_ack_q;
+  reg fnc_ev_fence_q;
+  reg [FT_W-1:0] fnc_type_q;
+  reg fnc_asid_vld_q;
+  reg [ASID_W-1:0] fnc_asid_q;
+  reg fnc_vmid_vld_q;
+  reg [VMID_W-1:0] fnc_vmid_q;
+  reg [PAGE_W-1:0] fnc_page_q;
+
+  wire fnc_accept = fence_valid && fence_ready;
+
+  assign fence_ready = arr_init_done && fnc_fstep_q == FSTEP_IDLE;
+
+  // The acknowledge comes four cycles after the retirement, so that every
+  // lookup accepted up to the retirement cycle has left L3 by then.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fnc_fstep_q <= FSTEP_IDLE;
+      fnc_ack_q <= 1'b0;
+      fnc_ev_fence_q <= 1'b0;
+    end else begin
+      if (fnc_accept) begin
+        fnc_fstep_q <= FSTEP_RETIRE;
+      end else if (fnc_fstep_q == FSTEP_ACK) begin
+        fnc_fstep_q <= FSTEP_IDLE;
+      end else if (fnc_fstep_q != FSTEP_IDLE) begin
+        fnc_fstep_q <= fnc_fstep_q + 1'b1;
+      end
+      fnc_ack_q <= fnc_fstep_q == FSTEP_ACK - 1'b1;
+      fnc_ev_fence_q <= fnc_accept;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fnc_type_q <= FT_SFENCE;
+      fnc_asid_vld_q <= 1'b0;
+      fnc_asid_q <= {ASID_W{1'b0}};
+      fnc_vmid_vld_q <= 1'b0;
+      fnc_vmid_q <= {VMID_W{1'b0}};
+      fnc_page_q <= {PAGE_W{1'b0}};
+    end else if (fnc_accept) begin
+      fnc_type_q <= fence_type;
+      fnc_asid_vld_q <= fence_asid_valid;
+      fnc_asid_q <= fence_asid;
+      fnc_vmid_vld_q <= fence_vmid_valid;
+      fnc_vmid_q <= fence_vmid;
+      fnc_page_q <= fence_addr[PAGE_W-1:0];
+    end
+  end
+
+  assign fence_ack = fnc_ack_q;
+  assign fnc_ev_fence = fnc_ev_fence_q;
+
+  // slot query and retirement
+  assign fnc_fq_type = fnc_type_q;
+  assign fnc_fq_asid_vld = fnc_asid_vld_q;
+  assign fnc_fq_asid = fnc_asid_q;
+  assign fnc_fq_vmid_vld = fnc_vmid_vld_q;
+  assign fnc_fq_vmid = fnc_vmid_q;
+  assign fnc_retire_vld = fnc_fstep_q == FSTEP_RETIRE;
+  assign fnc_retire_mask = ctx_fmatch;
+
+  // Address fences retire their whole targets for now, so the set operation,
+  // the superpage clear and the G-stage flush stay idle.
+  assign fnc_fop_vld = 1'b0;
+  assign fnc_fop_page = fnc_page_q;
+  assign fnc_fop_mask = {SLOTS{1'b0}};
+  assign fnc_spc_vld = 1'b0;
+  assign fnc_spc_page = fnc_page_q;
+  assign fnc_spc_mask = {SLOTS{1'b0}};
+  assign fnc_gfl_vld = 1'b0;
+  assign fnc_gfl_all = !fnc_vmid_vld_q;
+  assign fnc_gfl_vmid = fnc_vmid_q;
+
+  wire fnc_unused = &{
+    1'b0, fence_addr_valid, fence_addr[VPN_W-1:PAGE_W], arr_fop_rdy, arr_fop_done, ctx_splinter
+  };
+
+  // retired slots
+  reg [SLOTS-1:0] fnc_retired;
+  reg [SLOTS-1:0] fnc_sweeping;
+
+  always @* begin : p_state
+    integer i;
+    for (i = 0; i < SLOTS; i = i + 1) begin
+      fnc_retired[i]  = ctx_state_all[2*i+:2] == SLOT_RETIRED;
+      fnc_sweeping[i] = ctx_state_all[2*i+:2] == SLOT_SWEEPING;
+    end
+  end
+
+  // sweeper
+  reg [SW_W-1:0] fnc_sw_q;
+  reg [SLOTS-1:0] fnc_sweep_mask_q;
+  reg [SET_W:0] fnc_issued_q;
+  reg [SET_W:0] fnc_done_q;
+
+  wire fnc_sop_go = fnc_sop_vld && arr_sop_rdy;
+  wire fnc_last_done = arr_sop_done && fnc_done_q == SETS_ALL - 1'b1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fnc_sw_q <= SW_IDLE;
+      fnc_sweep_mask_q <= {SLOTS{1'b0}};
+      fnc_issued_q <= {(SET_W + 1) {1'b0}};
+      fnc_done_q <= {(SET_W + 1) {1'b0}};
+    end else begin
+      case (fnc_sw_q)
+        SW_IDLE: begin
+          if (|fnc_retired) fnc_sw_q <= SW_START;
+        end
+        SW_START: fnc_sw_q <= SW_CAPTURE;
+        SW_CAPTURE: begin
+          fnc_sw_q <= SW_RUN;
+          fnc_sweep_mask_q <= fnc_sweeping;
+          fnc_issued_q <= {(SET_W + 1) {1'b0}};
+          fnc_done_q <= {(SET_W + 1) {1'b0}};
+        end
+        SW_RUN: begin
+          if (fnc_sop_go) fnc_issued_q <= fnc_issued_q + 1'b1;
+          if (arr_sop_done) fnc_done_q <= fnc_done_q + 1'b1;
+          if (fnc_last_done) fnc_sw_q <= SW_END;
+        end
+        SW_END:   fnc_sw_q <= SW_IDLE;
+        default:  fnc_sw_q <= SW_IDLE;
+      endcase
+    end
+  end
+
+  assign fnc_sweep_start = fnc_sw_q == SW_START;
+  assign fnc_sweep_end = fnc_sw_q == SW_END;
+  assign fnc_ev_sweep = fnc_sw_q == SW_END;
+  assign fnc_sop_vld = fnc_sw_q == SW_RUN && fnc_issued_q != SETS_ALL;
+  assign fnc_sop_set = fnc_issued_q[SET_W-1:0];
+  assign fnc_sop_mask = fnc_sweep_mask_q;
 
 endmodule

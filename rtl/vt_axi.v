@@ -1,3 +1,5 @@
+// AXI4 read master for the walker, one 8-byte read per walk with ARID = walk index
+
 module vt_axi (
     clk,
     rst_n,
@@ -28,7 +30,7 @@ module vt_axi (
     axi_ev_read
 );
 
-`include "vt_defs.vh"
+  `include "vt_defs.vh"
 
   // clock and reset
   input clk;
@@ -67,6 +69,120 @@ module vt_axi (
   // events
   output axi_ev_read;
 
-  // BODY
+  // AR queue
+  localparam QCNT_W = $clog2(WALKS + 1);
+  localparam [QCNT_W-1:0] QUEUE_FULL = WALKS;
+  localparam [WALK_W-1:0] LAST_ENTRY = WALKS - 1;
+
+  reg ar_valid;
+  reg [WALK_W-1:0] ar_id;
+  reg [PA_W-1:0] ar_addr;
+
+  reg [WALK_W-1:0] queue_walk[0:WALKS-1];
+  reg [PA_W-1:0] queue_addr[0:WALKS-1];
+  reg [WALK_W-1:0] queue_head;
+  reg [WALK_W-1:0] queue_tail;
+  reg [QCNT_W-1:0] queue_count;
+
+  reg [WALKS-1:0] lane_high;
+
+  localparam [1:0] RESP_SLVERR = 2'b10;
+  localparam [1:0] RESP_DECERR = 2'b11;
+
+  wire take = ptw_rd_vld && axi_rd_rdy;
+  wire ar_free = !ar_valid || m_axi_arready;
+  wire queue_empty = (queue_count == {QCNT_W{1'b0}});
+  wire pop = ar_free && !queue_empty;
+  wire bypass = ar_free && queue_empty && take;
+  wire push = take && !bypass;
+
+  assign axi_rd_rdy = (queue_count != QUEUE_FULL);
+
+  function automatic [WALK_W-1:0] wrap_next;
+    input [WALK_W-1:0] ptr;
+    begin
+      wrap_next = (ptr == LAST_ENTRY) ? {WALK_W{1'b0}} : ptr + 1'b1;
+    end
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_valid <= 1'b0;
+      queue_head <= {WALK_W{1'b0}};
+      queue_tail <= {WALK_W{1'b0}};
+      queue_count <= {QCNT_W{1'b0}};
+    end else begin
+      if (ar_free) begin
+        ar_valid <= !queue_empty || take;
+      end
+      if (pop) begin
+        queue_head <= wrap_next(queue_head);
+      end
+      if (push) begin
+        queue_tail <= wrap_next(queue_tail);
+      end
+      if (push && !pop) begin
+        queue_count <= queue_count + 1'b1;
+      end else if (pop && !push) begin
+        queue_count <= queue_count - 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pop) begin
+      ar_id   <= queue_walk[queue_head];
+      ar_addr <= queue_addr[queue_head];
+    end else if (bypass) begin
+      ar_id   <= ptw_rd_walk;
+      ar_addr <= ptw_rd_addr;
+    end
+    if (push) begin
+      queue_walk[queue_tail] <= ptw_rd_walk;
+      queue_addr[queue_tail] <= ptw_rd_addr;
+    end
+  end
+
+  // AR channel
+  assign m_axi_arvalid = ar_valid;
+  assign m_axi_arid = ar_id;
+  assign m_axi_araddr = ar_addr;
+  assign m_axi_arlen = 8'd0;
+  assign m_axi_arsize = 3'd3;
+  assign m_axi_arburst = 2'b01;
+  assign m_axi_arlock = 1'b0;
+  assign m_axi_arcache = 4'b0011;
+  assign m_axi_arprot = 3'b001;
+  assign axi_ev_read = m_axi_arvalid && m_axi_arready;
+
+  // PTE lane per walk
+  always @(posedge clk) begin
+    if (take) begin
+      lane_high[ptw_rd_walk] <= ptw_rd_addr[3];
+    end
+  end
+
+  reg rsp_high;
+
+  always @(*) begin : find_lane
+    integer walk;
+    rsp_high = 1'b0;
+    for (walk = 0; walk < WALKS; walk = walk + 1) begin
+      if (m_axi_rid == walk[WALK_W-1:0]) begin
+        rsp_high = lane_high[walk];
+      end
+    end
+  end
+
+  // R channel
+  assign m_axi_rready = 1'b1;
+  assign axi_rsp_vld  = m_axi_rvalid;
+  assign axi_rsp_walk = m_axi_rid;
+  assign axi_rsp_data = rsp_high ? m_axi_rdata[2*PTE_W-1:PTE_W] : m_axi_rdata[PTE_W-1:0];
+  assign axi_rsp_err  = (m_axi_rresp == RESP_SLVERR) || (m_axi_rresp == RESP_DECERR);
+
+  /* verilator lint_off UNUSEDSIGNAL */  // RLAST comes with every single beat, the checker verifies it
+  wire unused_rlast = m_axi_rlast;
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

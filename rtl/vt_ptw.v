@@ -1,3 +1,9 @@
+// Nested page-table walker. Six walk contexts share one step pipeline: an R
+// beat is registered, and in the next cycle its PTE is checked against the
+// walk's state, which either issues the walk's next read or finishes it. A
+// nested walk runs a G-stage walk for every VS table address before reading
+// the VS entry, and ends with a G-stage walk of the final address.
+
 module vt_ptw (
     clk,
     rst_n,
@@ -47,7 +53,7 @@ module vt_ptw (
     fnc_gfl_vmid
 );
 
-`include "vt_defs.vh"
+  `include "vt_defs.vh"
 
   // clock and reset
   input clk;
@@ -111,6 +117,626 @@ module vt_ptw (
   input fnc_gfl_all;
   input [VMID_W-1:0] fnc_gfl_vmid;
 
-  // BODY
+  localparam IDX_W = 9;
+  localparam ROOT_IDX_W = IDX_W + 2;
+  localparam [1:0] LVL_TOP39 = 2'd2;
+  localparam [1:0] LVL_TOP48 = 2'd3;
+  localparam [WALK_W-1:0] LAST_WALK = WALKS - 1;
+
+  // PTE fields
+  localparam PTE_VALID = 0;
+  localparam PTE_READ = 1;
+  localparam PTE_WRITE = 2;
+  localparam PTE_EXEC = 3;
+  localparam PTE_USER = 4;
+  localparam PTE_GLOBAL = 5;
+  localparam PTE_ACCESSED = 6;
+  localparam PTE_DIRTY = 7;
+  localparam PTE_PPN_LSB = 10;
+  localparam PTE_RSVD_LSB = PTE_PPN_LSB + PPN_W;
+
+
+  // page-table helpers
+  /* verilator lint_off UNUSEDSIGNAL */  // each helper takes whole page numbers and uses the bits of its level
+  function automatic [PPN_W-1:0] level_mask;
+    input [1:0] level;
+    begin
+      case (level)
+        2'd0: level_mask = {PPN_W{1'b0}};
+        2'd1: level_mask = {{(PPN_W - IDX_W) {1'b0}}, {IDX_W{1'b1}}};
+        2'd2: level_mask = {{(PPN_W - 2 * IDX_W) {1'b0}}, {(2 * IDX_W) {1'b1}}};
+        default: level_mask = {{(PPN_W - 3 * IDX_W) {1'b0}}, {(3 * IDX_W) {1'b1}}};
+      endcase
+    end
+  endfunction
+
+  function automatic [PPN_W-1:0] join_ppn;
+    input [PPN_W-1:0] leaf;
+    input [PPN_W-1:0] low;
+    input [1:0] level;
+    begin
+      join_ppn = (leaf & ~level_mask(level)) | (low & level_mask(level));
+    end
+  endfunction
+
+  function automatic [IDX_W-1:0] page_index;
+    input [PPN_W-1:0] page;
+    input [1:0] level;
+    begin
+      case (level)
+        2'd0: page_index = page[0+:IDX_W];
+        2'd1: page_index = page[IDX_W+:IDX_W];
+        2'd2: page_index = page[2*IDX_W+:IDX_W];
+        default: page_index = page[3*IDX_W+:IDX_W];
+      endcase
+    end
+  endfunction
+
+  function automatic [PA_W-1:0] table_addr;
+    input [PPN_W-1:0] table_ppn;
+    input [PPN_W-1:0] page;
+    input [1:0] level;
+    begin
+      table_addr = {table_ppn, page_index(page, level), 3'b000};
+    end
+  endfunction
+
+  // The G-stage root is 16 KiB, so its index takes two more address bits
+  // and hgatp.PPN[1:0] (zero by the specification) is not used.
+  function automatic [PA_W-1:0] groot_addr;
+    input [PPN_W-1:0] root_ppn;
+    input [MODE_W-1:0] mode;
+    input [PA_W-1:0] gpa;
+    begin
+      if (mode == MODE_SV48) begin
+        groot_addr = {root_ppn[PPN_W-1:2], gpa[12+3*IDX_W+:ROOT_IDX_W], 3'b000};
+      end else begin
+        groot_addr = {root_ppn[PPN_W-1:2], gpa[12+2*IDX_W+:ROOT_IDX_W], 3'b000};
+      end
+    end
+  endfunction
+
+  function automatic gpa_wide;
+    input [MODE_W-1:0] mode;
+    input [PA_W-1:0] gpa;
+    begin
+      if (mode == MODE_SV48) begin
+        gpa_wide = |gpa[PA_W-1:50];
+      end else begin
+        gpa_wide = |gpa[PA_W-1:41];
+      end
+    end
+  endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic [1:0] top_level;
+    input [MODE_W-1:0] mode;
+    begin
+      top_level = (mode == MODE_SV48) ? LVL_TOP48 : LVL_TOP39;
+    end
+  endfunction
+
+  function automatic [SIZE_W-1:0] level_size;
+    input [1:0] level;
+    begin
+      level_size = (level == 2'd3) ? SIZE_1G : level;
+    end
+  endfunction
+
+  // per-walk state
+  reg [WALKS-1:0] wk_stale;
+  reg [WALKS-1:0] wk_rd_pend;
+  reg [WALKS-1:0] wk_self;
+  reg [WALKS-1:0] wk_fill_pend;
+
+  reg [PAGE_W-1:0] wk_page[0:WALKS-1];
+  reg [SLOT_W-1:0] wk_slot[0:WALKS-1];
+  reg [EPOCH_W-1:0] wk_epoch[0:WALKS-1];
+  reg [MODE_W-1:0] wk_s2_mode[0:WALKS-1];
+  reg [PPN_W-1:0] wk_s2_ppn[0:WALKS-1];
+  reg wk_has_s1[0:WALKS-1];
+  reg wk_gstep[0:WALKS-1];
+  reg wk_gfinal[0:WALKS-1];
+  reg [1:0] wk_s1_lvl[0:WALKS-1];
+  reg [1:0] wk_g_lvl[0:WALKS-1];
+  reg [PA_W-1:0] wk_gpa[0:WALKS-1];
+  reg wk_gor[0:WALKS-1];
+  reg [P1_WIDTH-1:0] wk_p1[0:WALKS-1];
+  reg [PA_W-1:0] wk_rd_addr[0:WALKS-1];
+  reg [RS_W-1:0] wk_res[0:WALKS-1];
+
+  // walk start
+  wire [KEY_W-1:0] start_key = ctx_key_all[fe_wst_slot*KEY_W+:KEY_W];
+  wire [MODE_W-1:0] start_s1_mode = start_key[KEY_S1MODE_LSB+:MODE_W];
+  wire [PPN_W-1:0] start_s1_ppn = start_key[KEY_S1PPN_LSB+:PPN_W];
+  wire [MODE_W-1:0] start_s2_mode = (HYP != 0) ? start_key[KEY_S2MODE_LSB+:MODE_W] : MODE_BARE;
+  wire [PPN_W-1:0] start_s2_ppn = start_key[KEY_S2PPN_LSB+:PPN_W];
+  wire start_has_s1 = (start_s1_mode != MODE_BARE);
+  wire start_has_g = (start_s2_mode != MODE_BARE);
+  wire [1:0] start_s1_top = top_level(start_s1_mode);
+  wire [1:0] start_g_top = top_level(start_s2_mode);
+  wire [PPN_W-1:0] start_page = {{(PPN_W - PAGE_W) {1'b0}}, fe_wst_page};
+  wire [PA_W-1:0] start_vs_addr = table_addr(start_s1_ppn, start_page, start_s1_top);
+  wire [PA_W-1:0] start_gpa = start_has_s1 ? start_vs_addr : {start_page, 12'h000};
+  wire start_self = start_has_s1 && start_has_g && gpa_wide(start_s2_mode, start_vs_addr);
+  wire start_rd = fe_wst_vld && !start_self;
+  wire [PA_W-1:0] start_rd_addr = start_has_g ? groot_addr(
+      start_s2_ppn, start_s2_mode, start_gpa
+  ) : start_vs_addr;
+
+  // check stage
+  reg chk_vld;
+  reg chk_self;
+  reg [WALK_W-1:0] chk_walk;
+  reg [PTE_W-1:0] chk_pte;
+  reg chk_err;
+
+  reg [WALK_W-1:0] self_walk;
+  always @(*) begin : find_self
+    integer walk;
+    self_walk = {WALK_W{1'b0}};
+    for (walk = WALKS - 1; walk >= 0; walk = walk - 1) begin
+      if (wk_self[walk]) begin
+        self_walk = walk[WALK_W-1:0];
+      end
+    end
+  end
+
+  // A walk whose VS root address is out of the guest-physical range needs no
+  // read. It takes the check stage in a cycle without an R beat.
+  wire self_take = !axi_rsp_vld && (|wk_self);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_vld  <= 1'b0;
+      chk_self <= 1'b0;
+    end else begin
+      chk_vld  <= axi_rsp_vld || self_take;
+      chk_self <= self_take;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (axi_rsp_vld) begin
+      chk_walk <= axi_rsp_walk;
+      chk_pte  <= axi_rsp_data;
+      chk_err  <= axi_rsp_err;
+    end else begin
+      chk_walk <= self_walk;
+    end
+  end
+
+  // walk under check
+  wire [PAGE_W-1:0] cur_page_short = wk_page[chk_walk];
+  wire [PPN_W-1:0] cur_page = {{(PPN_W - PAGE_W) {1'b0}}, cur_page_short};
+  wire [MODE_W-1:0] cur_s2_mode = wk_s2_mode[chk_walk];
+  wire [PPN_W-1:0] cur_s2_ppn = wk_s2_ppn[chk_walk];
+  wire cur_has_s1 = wk_has_s1[chk_walk];
+  wire cur_has_g = (HYP != 0) && (cur_s2_mode != MODE_BARE);
+  wire cur_gstep = wk_gstep[chk_walk];
+  wire cur_gfinal = wk_gfinal[chk_walk];
+  wire [1:0] cur_s1_lvl = wk_s1_lvl[chk_walk];
+  wire [1:0] cur_g_lvl = wk_g_lvl[chk_walk];
+  wire [PA_W-1:0] cur_gpa = wk_gpa[chk_walk];
+  wire [PPN_W-1:0] cur_gpa_ppn = cur_gpa[PA_W-1:12];
+  wire cur_gor = wk_gor[chk_walk];
+  wire [P1_WIDTH-1:0] cur_p1 = wk_p1[chk_walk];
+  wire cur_stale = wk_stale[chk_walk] || ctx_kill[wk_slot[chk_walk]];
+
+  // PTE checks
+  wire [PPN_W-1:0] pte_ppn = chk_pte[PTE_PPN_LSB+:PPN_W];
+  wire [1:0] pte_lvl = cur_gstep ? cur_g_lvl : cur_s1_lvl;
+  wire pte_leaf = chk_pte[PTE_READ] || chk_pte[PTE_EXEC];
+  wire pte_misaligned = |(pte_ppn & level_mask(pte_lvl));
+  wire pte_bad_any = !chk_pte[PTE_VALID] || (chk_pte[PTE_WRITE] && !chk_pte[PTE_READ]) ||
+      (|chk_pte[PTE_W-1:PTE_RSVD_LSB]);
+  wire pte_bad_table = !pte_leaf && (chk_pte[PTE_ACCESSED] || chk_pte[PTE_DIRTY] || chk_pte[PTE_USER] ||
+      (pte_lvl == 2'd0));
+  wire pte_bad_leaf = pte_leaf && (pte_misaligned || !chk_pte[PTE_ACCESSED] ||
+      (cur_gstep && !chk_pte[PTE_USER]));
+  wire pte_bad = pte_bad_any || pte_bad_table || pte_bad_leaf;
+
+  // next addresses
+  wire [1:0] next_lvl = pte_lvl - 1'b1;
+  wire [PA_W-1:0] vs_next_addr = table_addr(pte_ppn, cur_page, next_lvl);
+  wire vs_next_wide = gpa_wide(cur_s2_mode, vs_next_addr);
+  wire [PPN_W-1:0] vs_leaf_ppn = join_ppn(pte_ppn, cur_page, cur_s1_lvl);
+  wire [PA_W-1:0] vs_leaf_gpa = {vs_leaf_ppn, 12'h000};
+  wire vs_leaf_wide = gpa_wide(cur_s2_mode, vs_leaf_gpa);
+  wire [PA_W-1:0] g_next_addr = table_addr(pte_ppn, cur_gpa_ppn, next_lvl);
+  wire [PPN_W-1:0] g_leaf_ppn = join_ppn(pte_ppn, cur_gpa_ppn, cur_g_lvl);
+  wire [PA_W-1:0] g_leaf_addr = {g_leaf_ppn, cur_gpa[11:0]};
+  wire [P1_WIDTH-1:0] vs_leaf_p1 = {
+    chk_pte[PTE_DIRTY],
+    cur_gor || chk_pte[PTE_GLOBAL],
+    chk_pte[PTE_USER],
+    chk_pte[PTE_EXEC],
+    chk_pte[PTE_WRITE],
+    chk_pte[PTE_READ]
+  };
+  wire [P2_WIDTH-1:0] g_leaf_p2 = {
+    chk_pte[PTE_DIRTY], chk_pte[PTE_EXEC], chk_pte[PTE_WRITE], chk_pte[PTE_READ]
+  };
+  wire [1:0] s1_size_lvl = cur_has_s1 ? cur_s1_lvl : 2'd3;
+  wire [1:0] comb_lvl = (s1_size_lvl < cur_g_lvl) ? s1_size_lvl : cur_g_lvl;
+  wire [SIZE_W-1:0] comb_size = level_size(comb_lvl);
+  wire [SIZE_W-1:0] vs_leaf_size = level_size(cur_s1_lvl);
+  wire [1:0] cur_g_top = top_level(cur_s2_mode);
+  wire [PA_W-1:0] g_root_next = groot_addr(cur_s2_ppn, cur_s2_mode, vs_next_addr);
+  wire [PA_W-1:0] g_root_final = groot_addr(cur_s2_ppn, cur_s2_mode, vs_leaf_gpa);
+
+  // check-cycle decision
+  reg c_fin;
+  reg c_rd;
+  reg [PA_W-1:0] c_rd_addr;
+  reg c_retry;
+  reg [WST_W-1:0] c_s1_st;
+  reg [WST_W-1:0] c_s2_st;
+  reg c_impl;
+  reg [PA_W-1:0] c_res_gpa;
+  reg [SIZE_W-1:0] c_size;
+  reg [PPN_W-1:0] c_ppn;
+  reg [P1_WIDTH-1:0] c_p1;
+  reg [P2_WIDTH-1:0] c_p2;
+  reg [SF_W-1:0] c_sf;
+  reg c_gstep;
+  reg c_gfinal;
+  reg [1:0] c_s1_lvl;
+  reg [1:0] c_g_lvl;
+  reg [PA_W-1:0] c_gpa;
+  reg c_gor;
+  reg [P1_WIDTH-1:0] c_leaf_p1;
+
+  always @(*) begin
+    c_fin = 1'b0;
+    c_rd = 1'b0;
+    c_rd_addr = vs_next_addr;
+    c_retry = 1'b0;
+    c_s1_st = WST_OK;
+    c_s2_st = WST_OK;
+    c_impl = 1'b0;
+    c_res_gpa = cur_gpa;
+    c_size = SIZE_4K;
+    c_ppn = g_leaf_ppn;
+    c_p1 = cur_p1;
+    c_p2 = {P2_WIDTH{1'b0}};
+    c_sf = {cur_has_s1, cur_has_g};
+    c_gstep = cur_gstep;
+    c_gfinal = cur_gfinal;
+    c_s1_lvl = cur_s1_lvl;
+    c_g_lvl = cur_g_lvl;
+    c_gpa = cur_gpa;
+    c_gor = cur_gor;
+    c_leaf_p1 = cur_p1;
+
+    if (cur_stale) begin
+      c_fin   = 1'b1;
+      c_retry = 1'b1;
+    end else if (chk_self) begin
+      c_fin   = 1'b1;
+      c_s1_st = WST_GPF;
+      c_impl  = 1'b1;
+    end else if (chk_err) begin
+      c_fin = 1'b1;
+      if (cur_gstep && cur_gfinal) begin
+        c_s2_st = WST_AF;
+      end else begin
+        c_s1_st = WST_AF;
+      end
+    end else if (!cur_gstep) begin
+      // VS-stage or single-stage PTE
+      c_gor = cur_gor || chk_pte[PTE_GLOBAL];
+      if (pte_bad) begin
+        c_fin   = 1'b1;
+        c_s1_st = WST_PF;
+      end else if (!pte_leaf) begin
+        c_s1_lvl = next_lvl;
+        if (!cur_has_g) begin
+          c_rd = 1'b1;
+        end else if (vs_next_wide) begin
+          c_fin = 1'b1;
+          c_s1_st = WST_GPF;
+          c_impl = 1'b1;
+          c_res_gpa = vs_next_addr;
+        end else begin
+          c_rd = 1'b1;
+          c_rd_addr = g_root_next;
+          c_gstep = 1'b1;
+          c_gfinal = 1'b0;
+          c_g_lvl = cur_g_top;
+          c_gpa = vs_next_addr;
+        end
+      end else begin
+        c_leaf_p1 = vs_leaf_p1;
+        c_p1 = vs_leaf_p1;
+        c_res_gpa = vs_leaf_gpa;
+        if (!cur_has_g) begin
+          c_fin  = 1'b1;
+          c_ppn  = vs_leaf_ppn;
+          c_size = vs_leaf_size;
+        end else if (vs_leaf_wide) begin
+          c_fin   = 1'b1;
+          c_s2_st = WST_GPF;
+        end else begin
+          c_rd = 1'b1;
+          c_rd_addr = g_root_final;
+          c_gstep = 1'b1;
+          c_gfinal = 1'b1;
+          c_g_lvl = cur_g_top;
+          c_gpa = vs_leaf_gpa;
+        end
+      end
+    end else begin
+      // G-stage PTE, for a VS table address or for the final address
+      if (pte_bad) begin
+        c_fin = 1'b1;
+        if (cur_gfinal) begin
+          c_s2_st = WST_GPF;
+        end else begin
+          c_s1_st = WST_GPF;
+          c_impl  = 1'b1;
+        end
+      end else if (!pte_leaf) begin
+        c_rd = 1'b1;
+        c_rd_addr = g_next_addr;
+        c_g_lvl = next_lvl;
+      end else if (cur_gfinal) begin
+        c_fin  = 1'b1;
+        c_size = comb_size;
+        c_p2   = g_leaf_p2;
+      end else if (!chk_pte[PTE_READ]) begin
+        c_fin   = 1'b1;
+        c_s1_st = WST_GPF;
+        c_impl  = 1'b1;
+      end else begin
+        c_rd = 1'b1;
+        c_rd_addr = g_leaf_addr;
+        c_gstep = 1'b0;
+      end
+    end
+  end
+
+  wire c_ok = !c_retry && (c_s1_st == WST_OK) && (c_s2_st == WST_OK);
+  wire fin = chk_vld && c_fin;
+  wire fin_fill = fin && c_ok;
+  wire chk_rd = chk_vld && !c_fin && c_rd;
+
+  assign ptw_fin_vld = fin;
+  assign ptw_fin_walk = chk_walk;
+  assign ptw_fin_res[RS_RETRY_BIT] = c_retry;
+  assign ptw_fin_res[RS_S1ST_LSB+:WST_W] = c_s1_st;
+  assign ptw_fin_res[RS_S2ST_LSB+:WST_W] = c_s2_st;
+  assign ptw_fin_res[RS_IMPL_BIT] = c_impl;
+  assign ptw_fin_res[RS_GPA_LSB+:GPA_W] = {{(GPA_W - PA_W) {1'b0}}, c_res_gpa};
+  assign ptw_fin_res[RS_SIZE_LSB+:SIZE_W] = c_size;
+  assign ptw_fin_res[RS_TR_LSB+TR_PPN_LSB+:PPN_W] = c_ppn;
+  assign ptw_fin_res[RS_TR_LSB+TR_P1_LSB+:P1_WIDTH] = c_p1;
+  assign ptw_fin_res[RS_TR_LSB+TR_P2_LSB+:P2_WIDTH] = c_p2;
+  assign ptw_fin_res[RS_TR_LSB+TR_SF_LSB+:SF_W] = c_sf;
+
+  // read issue
+  // vt_axi takes one read a cycle. A start always goes first, so a walk of one
+  // read is never delayed. A later read that loses is held in its walk's
+  // register and goes ahead of other later reads, in round-robin order.
+  reg [WALK_W-1:0] rr_ptr;
+  reg [WALK_W-1:0] pend_walk;
+  reg [WALK_W-1:0] scan;
+  reg pend_found;
+
+  always @(*) begin : find_pend
+    integer walk;
+    pend_walk = {WALK_W{1'b0}};
+    pend_found = 1'b0;
+    scan = rr_ptr;
+    for (walk = 0; walk < WALKS; walk = walk + 1) begin
+      if (!pend_found && wk_rd_pend[scan]) begin
+        pend_found = 1'b1;
+        pend_walk  = scan;
+      end
+      scan = (scan == LAST_WALK) ? {WALK_W{1'b0}} : scan + 1'b1;
+    end
+  end
+
+  wire issue_start = start_rd;
+  wire issue_pend = !start_rd && pend_found;
+  wire issue_chk = !start_rd && !pend_found && chk_rd;
+
+  assign ptw_rd_vld = pend_found || chk_rd || start_rd;
+  assign ptw_rd_walk = issue_start ? fe_wst_walk : (issue_pend ? pend_walk : chk_walk);
+  assign ptw_rd_addr = issue_start ? start_rd_addr : (issue_pend ? wk_rd_addr[pend_walk] : c_rd_addr);
+
+  wire rd_taken = ptw_rd_vld && axi_rd_rdy;
+  wire defer_chk = chk_rd && !(issue_chk && rd_taken);
+  wire defer_start = start_rd && !(issue_start && rd_taken);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rr_ptr <= {WALK_W{1'b0}};
+    end else if (issue_pend && rd_taken) begin
+      rr_ptr <= (pend_walk == LAST_WALK) ? {WALK_W{1'b0}} : pend_walk + 1'b1;
+    end
+  end
+
+  // fill presentation
+  reg fill_lock;
+  reg [WALK_W-1:0] fill_lock_walk;
+  reg [WALK_W-1:0] fill_rr;
+  reg [WALK_W-1:0] fill_pick;
+  reg [WALK_W-1:0] fill_scan;
+  reg fill_found;
+
+  always @(*) begin : find_fill
+    integer walk;
+    fill_pick  = {WALK_W{1'b0}};
+    fill_found = 1'b0;
+    fill_scan  = fill_rr;
+    for (walk = 0; walk < WALKS; walk = walk + 1) begin
+      if (!fill_found && wk_fill_pend[fill_scan]) begin
+        fill_found = 1'b1;
+        fill_pick  = fill_scan;
+      end
+      fill_scan = (fill_scan == LAST_WALK) ? {WALK_W{1'b0}} : fill_scan + 1'b1;
+    end
+  end
+
+  wire [WALK_W-1:0] fill_walk = fill_lock ? fill_lock_walk : fill_pick;
+  wire [TR_W-1:0] fill_res_tr = wk_res[fill_walk][RS_TR_LSB+:TR_W];
+  wire [SIZE_W-1:0] fill_size = wk_res[fill_walk][RS_SIZE_LSB+:SIZE_W];
+  wire [PPN_W-1:0] fill_ppn = fill_res_tr[TR_PPN_LSB+:PPN_W];
+  wire [P1_WIDTH-1:0] fill_p1 = fill_res_tr[TR_P1_LSB+:P1_WIDTH];
+  wire [SF_W-1:0] fill_sf = fill_res_tr[TR_SF_LSB+:SF_W];
+  wire fill_kill = ctx_kill[wk_slot[fill_walk]];
+  wire fill_take = ptw_fill_vld && fill_rdy;
+
+  assign ptw_fill_vld = fill_lock || fill_found;
+  assign ptw_fill_walk = fill_walk;
+  assign ptw_fill_page = wk_page[fill_walk];
+  assign ptw_fill_size = fill_size;
+  assign ptw_fill_tr[TR_PPN_LSB+:PPN_W] = fill_ppn & ~level_mask(fill_size);
+  assign ptw_fill_tr[TR_PPN_LSB-1:0] = fill_res_tr[TR_PPN_LSB-1:0];
+  assign ptw_fill_slot = wk_slot[fill_walk];
+  assign ptw_fill_epoch = wk_epoch[fill_walk];
+  assign ptw_fill_glob = fill_p1[P1_G];
+  assign ptw_fill_splinter = fill_sf[SF_S1] && ({1'b0, fill_size} < {1'b0, wk_s1_lvl[fill_walk]});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_lock <= 1'b0;
+      fill_lock_walk <= {WALK_W{1'b0}};
+      fill_rr <= {WALK_W{1'b0}};
+    end else begin
+      fill_lock <= ptw_fill_vld && !fill_rdy && !fill_kill;
+      fill_lock_walk <= fill_walk;
+      if (fill_take) begin
+        fill_rr <= (fill_walk == LAST_WALK) ? {WALK_W{1'b0}} : fill_walk + 1'b1;
+      end
+    end
+  end
+
+  // walk control
+  reg [WALKS-1:0] filled;
+
+  always @(posedge clk or negedge rst_n) begin : walk_control
+    integer walk;
+    if (!rst_n) begin
+      wk_stale <= {WALKS{1'b0}};
+      wk_rd_pend <= {WALKS{1'b0}};
+      wk_self <= {WALKS{1'b0}};
+      wk_fill_pend <= {WALKS{1'b0}};
+      filled <= {WALKS{1'b0}};
+    end else begin
+      for (walk = 0; walk < WALKS; walk = walk + 1) begin
+        filled[walk] <= 1'b0;
+
+        // kill
+        if (ctx_kill[wk_slot[walk]]) begin
+          wk_stale[walk] <= 1'b1;
+          if (wk_fill_pend[walk] && !(fill_take && fill_walk == walk[WALK_W-1:0])) begin
+            wk_fill_pend[walk] <= 1'b0;
+            filled[walk] <= 1'b1;
+          end
+        end
+
+        // read issue
+        if (issue_pend && rd_taken && pend_walk == walk[WALK_W-1:0]) begin
+          wk_rd_pend[walk] <= 1'b0;
+        end
+        if (defer_chk && chk_walk == walk[WALK_W-1:0]) begin
+          wk_rd_pend[walk] <= 1'b1;
+        end
+        if (self_take && self_walk == walk[WALK_W-1:0]) begin
+          wk_self[walk] <= 1'b0;
+        end
+
+        // finish
+        if (fin && chk_walk == walk[WALK_W-1:0]) begin
+          if (fin_fill) begin
+            wk_fill_pend[walk] <= 1'b1;
+          end else begin
+            filled[walk] <= 1'b1;
+          end
+        end
+
+        // fill handshake and write
+        if (fill_take && fill_walk == walk[WALK_W-1:0]) begin
+          wk_fill_pend[walk] <= 1'b0;
+        end
+        if ((arr_fill_done && arr_fill_done_walk == walk[WALK_W-1:0]) ||
+            (spa_fill_done && spa_fill_done_walk == walk[WALK_W-1:0])) begin
+          filled[walk] <= 1'b1;
+        end
+
+        // start
+        if (fe_wst_vld && fe_wst_walk == walk[WALK_W-1:0]) begin
+          wk_stale[walk] <= ctx_kill[fe_wst_slot];
+          wk_rd_pend[walk] <= defer_start;
+          wk_self[walk] <= start_self;
+          wk_fill_pend[walk] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign ptw_filled = filled;
+
+  // walk data
+  always @(posedge clk) begin : walk_data
+    integer walk;
+    for (walk = 0; walk < WALKS; walk = walk + 1) begin
+      if (fe_wst_vld && fe_wst_walk == walk[WALK_W-1:0]) begin
+        wk_page[walk] <= fe_wst_page;
+        wk_slot[walk] <= fe_wst_slot;
+        wk_epoch[walk] <= fe_wst_epoch;
+        wk_s2_mode[walk] <= start_s2_mode;
+        wk_s2_ppn[walk] <= start_s2_ppn;
+        wk_has_s1[walk] <= start_has_s1;
+        wk_gstep[walk] <= start_has_g;
+        wk_gfinal[walk] <= !start_has_s1;
+        wk_s1_lvl[walk] <= start_has_s1 ? start_s1_top : LVL_TOP48;
+        wk_g_lvl[walk] <= start_g_top;
+        wk_gpa[walk] <= start_gpa;
+        wk_gor[walk] <= 1'b0;
+        wk_p1[walk] <= {P1_WIDTH{1'b0}};
+        wk_rd_addr[walk] <= start_rd_addr;
+      end
+      if (chk_vld && chk_walk == walk[WALK_W-1:0]) begin
+        wk_gstep[walk] <= c_gstep;
+        wk_gfinal[walk] <= c_gfinal;
+        wk_s1_lvl[walk] <= c_s1_lvl;
+        wk_g_lvl[walk] <= c_g_lvl;
+        wk_gpa[walk] <= c_gpa;
+        wk_gor[walk] <= c_gor;
+        wk_p1[walk] <= c_leaf_p1;
+        wk_rd_addr[walk] <= c_rd_addr;
+      end
+      if (fin && chk_walk == walk[WALK_W-1:0]) begin
+        wk_res[walk] <= ptw_fin_res;
+      end
+    end
+  end
+
+  genvar slice;
+  generate
+    for (slice = 0; slice < WALKS; slice = slice + 1) begin : g_res
+      assign ptw_res_all[slice*RS_W+:RS_W] = wk_res[slice];
+    end
+  endgenerate
+
+  // The walk caches are not built yet. Every walk starts at the root.
+  assign ptw_ws_l3 = {WS_W{1'b0}};
+
+  /* verilator lint_off UNUSEDSIGNAL */  // walk-cache lookup and G-stage TLB flush wait for the caches
+  wire unused_cache = fe_vld_l1 ^ (|fe_page_l1) ^ (|fe_slot_l1) ^ (|fe_wst_ws) ^ fnc_gfl_vld ^
+      fnc_gfl_all ^ (|fnc_gfl_vmid);
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  /* verilator lint_off UNUSEDSIGNAL */  // a result stays until the walk next finishes, so a free needs no action
+  wire unused_free = fe_wfree_vld ^ (|fe_wfree_walk);
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  /* verilator lint_off UNUSEDSIGNAL */  // the walk needs neither V, VMID nor ASID, and PTE bits 9:8 are free for software
+  wire unused_key = (|start_key) ^ (|chk_pte[9:8]);
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -1,0 +1,822 @@
+// Unit testbench for the nested walker and the AXI4 read master
+
+module tb_ptw;
+
+  import ptw_ref_pkg::*;
+
+  parameter int HYP = 1;
+  parameter int SEED = 1;
+
+  localparam int WALKS = 6;
+  localparam int SLOTS = 16;
+  localparam int WALK_W = 3;
+  localparam int SLOT_W = 4;
+  localparam int EPOCH_W = 4;
+  localparam int PAGE_W = 38;
+  localparam int PPN_W = 44;
+  localparam int PA_W = 56;
+  localparam int MODE_W = 2;
+  localparam int KEY_W = 1 + 14 + 16 + 2 + 44 + 2 + 44;
+  localparam int WS_W = 47;
+
+  // translation {ppn, s1 perm, s2 perm, stages}
+  localparam int TR_W = PPN_W + 6 + 4 + 2;
+  // result {retry, s1 status, s2 status, implicit, gpa, size, translation}
+  localparam int RS_W = 1 + 2 + 2 + 1 + 64 + 2 + TR_W;
+
+  // clock and reset
+  bit clk;
+  bit rst_n;
+  always #5 clk = !clk;
+
+  // walker ports
+  logic [WS_W-1:0] ptw_ws_l3;
+  logic [KEY_W*SLOTS-1:0] ctx_key_all;
+  logic [SLOTS-1:0] ctx_kill;
+  logic fe_wst_vld;
+  logic [WALK_W-1:0] fe_wst_walk;
+  logic [PAGE_W-1:0] fe_wst_page;
+  logic [SLOT_W-1:0] fe_wst_slot;
+  logic [EPOCH_W-1:0] fe_wst_epoch;
+  logic ptw_rd_vld;
+  logic [WALK_W-1:0] ptw_rd_walk;
+  logic [PA_W-1:0] ptw_rd_addr;
+  logic axi_rd_rdy;
+  logic axi_rsp_vld;
+  logic [WALK_W-1:0] axi_rsp_walk;
+  logic [63:0] axi_rsp_data;
+  logic axi_rsp_err;
+  logic ptw_fin_vld;
+  logic [WALK_W-1:0] ptw_fin_walk;
+  logic [RS_W-1:0] ptw_fin_res;
+  logic [RS_W*WALKS-1:0] ptw_res_all;
+  logic [WALKS-1:0] ptw_filled;
+  logic fe_wfree_vld;
+  logic [WALK_W-1:0] fe_wfree_walk;
+  logic ptw_fill_vld;
+  logic fill_rdy;
+  logic [WALK_W-1:0] ptw_fill_walk;
+  logic [PAGE_W-1:0] ptw_fill_page;
+  logic [1:0] ptw_fill_size;
+  logic [TR_W-1:0] ptw_fill_tr;
+  logic [SLOT_W-1:0] ptw_fill_slot;
+  logic [EPOCH_W-1:0] ptw_fill_epoch;
+  logic ptw_fill_glob;
+  logic ptw_fill_splinter;
+  logic arr_fill_done;
+  logic [WALK_W-1:0] arr_fill_done_walk;
+  logic spa_fill_done;
+  logic [WALK_W-1:0] spa_fill_done_walk;
+
+  // AXI
+  logic m_axi_arvalid;
+  logic m_axi_arready;
+  logic [WALK_W-1:0] m_axi_arid;
+  logic [PA_W-1:0] m_axi_araddr;
+  logic [7:0] m_axi_arlen;
+  logic [2:0] m_axi_arsize;
+  logic [1:0] m_axi_arburst;
+  logic m_axi_arlock;
+  logic [3:0] m_axi_arcache;
+  logic [2:0] m_axi_arprot;
+  logic m_axi_rvalid;
+  logic m_axi_rready;
+  logic [WALK_W-1:0] m_axi_rid;
+  logic [127:0] m_axi_rdata;
+  logic [1:0] m_axi_rresp;
+  logic m_axi_rlast;
+  logic axi_ev_read;
+
+  vt_ptw #(
+      .HYP(HYP)
+  ) u_ptw (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fe_vld_l1(1'b0),
+      .fe_page_l1('0),
+      .fe_slot_l1('0),
+      .ptw_ws_l3(ptw_ws_l3),
+      .ctx_key_all(ctx_key_all),
+      .ctx_kill(ctx_kill),
+      .fe_wst_vld(fe_wst_vld),
+      .fe_wst_walk(fe_wst_walk),
+      .fe_wst_page(fe_wst_page),
+      .fe_wst_slot(fe_wst_slot),
+      .fe_wst_epoch(fe_wst_epoch),
+      .fe_wst_ws('0),
+      .ptw_rd_vld(ptw_rd_vld),
+      .ptw_rd_walk(ptw_rd_walk),
+      .ptw_rd_addr(ptw_rd_addr),
+      .axi_rd_rdy(axi_rd_rdy),
+      .axi_rsp_vld(axi_rsp_vld),
+      .axi_rsp_walk(axi_rsp_walk),
+      .axi_rsp_data(axi_rsp_data),
+      .axi_rsp_err(axi_rsp_err),
+      .ptw_fin_vld(ptw_fin_vld),
+      .ptw_fin_walk(ptw_fin_walk),
+      .ptw_fin_res(ptw_fin_res),
+      .ptw_res_all(ptw_res_all),
+      .ptw_filled(ptw_filled),
+      .fe_wfree_vld(fe_wfree_vld),
+      .fe_wfree_walk(fe_wfree_walk),
+      .ptw_fill_vld(ptw_fill_vld),
+      .fill_rdy(fill_rdy),
+      .ptw_fill_walk(ptw_fill_walk),
+      .ptw_fill_page(ptw_fill_page),
+      .ptw_fill_size(ptw_fill_size),
+      .ptw_fill_tr(ptw_fill_tr),
+      .ptw_fill_slot(ptw_fill_slot),
+      .ptw_fill_epoch(ptw_fill_epoch),
+      .ptw_fill_glob(ptw_fill_glob),
+      .ptw_fill_splinter(ptw_fill_splinter),
+      .arr_fill_done(arr_fill_done),
+      .arr_fill_done_walk(arr_fill_done_walk),
+      .spa_fill_done(spa_fill_done),
+      .spa_fill_done_walk(spa_fill_done_walk),
+      .fnc_gfl_vld(1'b0),
+      .fnc_gfl_all(1'b0),
+      .fnc_gfl_vmid('0)
+  );
+
+  vt_axi #(
+      .HYP(HYP)
+  ) u_axi (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ptw_rd_vld(ptw_rd_vld),
+      .ptw_rd_walk(ptw_rd_walk),
+      .ptw_rd_addr(ptw_rd_addr),
+      .axi_rd_rdy(axi_rd_rdy),
+      .axi_rsp_vld(axi_rsp_vld),
+      .axi_rsp_walk(axi_rsp_walk),
+      .axi_rsp_data(axi_rsp_data),
+      .axi_rsp_err(axi_rsp_err),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_arid(m_axi_arid),
+      .m_axi_araddr(m_axi_araddr),
+      .m_axi_arlen(m_axi_arlen),
+      .m_axi_arsize(m_axi_arsize),
+      .m_axi_arburst(m_axi_arburst),
+      .m_axi_arlock(m_axi_arlock),
+      .m_axi_arcache(m_axi_arcache),
+      .m_axi_arprot(m_axi_arprot),
+      .m_axi_rvalid(m_axi_rvalid),
+      .m_axi_rready(m_axi_rready),
+      .m_axi_rid(m_axi_rid),
+      .m_axi_rdata(m_axi_rdata),
+      .m_axi_rresp(m_axi_rresp),
+      .m_axi_rlast(m_axi_rlast),
+      .axi_ev_read(axi_ev_read)
+  );
+
+  // test knobs
+  int ar_stall_pct;
+  int fill_stall_pct;
+  int kill_rate;
+  int start_pct;
+  bit traffic_on;
+
+  pt_memory mem;
+  longint cycle;
+  int errors;
+
+  task automatic fail(string msg);
+    errors++;
+    if (errors <= 20) $display("[%0d] ERROR: %s", cycle, msg);
+  endtask
+
+  // slot keys
+  int key_s1_mode[SLOTS];
+  ppn_t key_s1_root[SLOTS];
+  int key_s2_mode[SLOTS];
+  ppn_t key_s2_root[SLOTS];
+  bit [37:0] pages[SLOTS][$];
+  bit [EPOCH_W-1:0] epoch[SLOTS];
+
+  function automatic bit [37:0] canonical(int s1_mode, int s2_mode, bit [37:0] raw);
+    if (s1_mode == MODE_SV39) return {{11{raw[26]}}, raw[26:0]};
+    if (s1_mode == MODE_SV48) return {{2{raw[35]}}, raw[35:0]};
+    if (s2_mode == MODE_SV39) return {9'b0, raw[28:0]};
+    return raw;
+  endfunction
+
+  task automatic set_key(int slot, int s1_mode, int s2_mode, ppn_t s2_root);
+    bit [37:0] base;
+    bit [37:0] page;
+    key_s1_mode[slot] = s1_mode;
+    key_s2_mode[slot] = s2_mode;
+    key_s2_root[slot] = s2_root;
+    key_s1_root[slot] = mem.alloc_guest();
+    ctx_key_all[slot*KEY_W+:KEY_W] = {
+      1'(s2_mode != MODE_BARE),
+      14'(s2_mode != MODE_BARE ? slot : 0),
+      16'(slot),
+      2'(s1_mode),
+      key_s1_root[slot],
+      2'(s2_mode),
+      s2_root
+    };
+
+    // pages that share upper tables, plus a few far apart
+    pages[slot].delete();
+    base = {$urandom(), $urandom()};
+    for (int n = 0; n < 24; n++) begin
+      page = (n < 16) ? base + 38'($urandom_range(4095)) : {$urandom(), $urandom()};
+      pages[slot].push_back(canonical(s1_mode, s2_mode, page));
+    end
+  endtask
+
+  task automatic build_keys();
+    ppn_t root_a = mem.alloc_groot();
+    ppn_t root_b = mem.alloc_groot();
+    ctx_key_all = '0;
+    if (HYP == 0) begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        set_key(slot, slot % 2 ? MODE_SV48 : MODE_SV39, MODE_BARE, '0);
+      end
+      return;
+    end
+    set_key(0, MODE_SV39, MODE_BARE, '0);
+    set_key(1, MODE_SV48, MODE_BARE, '0);
+    set_key(2, MODE_SV39, MODE_SV39, root_a);
+    set_key(3, MODE_SV48, MODE_SV48, root_b);
+    set_key(4, MODE_SV39, MODE_SV48, root_b);
+    set_key(5, MODE_SV48, MODE_SV39, root_a);
+    set_key(6, MODE_BARE, MODE_SV39, root_a);
+    set_key(7, MODE_BARE, MODE_SV48, root_b);
+    set_key(8, MODE_SV39, MODE_BARE, '0);
+    set_key(9, MODE_SV48, MODE_BARE, '0);
+    set_key(10, MODE_SV39, MODE_SV39, root_a);
+    set_key(11, MODE_SV48, MODE_SV48, root_b);
+    set_key(12, MODE_SV48, MODE_SV48, root_b);
+    set_key(13, MODE_SV39, MODE_BARE, '0);
+    set_key(14, MODE_SV39, MODE_SV39, mem.alloc_groot());
+    set_key(15, MODE_SV48, MODE_SV48, mem.alloc_groot());
+
+    // V=1 keys 8 and 9 have hgatp Bare, and keys 10 and 12 a vsatp root just
+    // beyond the guest-physical range
+    ctx_key_all[8*KEY_W+KEY_W-1] = 1'b1;
+    ctx_key_all[9*KEY_W+KEY_W-1] = 1'b1;
+    ctx_key_all[10*KEY_W+46+29] = 1'b1;
+    key_s1_root[10][29] = 1'b1;
+    ctx_key_all[12*KEY_W+46+38] = 1'b1;
+    key_s1_root[12][38] = 1'b1;
+  endtask
+
+  // per-walk scoreboard
+  typedef enum {
+    W_IDLE,
+    W_RUN,
+    W_FILL,
+    W_WRITE,
+    W_DONE
+  } walk_phase_t;
+
+  walk_phase_t phase[WALKS];
+  walk_result_t expect_res[WALKS];
+  int walk_slot[WALKS];
+  bit [37:0] walk_page[WALKS];
+  bit [EPOCH_W-1:0] walk_epoch[WALKS];
+  bit killed[WALKS];
+  longint start_cycle[WALKS];
+  longint filled_due[WALKS];
+  longint free_due[WALKS];
+  bit [RS_W-1:0] held_res[WALKS];
+  int read_count[WALKS];
+  longint round_trips[WALKS];
+  int walks_done;
+  int walks_killed;
+
+  // overhead measurement
+  longint overhead_sum;
+  longint overhead_reads;
+  int overhead_max_per_read_x100;
+  int overhead_worst;
+  int overhead_worst_reads;
+  int worst_by_reads[25];
+  bit measure;
+
+  // coverage of walk kinds and outcomes
+  int covered[string];
+
+  function automatic string kind_name(int slot);
+    string s1 = key_s1_mode[slot] == MODE_SV48 ? "sv48" : key_s1_mode[slot] == MODE_SV39 ? "sv39" : "bare";
+    string s2 = key_s2_mode[slot] == MODE_SV48 ? "sv48x4" : key_s2_mode[slot] == MODE_SV39 ? "sv39x4" : "bare";
+    return {s1, "/", s2};
+  endfunction
+
+  function automatic bit ok(walk_result_t r);
+    return !r.retry && r.s1_status == ST_OK && r.s2_status == ST_OK;
+  endfunction
+
+  // compare only the fields that the status gives meaning to
+  function automatic string compare(walk_result_t e, bit [RS_W-1:0] got);
+    bit retry = got[RS_W-1];
+    int s1 = got[RS_W-2-:2];
+    int s2 = got[RS_W-4-:2];
+    bit implicit = got[RS_W-6];
+    bit [63:0] gpa = got[RS_W-7-:64];
+    int size = got[TR_W+1-:2];
+    ppn_t ppn = got[TR_W-1-:PPN_W];
+    bit [5:0] p1 = got[11:6];
+    bit [3:0] p2 = got[5:2];
+    bit [1:0] stages = got[1:0];
+    if (retry != e.retry) return $sformatf("retry %0d, expected %0d", retry, e.retry);
+    if (retry) return "";
+    if (s1 != e.s1_status) return $sformatf("s1 status %0d, expected %0d", s1, e.s1_status);
+    if (s1 == ST_GPF && (gpa != e.gpa || implicit != e.implicit))
+      return $sformatf("s1 GPF gpa %h/%0d, expected %h/%0d", gpa, implicit, e.gpa, e.implicit);
+    if (s1 != ST_OK) return "";
+    if (stages != e.stages) return $sformatf("stages %b, expected %b", stages, e.stages);
+    if (stages[1] && p1 != e.s1_perm) return $sformatf("s1 perm %b, expected %b", p1, e.s1_perm);
+    if (s2 != e.s2_status) return $sformatf("s2 status %0d, expected %0d", s2, e.s2_status);
+    if (s2 == ST_GPF && (gpa != e.gpa || implicit))
+      return $sformatf("s2 GPF gpa %h/%0d, expected %h/0", gpa, implicit, e.gpa);
+    if (s2 != ST_OK) return "";
+    if (ppn != e.ppn) return $sformatf("ppn %h, expected %h", ppn, e.ppn);
+    if (size != e.size) return $sformatf("size %0d, expected %0d", size, e.size);
+    if (stages[0] && p2 != e.s2_perm) return $sformatf("s2 perm %b, expected %b", p2, e.s2_perm);
+    return "";
+  endfunction
+
+  function automatic void note_cover(int slot, walk_result_t r, bit was_killed);
+    string kind = kind_name(slot);
+    if (was_killed) begin
+      covered["retry"]++;
+      return;
+    end
+    if (r.s1_status == ST_PF) covered["pf"]++;
+    if (r.s1_status == ST_GPF && r.reads.size() == 0) covered["gpf vsatp root"]++;
+    else if (r.s1_status == ST_GPF) covered["gpf implicit"]++;
+    if (r.s1_status == ST_AF) covered["af s1"]++;
+    if (r.s2_status == ST_GPF) covered["gpf final"]++;
+    if (r.s2_status == ST_AF) covered["af s2"]++;
+    if (!ok(r)) return;
+    covered[{"ok ", kind}]++;
+    if (r.stages[1]) covered[$sformatf("s1 leaf level %0d", r.s1_level)]++;
+    if (r.stages[0]) covered[$sformatf("g leaf level %0d", r.g_level)]++;
+    if (r.stages[1] && r.size < r.s1_level) covered["splinter"]++;
+    if (r.stages[1] && r.s1_perm[4]) covered["global"]++;
+    if (r.reads.size() == 24) covered["24 reads"]++;
+    if (r.reads.size() == 15) covered["15 reads"]++;
+  endfunction
+
+  // AXI memory: random ARREADY, 40 to 120 cycles, any order across IDs
+  typedef struct {
+    int id;
+    addr_t addr;
+    longint due;
+    longint issued;
+  } mem_read_t;
+  mem_read_t inflight[$];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inflight.delete();
+      m_axi_arready <= 1'b0;
+      m_axi_rvalid  <= 1'b0;
+      m_axi_rlast   <= 1'b0;
+    end else begin
+      int pick;
+      mem_read_t rd;
+      bit error;
+      bit [63:0] word;
+
+      if (m_axi_arvalid && m_axi_arready) begin
+        rd.id = m_axi_arid;
+        rd.addr = m_axi_araddr;
+        rd.due = cycle + $urandom_range(120, 40);
+        rd.issued = cycle;
+        inflight.push_back(rd);
+        if (m_axi_arprot != 3'b001 || m_axi_arcache != 4'b0011 || m_axi_arlock)
+          fail("AR attributes");
+        if (!mem.words.exists(m_axi_araddr))
+          fail($sformatf("read of an address the reference never read: %h", m_axi_araddr));
+      end
+      m_axi_arready <= ($urandom_range(99) >= ar_stall_pct);
+
+      // one beat a cycle, a random due read first
+      m_axi_rvalid  <= 1'b0;
+      pick = -1;
+      foreach (inflight[n]) begin
+        if (inflight[n].due <= cycle && (pick < 0 || $urandom_range(1))) pick = n;
+      end
+      if (pick >= 0) begin
+        rd = inflight[pick];
+        inflight.delete(pick);
+        word  = mem.words.exists(rd.addr) ? mem.words[rd.addr] : '0;
+        error = mem.resp.exists(rd.addr);
+        m_axi_rvalid <= 1'b1;
+        m_axi_rid <= 3'(rd.id);
+        m_axi_rdata <= rd.addr[3] ? {word, $urandom(), $urandom()} : {$urandom(), $urandom(), word};
+        m_axi_rresp <= error ? mem.resp[rd.addr] : 2'b00;
+        m_axi_rlast <= 1'b1;
+        round_trips[rd.id] += cycle + 1 - rd.issued;
+      end
+    end
+  end
+
+  // front end, fill port and kills
+  int fill_delay_walk[$];
+  longint fill_delay_due[$];
+
+  function automatic int free_walks();
+    int count = 0;
+    foreach (phase[w]) if (phase[w] == W_IDLE) count++;
+    return count;
+  endfunction
+
+  int max_running;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fe_wst_vld <= 1'b0;
+      fe_wfree_vld <= 1'b0;
+      ctx_kill <= '0;
+      fill_rdy <= 1'b0;
+      arr_fill_done <= 1'b0;
+      spa_fill_done <= 1'b0;
+      fill_delay_walk.delete();
+      fill_delay_due.delete();
+      foreach (phase[w]) begin
+        phase[w] = W_IDLE;
+        filled_due[w] = -1;
+      end
+    end else begin
+      int running;
+      string msg;
+      bit freeing;
+
+      // starts seen this cycle
+      if (fe_wst_vld) begin
+        phase[fe_wst_walk] = W_RUN;
+        start_cycle[fe_wst_walk] = cycle;
+        read_count[fe_wst_walk] = 0;
+        round_trips[fe_wst_walk] = 0;
+        killed[fe_wst_walk] = 0;
+      end
+
+      // kills
+      foreach (phase[w]) begin
+        if (phase[w] != W_IDLE && ctx_kill[walk_slot[w]]) killed[w] = 1;
+      end
+
+      // reads issued, checked against the reference order
+      if (ptw_rd_vld && axi_rd_rdy) begin
+        automatic int w = ptw_rd_walk;
+        if (phase[w] != W_RUN) fail($sformatf("read for walk %0d that is not running", w));
+        else if (read_count[w] >= expect_res[w].reads.size())
+          fail($sformatf("walk %0d: read %0d beyond the reference walk", w, read_count[w]));
+        else if (ptw_rd_addr != expect_res[w].reads[read_count[w]])
+          fail($sformatf(
+               "walk %0d read %0d at %h, expected %h",
+               w,
+               read_count[w],
+               ptw_rd_addr,
+               expect_res[w].reads[read_count[w]]
+               ));
+        read_count[w]++;
+      end
+
+      // finish
+      if (ptw_fin_vld) begin
+        automatic int w = ptw_fin_walk;
+        automatic walk_result_t e = expect_res[w];
+        if (phase[w] != W_RUN) fail($sformatf("finish of walk %0d that is not running", w));
+        if (killed[w]) begin
+          e.retry = 1;
+          walks_killed++;
+        end else if (read_count[w] != e.reads.size()) begin
+          fail($sformatf("walk %0d made %0d reads, expected %0d", w, read_count[w], e.reads.size()
+               ));
+        end
+        msg = compare(e, ptw_fin_res);
+        if (msg != "")
+          fail($sformatf(
+               "walk %0d slot %0d (%s) page %h: %s",
+               w,
+               walk_slot[w],
+               kind_name(
+                   walk_slot[w]
+               ),
+               walk_page[w],
+               msg
+               ));
+        note_cover(walk_slot[w], e, killed[w]);
+        held_res[w] = ptw_fin_res;
+        walks_done++;
+        if (ok(e)) begin
+          phase[w] = W_FILL;
+          filled_due[w] = -1;
+        end else begin
+          phase[w] = W_DONE;
+          filled_due[w] = cycle + 1;
+        end
+        if (measure && !killed[w] && e.reads.size() > 0) begin
+          automatic longint over = cycle - start_cycle[w] - round_trips[w];
+          automatic int per_read_x100 = int'(over * 100 / e.reads.size());
+          if (over > worst_by_reads[e.reads.size()]) worst_by_reads[e.reads.size()] = int'(over);
+          overhead_sum += over;
+          overhead_reads += e.reads.size();
+          if (per_read_x100 > overhead_max_per_read_x100) begin
+            overhead_max_per_read_x100 = per_read_x100;
+            overhead_worst = int'(over);
+            overhead_worst_reads = e.reads.size();
+          end
+          // the response unit registers the walk lane, which takes one more
+          // cycle of the 3-per-read target
+          if (over > 3 * e.reads.size() - 1)
+            fail($sformatf("walk %0d overhead %0d cycles over %0d reads", w, over, e.reads.size()));
+        end
+      end
+
+      // fill handshake
+      if (ptw_fill_vld && fill_rdy) begin
+        automatic int w = ptw_fill_walk;
+        automatic walk_result_t e = expect_res[w];
+        automatic ppn_t base = e.ppn & ~((ppn_t'(1) << (9 * e.size)) - 1);
+        automatic bit [TR_W-1:0] tr = {base, e.s1_perm, e.s2_perm, e.stages};
+        if (phase[w] != W_FILL) fail($sformatf("fill for walk %0d in phase %0d", w, phase[w]));
+        else if (ptw_fill_page != walk_page[w] || ptw_fill_size != 2'(e.size) || ptw_fill_tr != tr ||
+                 ptw_fill_slot != 4'(walk_slot[w]) || ptw_fill_epoch != walk_epoch[w] ||
+                 ptw_fill_glob != (e.stages[1] && e.s1_perm[4]) ||
+                 ptw_fill_splinter != (e.stages[1] && e.size < e.s1_level))
+          fail($sformatf(
+               "walk %0d fill page %h size %0d tr %h glob %0d splinter %0d, expected %h %0d %h %0d %0d",
+               w,
+               ptw_fill_page,
+               ptw_fill_size,
+               ptw_fill_tr,
+               ptw_fill_glob,
+               ptw_fill_splinter,
+               walk_page[w],
+               e.size,
+               tr,
+               e.stages[1] && e.s1_perm[4],
+               e.stages[1] && e.size < e.s1_level
+               ));
+        phase[w] = W_WRITE;
+        fill_delay_walk.push_back(w);
+        fill_delay_due.push_back(cycle + $urandom_range(8, 1));
+        covered[ptw_fill_size==0?"fill 4k" : "fill super"]++;
+      end else if (ptw_fill_vld && ctx_kill[ptw_fill_slot]) begin
+        covered["fill cancelled"]++;
+      end
+
+      // a pending fill is cancelled by a kill
+      foreach (phase[w]) begin
+        if (phase[w] == W_FILL && ctx_kill[walk_slot[w]] &&
+            !(ptw_fill_vld && fill_rdy && ptw_fill_walk == w)) begin
+          phase[w] = W_DONE;
+          filled_due[w] = cycle + 1;
+        end
+      end
+
+      // fill writes
+      if (arr_fill_done) begin
+        phase[arr_fill_done_walk] = W_DONE;
+        filled_due[arr_fill_done_walk] = cycle + 1;
+      end
+      if (spa_fill_done) begin
+        phase[spa_fill_done_walk] = W_DONE;
+        filled_due[spa_fill_done_walk] = cycle + 1;
+      end
+
+      // filled pulses and held results
+      foreach (phase[w]) begin
+        if (ptw_filled[w] && filled_due[w] != cycle)
+          fail($sformatf("walk %0d filled pulse at %0d, expected %0d", w, cycle, filled_due[w]));
+        if (!ptw_filled[w] && filled_due[w] == cycle)
+          fail($sformatf("walk %0d filled pulse missing", w));
+        if (ptw_filled[w]) begin
+          filled_due[w] = -1;
+          free_due[w]   = cycle + 3 + $urandom_range(6);
+        end
+        if ((phase[w] == W_FILL || phase[w] == W_WRITE || phase[w] == W_DONE) &&
+            !(ptw_fin_vld && ptw_fin_walk == w) && ptw_res_all[w*RS_W+:RS_W] != held_res[w])
+          fail($sformatf("walk %0d held result changed", w));
+      end
+
+      // drive the next cycle
+      fe_wst_vld <= 1'b0;
+      fe_wfree_vld <= 1'b0;
+      arr_fill_done <= 1'b0;
+      spa_fill_done <= 1'b0;
+      ctx_kill <= '0;
+      fill_rdy <= ($urandom_range(99) >= fill_stall_pct);
+
+      if (fe_wfree_vld) phase[fe_wfree_walk] = W_IDLE;
+      freeing = 0;
+      foreach (phase[w]) begin
+        if (phase[w] == W_DONE && filled_due[w] < 0 && free_due[w] <= cycle && !freeing) begin
+          freeing = 1;
+          fe_wfree_vld  <= 1'b1;
+          fe_wfree_walk <= 3'(w);
+          free_due[w] = 1 << 30;
+        end
+      end
+
+      if (fill_delay_walk.size() > 0 && fill_delay_due[0] <= cycle) begin
+        automatic int w = fill_delay_walk.pop_front();
+        void'(fill_delay_due.pop_front());
+        if (expect_res[w].size == 0) begin
+          arr_fill_done <= 1'b1;
+          arr_fill_done_walk <= 3'(w);
+        end else begin
+          spa_fill_done <= 1'b1;
+          spa_fill_done_walk <= 3'(w);
+        end
+      end
+
+      if (kill_rate > 0 && $urandom_range(999) < kill_rate) begin
+        automatic int slot = $urandom_range(SLOTS - 1);
+        ctx_kill[slot] <= 1'b1;
+        epoch[slot] = epoch[slot] + 1;
+      end else if (kill_rate > 0 && ptw_fill_vld && $urandom_range(99) < 10) begin
+        ctx_kill[ptw_fill_slot] <= 1'b1;
+        epoch[ptw_fill_slot] = epoch[ptw_fill_slot] + 1;
+      end
+
+      if (traffic_on && $urandom_range(99) < start_pct) begin
+        automatic int candidates[$];
+        foreach (phase[w]) if (phase[w] == W_IDLE) candidates.push_back(w);
+        if (candidates.size() > 0) begin
+          automatic int w = candidates[$urandom_range(candidates.size()-1)];
+          automatic int slot = $urandom_range(SLOTS - 1);
+          automatic bit [37:0] page = pages[slot][$urandom_range(pages[slot].size()-1)];
+          expect_res[w] = walk(mem, key_s1_mode[slot], key_s1_root[slot], key_s2_mode[slot],
+                               key_s2_root[slot], page);
+          walk_slot[w] = slot;
+          walk_page[w] = page;
+          walk_epoch[w] = epoch[slot];
+          phase[w] = W_RUN;
+          fe_wst_vld   <= 1'b1;
+          fe_wst_walk  <= 3'(w);
+          fe_wst_page  <= page;
+          fe_wst_slot  <= 4'(slot);
+          fe_wst_epoch <= epoch[slot];
+
+          // now and then the slot dies in the start cycle itself
+          if (kill_rate > 0 && $urandom_range(99) < 5) begin
+            ctx_kill[slot] <= 1'b1;
+            epoch[slot] = epoch[slot] + 1;
+          end
+        end
+      end
+
+      running = 0;
+      foreach (phase[w]) if (phase[w] == W_RUN) running++;
+      if (running > max_running) max_running = running;
+    end
+  end
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // test sequence
+  int passed;
+  int failed;
+
+  task automatic run_walks(int count, int limit);
+    int target = walks_done + count;
+    longint stop = cycle + limit;
+    traffic_on = 1;
+    while (walks_done < target && cycle < stop) @(posedge clk);
+    traffic_on = 0;
+    while (free_walks() < WALKS && cycle < stop + 2000) @(posedge clk);
+    if (cycle >= stop) fail("timeout");
+  endtask
+
+  task automatic finish_test(string name, int errors_before);
+    if (errors == errors_before) begin
+      passed++;
+      $display("PASS %s", name);
+    end else begin
+      failed++;
+      $display("FAIL %s (%0d errors)", name, errors - errors_before);
+    end
+  endtask
+
+  task automatic reset_block(int cycles);
+    @(negedge clk);
+    rst_n = 0;
+    repeat (cycles) @(negedge clk);
+    rst_n = 1;
+  endtask
+
+  initial begin
+    int first_error;
+    int seed = SEED;
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(seed));
+    $display("seed %0d", seed);
+    mem = new();
+    build_keys();
+    start_pct = 50;
+    ar_stall_pct = 30;
+    fill_stall_pct = 40;
+    kill_rate = 0;
+    reset_block(3);
+
+    // random walks of every kind with backpressure and errors
+    first_error = errors;
+    repeat (6) begin
+      build_keys();
+      run_walks(500, 100000);
+    end
+    $display("random: %0d walks, at most %0d running at once", walks_done, max_running);
+    if (max_running < WALKS) fail("never six walks at once");
+    finish_test("random walks with backpressure and errors", first_error);
+
+    // kills in flight
+    first_error = errors;
+    kill_rate   = 20;
+    repeat (3) begin
+      build_keys();
+      run_walks(1000, 200000);
+    end
+    kill_rate = 0;
+    $display("kills: %0d walks killed", walks_killed);
+    finish_test("kills in flight", first_error);
+
+    // reset in mid-traffic, then a start in the first cycle after it
+    first_error = errors;
+    traffic_on  = 1;
+    repeat (300) @(posedge clk);
+    start_pct = 100;
+    reset_block(4);
+    @(posedge clk);
+    #1;
+    if (!fe_wst_vld) fail("no start in the first cycle after reset");
+    start_pct = 50;
+    run_walks(500, 100000);
+    finish_test("reset in traffic", first_error);
+
+    // walker overhead with ARREADY high
+    first_error = errors;
+    ar_stall_pct = 0;
+    mem.error_rate = 0;
+    start_pct = 100;
+    measure = 1;
+    run_walks(3000, 400000);
+    measure = 0;
+    $display("overhead: %0d cycles over %0d reads, %0.2f per read, worst %0d cycles over %0d reads",
+             overhead_sum, overhead_reads, real'(overhead_sum) / real'(overhead_reads),
+             overhead_worst, overhead_worst_reads);
+    foreach (worst_by_reads[n]) begin
+      if (worst_by_reads[n] > 0)
+        $display("  %2d reads: worst overhead %0d cycles", n, worst_by_reads[n]);
+    end
+    finish_test("walker overhead with the lane register within 3 cycles per read", first_error);
+
+    // coverage of kinds and outcomes
+    first_error = errors;
+    foreach (covered[name]) $display("  cover %-20s %0d", name, covered[name]);
+    begin
+      string need[$] = '{
+          "ok sv39/bare",
+          "ok sv48/bare",
+          "pf",
+          "af s1",
+          "retry",
+          "s1 leaf level 0",
+          "s1 leaf level 1",
+          "s1 leaf level 2",
+          "s1 leaf level 3",
+          "fill 4k",
+          "fill super",
+          "fill cancelled"
+      };
+      if (HYP != 0)
+        need = {
+          need,
+          '{
+              "ok sv39/sv39x4",
+              "ok sv48/sv48x4",
+              "ok sv39/sv48x4",
+              "ok sv48/sv39x4",
+              "ok bare/sv39x4",
+              "ok bare/sv48x4",
+              "gpf implicit",
+              "gpf final",
+              "gpf vsatp root",
+              "af s2",
+              "g leaf level 0",
+              "g leaf level 1",
+              "g leaf level 2",
+              "g leaf level 3",
+              "splinter",
+              "global",
+              "15 reads"
+          }
+        };
+      foreach (need[n]) if (!covered.exists(need[n])) fail({"not covered: ", need[n]});
+    end
+    finish_test("coverage of walk kinds and outcomes", first_error);
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "walker unit test failed");
+    $finish;
+  end
+
+endmodule

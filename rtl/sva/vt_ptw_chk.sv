@@ -1,0 +1,321 @@
+// Bound checker for the nested walker
+
+module vt_ptw_chk (
+    clk,
+    rst_n,
+    fe_vld_l1,
+    fe_page_l1,
+    fe_slot_l1,
+    ptw_ws_l3,
+    ctx_key_all,
+    ctx_kill,
+    fe_wst_vld,
+    fe_wst_walk,
+    fe_wst_page,
+    fe_wst_slot,
+    fe_wst_epoch,
+    fe_wst_ws,
+    ptw_rd_vld,
+    ptw_rd_walk,
+    ptw_rd_addr,
+    axi_rd_rdy,
+    axi_rsp_vld,
+    axi_rsp_walk,
+    axi_rsp_data,
+    axi_rsp_err,
+    ptw_fin_vld,
+    ptw_fin_walk,
+    ptw_fin_res,
+    ptw_res_all,
+    ptw_filled,
+    fe_wfree_vld,
+    fe_wfree_walk,
+    ptw_fill_vld,
+    fill_rdy,
+    ptw_fill_walk,
+    ptw_fill_page,
+    ptw_fill_size,
+    ptw_fill_tr,
+    ptw_fill_slot,
+    ptw_fill_epoch,
+    ptw_fill_glob,
+    ptw_fill_splinter,
+    arr_fill_done,
+    arr_fill_done_walk,
+    spa_fill_done,
+    spa_fill_done_walk,
+    fnc_gfl_vld,
+    fnc_gfl_all,
+    fnc_gfl_vmid
+);
+
+  `include "vt_defs.vh"
+
+  // clock and reset
+  input clk;
+  input rst_n;
+
+  // walk-cache lookup
+  input fe_vld_l1;
+  input [PAGE_W-1:0] fe_page_l1;
+  input [SLOT_W-1:0] fe_slot_l1;
+  input [WS_W-1:0] ptw_ws_l3;
+
+  // slot state
+  input [KEY_W*SLOTS-1:0] ctx_key_all;
+  input [SLOTS-1:0] ctx_kill;
+
+  // walk start
+  input fe_wst_vld;
+  input [WALK_W-1:0] fe_wst_walk;
+  input [PAGE_W-1:0] fe_wst_page;
+  input [SLOT_W-1:0] fe_wst_slot;
+  input [EPOCH_W-1:0] fe_wst_epoch;
+  input [WS_W-1:0] fe_wst_ws;
+
+  // memory reads
+  input ptw_rd_vld;
+  input [WALK_W-1:0] ptw_rd_walk;
+  input [PA_W-1:0] ptw_rd_addr;
+  input axi_rd_rdy;
+  input axi_rsp_vld;
+  input [WALK_W-1:0] axi_rsp_walk;
+  input [PTE_W-1:0] axi_rsp_data;
+  input axi_rsp_err;
+
+  // walk end
+  input ptw_fin_vld;
+  input [WALK_W-1:0] ptw_fin_walk;
+  input [RS_W-1:0] ptw_fin_res;
+  input [RS_W*WALKS-1:0] ptw_res_all;
+  input [WALKS-1:0] ptw_filled;
+  input fe_wfree_vld;
+  input [WALK_W-1:0] fe_wfree_walk;
+
+  // fill
+  input ptw_fill_vld;
+  input fill_rdy;
+  input [WALK_W-1:0] ptw_fill_walk;
+  input [PAGE_W-1:0] ptw_fill_page;
+  input [SIZE_W-1:0] ptw_fill_size;
+  input [TR_W-1:0] ptw_fill_tr;
+  input [SLOT_W-1:0] ptw_fill_slot;
+  input [EPOCH_W-1:0] ptw_fill_epoch;
+  input ptw_fill_glob;
+  input ptw_fill_splinter;
+  input arr_fill_done;
+  input [WALK_W-1:0] arr_fill_done_walk;
+  input spa_fill_done;
+  input [WALK_W-1:0] spa_fill_done_walk;
+
+  // G-stage TLB flush
+  input fnc_gfl_vld;
+  input fnc_gfl_all;
+  input [VMID_W-1:0] fnc_gfl_vmid;
+
+  localparam MAX_READS = 24;
+  localparam CNT_W = 5;
+
+  // walk bookkeeping
+  reg [WALKS-1:0] busy;
+  reg [WALKS-1:0] running;
+  reg [WALKS-1:0] wait_filled;
+  reg [WALKS-1:0] fill_owed;
+  reg [WALKS-1:0] outstanding;
+  reg [CNT_W-1:0] reads[0:WALKS-1];
+  reg [CNT_W-1:0] bound[0:WALKS-1];
+
+  wire rd_taken = ptw_rd_vld && axi_rd_rdy;
+
+  wire [KEY_W-1:0] start_key = ctx_key_all[fe_wst_slot*KEY_W+:KEY_W];
+  wire [MODE_W-1:0] start_s1_mode = start_key[KEY_S1MODE_LSB+:MODE_W];
+  wire [MODE_W-1:0] start_s2_mode = (HYP != 0) ? start_key[KEY_S2MODE_LSB+:MODE_W] : MODE_BARE;
+  wire [CNT_W-1:0] s1_levels = (start_s1_mode == MODE_SV48) ? 5'd4 :
+      (start_s1_mode == MODE_SV39) ? 5'd3 : 5'd0;
+  wire [CNT_W-1:0] g_levels = (start_s2_mode == MODE_SV48) ? 5'd4 :
+      (start_s2_mode == MODE_SV39) ? 5'd3 : 5'd0;
+  wire [CNT_W-1:0] start_bound = (s1_levels != 0 && g_levels != 0) ?
+      (s1_levels * (g_levels + 5'd1) + g_levels) : (s1_levels + g_levels);
+
+  // a walk's first read leaves in its start cycle
+  wire rd_starting = fe_wst_vld && fe_wst_walk == ptw_rd_walk;
+  wire [CNT_W-1:0] rd_count = rd_starting ? 5'd0 : reads[ptw_rd_walk];
+  wire [CNT_W-1:0] rd_bound = rd_starting ? start_bound : bound[ptw_rd_walk];
+
+  integer walk;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy <= '0;
+      running <= '0;
+      wait_filled <= '0;
+      fill_owed <= '0;
+      outstanding <= '0;
+      for (walk = 0; walk < WALKS; walk = walk + 1) begin
+        reads[walk] <= '0;
+        bound[walk] <= '0;
+      end
+    end else begin
+      for (walk = 0; walk < WALKS; walk = walk + 1) begin
+        if (rd_taken && ptw_rd_walk == walk) begin
+          outstanding[walk] <= 1'b1;
+          reads[walk] <= reads[walk] + 1'b1;
+        end
+        if (axi_rsp_vld && axi_rsp_walk == walk) begin
+          outstanding[walk] <= 1'b0;
+        end
+        if (ptw_fin_vld && ptw_fin_walk == walk) begin
+          running[walk] <= 1'b0;
+          wait_filled[walk] <= 1'b1;
+          fill_owed[walk] <= ptw_fin_res[RS_S1ST_LSB+:WST_W] == WST_OK &&
+              ptw_fin_res[RS_S2ST_LSB+:WST_W] == WST_OK && !ptw_fin_res[RS_RETRY_BIT];
+        end
+        if (ptw_fill_vld && fill_rdy && ptw_fill_walk == walk) begin
+          fill_owed[walk] <= 1'b0;
+        end
+        if (ptw_filled[walk]) begin
+          wait_filled[walk] <= 1'b0;
+          fill_owed[walk]   <= 1'b0;
+        end
+        if (fe_wfree_vld && fe_wfree_walk == walk) begin
+          busy[walk] <= 1'b0;
+        end
+        if (fe_wst_vld && fe_wst_walk == walk) begin
+          busy[walk] <= 1'b1;
+          running[walk] <= 1'b1;
+          reads[walk] <= (rd_taken && ptw_rd_walk == walk) ? 5'd1 : 5'd0;
+          bound[walk] <= start_bound;
+        end
+      end
+    end
+  end
+
+  // read bound, also as one expression for the formal flow
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (walk = 0; walk < WALKS; walk = walk + 1) begin
+        a_read_bound : assert (reads[walk] <= bound[walk] && bound[walk] <= MAX_READS);
+      end
+    end
+  end
+
+  // every walk finishes or faults within its bound
+  p_walk_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_taken |-> rd_count < rd_bound);
+
+  // one read in flight per walk, only for a running walk
+  p_one_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_taken |-> !outstanding[ptw_rd_walk] && (running[ptw_rd_walk] || rd_starting));
+  p_rsp_owed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      axi_rsp_vld |-> outstanding[axi_rsp_walk] && running[axi_rsp_walk]);
+
+  // start, finish and free
+  p_start_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fe_wst_vld |-> !busy[fe_wst_walk] || (fe_wfree_vld && fe_wfree_walk == fe_wst_walk));
+  p_fin_running :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ptw_fin_vld |-> running[ptw_fin_walk] && !outstanding[ptw_fin_walk]);
+  p_free_filled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fe_wfree_vld |-> busy[fe_wfree_walk] && !running[fe_wfree_walk] && !wait_filled[fe_wfree_walk]);
+
+  // one filled pulse per finished walk
+  p_filled_once :
+  assert property (@(posedge clk) disable iff (!rst_n) (ptw_filled & ~wait_filled) == '0);
+
+  // fill handshake
+  p_fill_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) ptw_fill_vld |-> fill_owed[ptw_fill_walk]);
+  p_fill_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ptw_fill_vld && !fill_rdy && !ctx_kill[ptw_fill_slot] |=> ptw_fill_vld &&
+      $stable(
+      ptw_fill_walk
+  ) && $stable(
+      ptw_fill_page
+  ) && $stable(
+      ptw_fill_size
+  ) && $stable(
+      ptw_fill_tr
+  ) && $stable(
+      ptw_fill_slot
+  ) && $stable(
+      ptw_fill_epoch
+  ) && $stable(
+      ptw_fill_glob
+  ) && $stable(
+      ptw_fill_splinter
+  ));
+  p_fill_size :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ptw_fill_vld |-> ptw_fill_size == SIZE_4K || ptw_fill_size == SIZE_2M ||
+      ptw_fill_size == SIZE_1G);
+
+  // the walk caches are not built, so every walk starts at the root
+  p_ws_root :
+  assert property (@(posedge clk) disable iff (!rst_n) !ptw_ws_l3[WS_HIT_BIT]);
+
+endmodule
+
+bind vt_ptw vt_ptw_chk #(
+    .DEDUP(DEDUP),
+    .HYP(HYP),
+    .SETS(SETS),
+    .WAYS(WAYS),
+    .SP_ENTRIES(SP_ENTRIES),
+    .SLOTS(SLOTS),
+    .WALKS(WALKS),
+    .GTLB_ENTRIES(GTLB_ENTRIES),
+    .NLC_ENTRIES(NLC_ENTRIES),
+    .ID_W(ID_W)
+) u_vt_ptw_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .fe_vld_l1(fe_vld_l1),
+    .fe_page_l1(fe_page_l1),
+    .fe_slot_l1(fe_slot_l1),
+    .ptw_ws_l3(ptw_ws_l3),
+    .ctx_key_all(ctx_key_all),
+    .ctx_kill(ctx_kill),
+    .fe_wst_vld(fe_wst_vld),
+    .fe_wst_walk(fe_wst_walk),
+    .fe_wst_page(fe_wst_page),
+    .fe_wst_slot(fe_wst_slot),
+    .fe_wst_epoch(fe_wst_epoch),
+    .fe_wst_ws(fe_wst_ws),
+    .ptw_rd_vld(ptw_rd_vld),
+    .ptw_rd_walk(ptw_rd_walk),
+    .ptw_rd_addr(ptw_rd_addr),
+    .axi_rd_rdy(axi_rd_rdy),
+    .axi_rsp_vld(axi_rsp_vld),
+    .axi_rsp_walk(axi_rsp_walk),
+    .axi_rsp_data(axi_rsp_data),
+    .axi_rsp_err(axi_rsp_err),
+    .ptw_fin_vld(ptw_fin_vld),
+    .ptw_fin_walk(ptw_fin_walk),
+    .ptw_fin_res(ptw_fin_res),
+    .ptw_res_all(ptw_res_all),
+    .ptw_filled(ptw_filled),
+    .fe_wfree_vld(fe_wfree_vld),
+    .fe_wfree_walk(fe_wfree_walk),
+    .ptw_fill_vld(ptw_fill_vld),
+    .fill_rdy(fill_rdy),
+    .ptw_fill_walk(ptw_fill_walk),
+    .ptw_fill_page(ptw_fill_page),
+    .ptw_fill_size(ptw_fill_size),
+    .ptw_fill_tr(ptw_fill_tr),
+    .ptw_fill_slot(ptw_fill_slot),
+    .ptw_fill_epoch(ptw_fill_epoch),
+    .ptw_fill_glob(ptw_fill_glob),
+    .ptw_fill_splinter(ptw_fill_splinter),
+    .arr_fill_done(arr_fill_done),
+    .arr_fill_done_walk(arr_fill_done_walk),
+    .spa_fill_done(spa_fill_done),
+    .spa_fill_done_walk(spa_fill_done_walk),
+    .fnc_gfl_vld(fnc_gfl_vld),
+    .fnc_gfl_all(fnc_gfl_all),
+    .fnc_gfl_vmid(fnc_gfl_vmid)
+);

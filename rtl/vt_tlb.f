@@ -7,6 +7,7 @@ ${VT_ROOT}/rtl/vt_arr.v
 ${VT_ROOT}/rtl/vt_spa.v
 ${VT_ROOT}/rtl/vt_ptw.v
 ${VT_ROOT}/rtl/vt_axi.v
+${VT_ROOT}/rtl/vt_perm.v
 ${VT_ROOT}/rtl/vt_rsp.v
 ${VT_ROOT}/rtl/vt_fnc.v
 ${VT_ROOT}/rtl/vt_tlb.v

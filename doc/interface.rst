@@ -216,7 +216,9 @@ while the request waited, and when no slot could be had for the context.
 
 The hit lane answers three cycles after the request is accepted. It carries
 hits (OK, or a first-stage permission fault), identity answers, address-range
-faults and RETRY for a context that could get no slot. Every other answer
+faults and RETRY for a context that could get no slot. The first of these
+that applies decides the answer: identity, address-range fault, no slot, and
+then the lookup result. A context with neither stage takes no slot. Every other answer
 (the outcome of a walk, RETRY for a request whose context was retired) comes on
 the walk lane, at most one per port per cycle, in no fixed order between
 requests.
@@ -331,6 +333,18 @@ guest-page faults), the first-stage permission check, a walk check or AXI
 error while translating the final guest-physical address, the G-stage
 permission check, and OK.
 
+Global mappings
+~~~~~~~~~~~~~~~
+
+A first-stage mapping with G set, on its leaf or on any table above it, is
+global. The privileged specification (Supervisor-Level ISA, section on Sv32,
+the G bit) lets software mark a mapping global only if it is the same in every
+address space, and says that otherwise either mapping may be used. The block
+keeps a global translation for every context of the same V and VMID that has a
+first stage. A test that marks a mapping global must therefore map it the
+same way in every such context, or accept the translation of any of them. A
+context without a first stage never uses a global translation.
+
 Page size
 ~~~~~~~~~
 
@@ -346,7 +360,8 @@ The core sends one fence at a time. A fence is transferred when
 ``fence_valid`` and ``fence_ready`` are both high. ``fence_ack`` pulses for one
 cycle when its effect is complete, at most 16 cycles after the fence was first
 presented, whatever walks are in flight. ``fence_ready`` is low while a fence is
-in progress and during the init pass.
+in progress and during the init pass. A fence presented before the init pass
+ends counts as presented in the first cycle after it.
 
 .. list-table::
    :header-rows: 1

@@ -254,3 +254,58 @@ goes first, then fills, then sweeps. While ``fe_req_present`` is high, at most
 one SRAM cycle in any three goes to an operation, and the lookup takes the
 others. A fill's write is dropped if its slot is not LIVE or its epoch is not
 the slot's epoch in the write cycle.
+
+Main array operations
+~~~~~~~~~~~~~~~~~~~~~
+
+An operation's read takes a cycle in which ``arr_lkp_rdy`` is low, its compare
+takes the next cycle, and its write takes the next cycle that the operation
+rule allows. A write that is ready goes before a new read. Two operations can
+be in flight on different sets, and they complete in the order they were
+accepted. The rule itself is simple: an operation may take a cycle if no
+request is presented, or if the two cycles before it were lookup cycles. The
+init pass counts as operation cycles.
+
+A global fill takes the ``ctx_gmask_all`` row of its slot (with the slot
+itself) when it is accepted. Rule 3 removes that whole set of slots from other
+matching ways, but only the slots that are still LIVE at the write are added.
+``arr_splinter_set`` is the set that was added. A dropped fill still uses its
+write cycle.
+
+The victim in the sharer build is a way that is invalid or that the fill's own
+removals leave empty (lowest index first), then the PLRU way, so a changed
+translation replaces its old entry instead of evicting another one. In the tag
+build a way matches a fill when tag, V, VMID (when V=1) and first-stage flag
+are equal and the ASID is equal or either side is global. The first match is
+rewritten and the other matches are invalidated.
+
+The PLRU tree is a heap of ``WAYS``-1 bits. A node bit of 0 points the victim
+towards the lower half, and a touch points the path away from the way
+touched. A hit updates the bits at the end of L2, and an allocating fill in its
+write cycle (the fill wins when both touch one set).
+
+Superpage array
+~~~~~~~~~~~~~~~
+
+The superpage array compares and writes a fill in one cycle, so
+``spa_fill_done`` comes in the cycle ``spa_fill_rdy`` is high. Its victim is an
+entry that is empty or that the fill empties, else a rotating pointer that
+advances only when it is used. If two entries hit (only possible in a state the
+checker flags), the lower index wins.
+
+Walker
+~~~~~~
+
+A walk takes one cycle from its start to its first AR, two cycles from each R
+beat to the next AR, and one cycle from its last R beat to its finish, so the
+walk lane answers 2n+1 cycles after L3 plus the AXI round trips for a walk of n
+reads. The AXI master takes one read a cycle. When a start and a check-cycle
+read meet, the start goes first and the other read waits in its walk's
+register for a cycle. A first-stage root whose guest-physical address is out
+of range needs no read, and the walk finishes with an implicit guest-page
+fault in the next cycle that has no R beat.
+
+A walker fill that is waiting for ``fill_rdy`` can be replaced by the next one
+in the cycle after its slot is killed. Otherwise the fill's fields are stable
+until it is accepted. If the kill comes in the cycle the fill is accepted, the
+array drops the fill by its epoch.

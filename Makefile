@@ -1,0 +1,50 @@
+# Veldt-TLB
+
+VT_ROOT := $(CURDIR)
+export VT_ROOT
+BUILD ?= build
+export BUILD
+SHELL := /bin/bash
+PYTHON ?= python3
+UNITS ?=
+
+TESTS := test-model test-arr test-ptw test-top test-top-variants
+
+.DEFAULT_GOAL := help
+
+include $(wildcard dv/unit/*/*.mk)
+-include dv/model/model.mk
+-include dv/top.mk
+-include dv/murphi/model.mk
+
+.PHONY: help lint test elab mutants mutants-draw
+
+help:
+	@echo "make lint          Verilator -Wall and slang on the four builds, checkers included"
+	@echo "make test          $(TESTS)"
+	@echo "make elab          Yosys elaboration: no latch, loop, undriven or multiply driven net"
+	@echo "make mutants       run the dv/mutants.tsv rows of UNITS=\"<units>\" against their tests"
+	@echo "make mutants-draw  append 30 newly drawn rows to dv/mutants.tsv"
+	@echo "make model         Murphi models of the fence, fill and sweep protocol (not in CI)"
+
+lint:
+	@bash scripts/lint.sh
+
+test:
+	@MAKE="$(MAKE)" bash scripts/run_tests.sh $(TESTS)
+
+elab:
+	@bash scripts/elab.sh
+
+mutants:
+	@$(PYTHON) scripts/mutants.py run --units "$(UNITS)"
+
+mutants-draw:
+	@$(PYTHON) scripts/mutants.py draw
+
+ifeq ($(wildcard dv/murphi/model.mk),)
+.PHONY: model
+model:
+	@echo "model: dv/murphi/model.mk is missing" >&2
+	@exit 1
+endif

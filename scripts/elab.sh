@@ -1,0 +1,55 @@
+#!/usr/bin/env bash
+# Yosys elaboration of the four builds: no latch, loop, undriven or multiply driven net
+set -euo pipefail
+
+out="${BUILD:-build}/elab"
+mkdir -p "$out"
+status=0
+
+if ! command -v yosys > /dev/null; then
+  echo "elab: yosys not found" >&2
+  exit 1
+fi
+
+# The four builds run with 16 sets to keep them short, and the default build
+# once more at full size.
+elaborate() {
+  local name=$1
+  local params=$2
+  local log="$out/$name.log"
+  local latches="$out/$name.latches"
+  local findings="$out/$name.findings"
+  rm -f "$latches"
+  : > "$findings"
+  if ! yosys -q -l "$log" -p "
+      read_slang -f rtl/vt_tlb.f --top vt_tlb $params
+      hierarchy -check -top vt_tlb
+      proc
+      flatten
+      tee -q -o $latches dump t:\$dlatch t:\$adlatch t:\$dlatchsr
+      check" > /dev/null 2>&1; then
+    grep -E '^ERROR' "$log" >> "$findings" || echo "yosys failed" >> "$findings"
+  fi
+  if [ -s "$latches" ]; then
+    grep -oE 'connect .Q [^ ]+' "$latches" | awk '{print "latch " $3}' | sort -u >> "$findings"
+  fi
+  if grep -qE 'Found and reported [1-9][0-9]* problems' "$log"; then
+    grep -E '^Warning:' "$log" >> "$findings"
+  fi
+  if [ -s "$findings" ]; then
+    echo "elab $name: FAILED ($(wc -l < "$findings") findings, $findings)"
+    head -n 40 "$findings"
+    status=1
+  else
+    echo "elab $name: clean"
+  fi
+}
+
+for dedup in 0 1; do
+  for hyp in 0 1; do
+    elaborate "dedup${dedup}_hyp${hyp}_sets16" "-G DEDUP=$dedup -G HYP=$hyp -G SETS=16"
+  done
+done
+elaborate "dedup1_hyp1_full" ""
+
+exit $status

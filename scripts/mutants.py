@@ -1,0 +1,492 @@
+#!/usr/bin/env python3
+"""Draw and run the one-line RTL mutants of dv/mutants.tsv."""
+
+import argparse
+import concurrent.futures
+import glob
+import hashlib
+import os
+import random
+import re
+import shutil
+import signal
+import subprocess
+import sys
+import time
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+TABLE = os.path.join(ROOT, "dv", "mutants.tsv")
+SEED = "veldt-tlb mutants"
+PER_CLASS = 15
+
+HEADER = """\
+# Veldt-TLB mutants
+#
+# Every row is a deliberate bug planted in one line of the RTL to check that
+# the named test catches it. `make mutants` applies each row to a copy of the
+# tree under build/mutants/<id>, never to the sources, and runs the test there.
+# scripts/mutants.py draw appends rows and never rewrites one. A row is removed
+# only when it no longer builds or its line is gone.
+id\tunit\tfile\tline\told text\tnew text\tkilling test
+"""
+
+# helper modules belong to the unit that instantiates them
+UNIT_OF = {"perm": "rsp"}
+TEST_OF = {"arr": "test-arr", "spa": "test-arr", "ptw": "test-ptw", "axi": "test-ptw"}
+
+# last word of a signal name (after stage and register suffixes) that marks
+# valid, ready, select or state logic
+CONTROL_WORDS = {
+    "vld", "valid", "rdy", "ready", "state", "sel", "grant", "lock", "busy",
+    "stale", "kill", "retire", "done", "ack", "start", "pend", "free", "live",
+    "hit", "miss", "en", "ptr", "cnt", "count", "rr", "epoch", "go", "fin",
+    "match", "empty", "full"}
+SUFFIXES = {"l0", "l1", "l2", "l3", "q", "d", "c", "all", "next"}
+DECLARATION = re.compile(
+    r"^((input|output|inout|wire|reg|logic|integer|genvar|localparam|parameter|"
+    r"module|endmodule|function|endfunction|task|endtask|generate|endgenerate|"
+    r"for|case|casez|endcase|begin|end|default)(?!\w)|[`.)]|else\s+begin)")
+SIZED = re.compile(r"(\d+)'([dhb])([0-9a-fA-F_]+)")
+BARE = re.compile(r"(?<![\w'.$])(\d+)(?![\w'])")
+BINARY = re.compile(r" (&&|\|\||&|\|) ")
+
+
+def is_control(name):
+    words = [w for w in name.lower().split("_") if w]
+    while words and words[-1] in SUFFIXES:
+        words.pop()
+    return bool(words) and words[-1] in CONTROL_WORDS
+
+
+def unit_of(path):
+    stem = os.path.basename(path)[len("vt_"):-len(".v")]
+    first = stem.split("_")[0]
+    return UNIT_OF.get(first, first)
+
+
+def test_of(unit):
+    return TEST_OF.get(unit, "test-top")
+
+
+# table
+
+def read_table():
+    rows = []
+    if not os.path.exists(TABLE):
+        return rows
+    with open(TABLE) as table:
+        for text in table:
+            text = text.rstrip("\n")
+            if not text or text.startswith("#") or text.startswith("id\t"):
+                continue
+            fields = text.split("\t")
+            if len(fields) != 7:
+                sys.exit("mutants: bad row in dv/mutants.tsv: %s" % text)
+            rows.append(dict(zip(
+                ["id", "unit", "file", "line", "old", "new", "test"], fields)))
+    return rows
+
+
+# line scanning
+
+def strip_comment(text, in_block):
+    out = ""
+    i = 0
+    while i < len(text):
+        if in_block:
+            end = text.find("*/", i)
+            if end < 0:
+                return out, True
+            i = end + 2
+            in_block = False
+        elif text.startswith("/*", i):
+            in_block = True
+            i += 2
+        elif text.startswith("//", i):
+            break
+        else:
+            out += text[i]
+            i += 1
+    return out, in_block
+
+
+def scan(path):
+    """Yield (line number, text, is control) for every statement line."""
+    in_block = False
+    depth = 0
+    in_always = False
+    single = False
+    clocked = False
+    statement = None
+    with open(path) as source:
+        lines = source.read().split("\n")
+    for number, raw in enumerate(lines, 1):
+        code, in_block = strip_comment(raw, in_block)
+        code = code.strip()
+        if not code:
+            continue
+        words = re.findall(r"\b(begin|end|case|casez|endcase)\b", code)
+        opened = sum(1 for w in words if w in ("begin", "case", "casez"))
+        closed = sum(1 for w in words if w in ("end", "endcase"))
+        if code.startswith("always"):
+            in_always = True
+            single = opened == 0
+            clocked = "posedge" in code or "negedge" in code
+            depth = opened - closed
+            continue
+        if in_always and not single:
+            depth += opened - closed
+            if depth <= 0 and closed:
+                in_always = False
+                continue
+
+        # continuation lines belong to the statement above
+        lhs = re.match(r"^(assign\s+)?([A-Za-z_]\w*)\s*(\[[^\]]*\])?\s*(<=|=)", code)
+        if statement is not None:
+            name, assigned = statement
+        elif lhs and (in_always or code.startswith("assign")):
+            name, assigned = lhs.group(2), True
+        else:
+            name, assigned = None, False
+        statement = (name, assigned) if (assigned and not code.endswith(";")) else None
+
+        if in_always and single and code.endswith(";"):
+            in_always = False
+        if DECLARATION.match(code) and not code.startswith(("end else", "else")):
+            continue
+        condition = bool(re.match(r"^(end\s+)?(else\s+)?if\b", code)) or "?" in code
+        control = (in_always and clocked) or condition or bool(
+            name and is_control(name))
+        if "//" in raw or "/*" in raw:
+            continue
+        if in_always or assigned or condition:
+            yield number, raw.strip(), control
+
+
+# operators, in a fixed order
+
+def outside_brackets(code):
+    inside = [False] * len(code)
+    depth = 0
+    for i, ch in enumerate(code):
+        if ch == "[":
+            depth += 1
+        inside[i] = depth > 0
+        if ch == "]":
+            depth -= 1
+    return inside
+
+
+def op_eq(code, rng):
+    spots = [m.start() for m in re.finditer(r"==", code)]
+    if not spots:
+        return None
+    i = rng.choice(spots)
+    return code[:i] + "!=" + code[i + 2:]
+
+
+def op_and(code, rng):
+    spots = [m.start() for m in re.finditer(r"&&", code)]
+    if not spots:
+        return None
+    i = rng.choice(spots)
+    return code[:i] + "||" + code[i + 2:]
+
+
+def op_or(code, rng):
+    spots = [m.start() for m in re.finditer(r"(?<![|])\|(?![|=])", code)]
+    if not spots:
+        return None
+    i = rng.choice(spots)
+    return code[:i] + "&" + code[i + 1:]
+
+
+def op_plus(code, rng):
+    spots = list(re.finditer(r"\+\s*(\d+'[bd]1|1)\b", code))
+    if not spots:
+        return None
+    m = rng.choice(spots)
+    return code[:m.start()] + "- " + m.group(1) + code[m.end():]
+
+
+def op_invert(code, rng):
+    m = re.search(r"\bif\s*\(", code)
+    if m:
+        start = m.end() - 1
+        depth = 0
+        for i in range(start, len(code)):
+            depth += {"(": 1, ")": -1}.get(code[i], 0)
+            if depth == 0:
+                return code[:start] + "(!" + code[start:i + 1] + ")" + code[i + 1:]
+        return None
+    m = re.match(r"^(.*?(?:<=|=)\s*)([^?]+?)(\s*\?.*)$", code)
+    if m and m.group(2).count("(") == m.group(2).count(")"):
+        return m.group(1) + "!(" + m.group(2) + ")" + m.group(3)
+    return None
+
+
+def op_swap(code, rng):
+    spots = [m.start() for m in re.finditer(r"1'b[01]", code)]
+    if not spots:
+        return None
+    i = rng.choice(spots)
+    flipped = "1'b1" if code[i + 3] == "0" else "1'b0"
+    return code[:i] + flipped + code[i + 4:]
+
+
+def op_const(code, rng):
+    inside = outside_brackets(code)
+    spots = []
+    for m in SIZED.finditer(code):
+        if not inside[m.start()]:
+            spots.append(("sized", m))
+    for m in BARE.finditer(code):
+        if not inside[m.start()] and not SIZED.match(code, m.start()):
+            spots.append(("bare", m))
+    if not spots:
+        return None
+    kind, m = rng.choice(spots)
+    if kind == "sized":
+        width, base, digits = int(m.group(1)), m.group(2), m.group(3).replace("_", "")
+        value = int(digits, {"d": 10, "h": 16, "b": 2}[base])
+        value = value + 1 if value + 1 < (1 << width) else value - 1
+        text = {"d": str(value), "h": "%x" % value, "b": bin(value)[2:]}[base]
+        new = "%d'%s%s" % (width, base, text)
+    else:
+        new = str(int(m.group(1)) + 1)
+    return code[:m.start()] + new + code[m.end():]
+
+
+def operand_end(code, i):
+    depth = 0
+    while i < len(code):
+        ch = code[i]
+        if ch in "([{":
+            depth += 1
+        elif ch in ")]}":
+            if depth == 0:
+                return i
+            depth -= 1
+        elif depth == 0 and ch in " ;,?:":
+            return i
+        i += 1
+    return i
+
+
+def op_drop(code, rng):
+    spots = list(BINARY.finditer(code))
+    if not spots:
+        return None
+    m = rng.choice(spots)
+    end = operand_end(code, m.end())
+    if end == m.end():
+        return None
+    return code[:m.start()] + code[end:]
+
+
+OPERATORS = [op_eq, op_and, op_or, op_plus, op_invert, op_swap, op_const, op_drop]
+
+
+def balance(code):
+    return code.count("(") - code.count(")"), code.count("[") - code.count("]")
+
+
+def mutate(code, rng):
+    applicable = []
+    for op in OPERATORS:
+        new = op(code, random.Random(rng.random()))
+        if new and new != code and balance(new) == balance(code):
+            applicable.append(new)
+    return rng.choice(applicable) if applicable else None
+
+
+# draw
+
+def random_source(path, seed):
+    with open(path, "wb") as out:
+        for block in range(1 << 14):
+            out.write(hashlib.sha256(("%s/%d" % (seed, block)).encode()).digest())
+
+
+def shuffle_pick(keys, count, source, workdir, name):
+    listing = os.path.join(workdir, name + ".txt")
+    with open(listing, "w") as out:
+        out.write("".join(k + "\n" for k in keys))
+    picked = subprocess.run(
+        ["shuf", "-n", str(count), "--random-source=" + source, listing],
+        check=True, capture_output=True, text=True).stdout.split()
+    return picked
+
+
+def draw(args):
+    rows = read_table()
+    taken = {(r["file"], r["old"]) for r in rows}
+    seed = "%s, %d rows" % (SEED, len(rows))
+    workdir = os.path.join(ROOT, args.build, "mutants")
+    os.makedirs(workdir, exist_ok=True)
+    source = os.path.join(workdir, "random-source")
+    random_source(source, seed)
+
+    # the RAM model is replaced by the macro wrapper in synthesis
+    files = sorted(p for p in glob.glob(os.path.join(ROOT, "rtl", "vt_*.v"))
+                   if os.path.basename(p) not in ("vt_tlb.v", "vt_ram_1rw.v"))
+    lines = {}
+    classes = {True: [], False: []}
+    for path in files:
+        rel = os.path.relpath(path, ROOT)
+        for number, text, control in scan(path):
+            if (rel, text) in taken:
+                continue
+            key = "%s:%d" % (rel, number)
+            lines[key] = text
+            classes[control].append(key)
+
+    new_rows = []
+    next_id = len(rows) + 1
+    for control in (True, False):
+        name = "control" if control else "data"
+        pool = classes[control]
+        chosen = []
+        order = shuffle_pick(pool, len(pool), source, workdir, name)
+        for key in order:
+            if len(chosen) == args.per_class:
+                break
+            rng = random.Random(hashlib.sha256((seed + key).encode()).digest())
+            new = mutate(lines[key], rng)
+            if new is not None:
+                chosen.append((key, new))
+        for key, new in chosen:
+            rel, number = key.rsplit(":", 1)
+            unit = unit_of(rel)
+            new_rows.append([
+                "m%02d" % next_id, unit, rel, number, lines[key], new, test_of(unit)])
+            next_id += 1
+
+    if not os.path.exists(TABLE):
+        with open(TABLE, "w") as table:
+            table.write(HEADER)
+    with open(TABLE, "a") as table:
+        for row in new_rows:
+            table.write("\t".join(row) + "\n")
+    print("mutants: %d rows added to dv/mutants.tsv" % len(new_rows))
+
+
+# run
+
+def copy_tree(dest):
+    if os.path.exists(dest):
+        shutil.rmtree(dest)
+    os.makedirs(dest)
+    for entry in os.listdir(ROOT):
+        if entry in (".git", "build"):
+            continue
+        src = os.path.join(ROOT, entry)
+        if os.path.isdir(src):
+            shutil.copytree(src, os.path.join(dest, entry), symlinks=True)
+        else:
+            shutil.copy2(src, os.path.join(dest, entry))
+
+
+def apply(dest, row):
+    path = os.path.join(dest, row["file"])
+    if not os.path.exists(path):
+        return False
+    with open(path) as source:
+        lines = source.read().split("\n")
+    index = int(row["line"]) - 1
+    if not (0 <= index < len(lines) and lines[index].strip() == row["old"]):
+        # the line may have moved since the draw
+        matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            return False
+        index = matches[0]
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"]
+    with open(path, "w") as source:
+        source.write("\n".join(lines))
+    return True
+
+
+CLOSING = re.compile(r"(\d+) passed, (\d+) failed")
+# a simulation that stopped on an assertion, $fatal or $stop
+SIM_STOP = re.compile(r"^(\[\d+\] %(Error|Fatal)|.*Verilog \$(stop|fatal))", re.M)
+
+
+def run_one(row, args):
+    dest = os.path.join(ROOT, args.build, "mutants", row["id"])
+    log = dest + ".log"
+    copy_tree(dest)
+    start = time.time()
+    if not apply(dest, row):
+        return row, "gone", 0.0
+    env = {k: v for k, v in os.environ.items()
+           if k not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "VT_ROOT", "BUILD")}
+    with open(log, "w") as out:
+        proc = subprocess.Popen(
+            ["make", "--no-print-directory", "-C", dest, "BUILD=build"] + row["test"].split(),
+            stdout=out, stderr=subprocess.STDOUT, env=env, start_new_session=True)
+        try:
+            code = proc.wait(timeout=args.timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(proc.pid, signal.SIGKILL)
+            proc.wait()
+            return row, "timeout", time.time() - start
+    with open(log, errors="replace") as out:
+        text = out.read()
+    counts = CLOSING.findall(text)
+    seconds = time.time() - start
+    if code == 0:
+        return row, "survived", seconds
+    if (counts and int(counts[-1][1]) > 0) or SIM_STOP.search(text):
+        return row, "killed", seconds
+    return row, "no build", seconds
+
+
+def run(args):
+    units = args.units.replace(",", " ").split()
+    if not units:
+        print("mutants: no units listed, nothing run")
+        return 0
+    rows = read_table()
+    listed = [r for r in rows if r["unit"] in units]
+    missing = sorted(set(units) - {r["unit"] for r in rows})
+    if missing:
+        print("mutants: no rows for %s in dv/mutants.tsv" % " ".join(missing))
+        return 1
+
+    results = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for result in pool.map(lambda r: run_one(r, args), listed):
+            results.append(result)
+
+    print("%-5s %-5s %-22s %-9s %-9s %6s" % ("id", "unit", "line", "test", "result", "time"))
+    for row, result, seconds in results:
+        where = "%s:%s" % (os.path.basename(row["file"]), row["line"])
+        print("%-5s %-5s %-22s %-9s %-9s %5.0fs" % (
+            row["id"], row["unit"], where, row["test"], result, seconds))
+    killed = sum(1 for _, result, _ in results if result == "killed")
+    print("mutants: %d killed, %d not killed" % (killed, len(results) - killed))
+    return 0 if killed == len(results) else 1
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("mode", choices=["draw", "run"])
+    parser.add_argument("--units", default=os.environ.get("UNITS", ""))
+    parser.add_argument("--build", default=os.environ.get("BUILD", "build"))
+    parser.add_argument("--per-class", type=int, default=PER_CLASS)
+    parser.add_argument("--jobs", type=int, default=int(
+        os.environ.get("MUTANT_JOBS", max(1, (os.cpu_count() or 2) // 2))))
+    parser.add_argument("--timeout", type=int, default=int(
+        os.environ.get("MUTANT_TIMEOUT", 900)))
+    args = parser.parse_args()
+    if not shutil.which("shuf") or not shutil.which("make"):
+        sys.exit("mutants: shuf and make are needed")
+    if args.mode == "draw":
+        draw(args)
+        return 0
+    return run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,338 @@
+Veldt-TLB top-level test plan
+=============================
+
+The top-level testbench runs the whole block, ``vt_tlb``, against behavioral
+models of everything around it. Every response is checked by the scoreboard
+against the transaction-level reference model, which walks the same page
+tables that the AXI memory model serves. The tests were written from the
+interface specification and the RISC-V privileged specification, with no look
+at the RTL, and where the two disagree the specification decides.
+
+Testbench
+---------
+
+``tb_top`` holds the clock, the block, the AXI memory model, one L1 request
+model per request port, the core model, the reference model and the
+scoreboard. It takes the test name and seed as plusargs (``+TEST=``,
+``+SEED=``) and a cycle limit (``+MAXCYCLES=``). The build variant comes from
+the ``DEDUP`` and ``HYP`` parameters of ``tb_top``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - part
+     - job
+   * - L1 request model (``vt_l1_model``)
+     - Presents directed requests in order and random requests drawn from the
+       test's target set, with random free IDs. It holds valid and the fields
+       until ready, keeps one request per ID, takes both lanes every cycle,
+       and presents a request again when it is answered RETRY.
+   * - core model (``vt_core_model``)
+     - Drives ``rst_n`` and the fence port. Resets are asserted and released
+       between clock edges. One fence is sent at a time, and its acknowledge
+       is handed to the scoreboard after the answers of the same cycle.
+   * - AXI memory model, reference model, scoreboard
+     - From the model package (see the model README). The memory has 40 to
+       120 cycles of latency, optional ARREADY stalls, R gaps and errors, and
+       is reset with the block.
+   * - test sequences
+     - Methods of ``vt_test`` in ``dv/tb/vt_tests_*.svh``, one per named
+       test. They build the page tables before the block leaves reset and
+       then drive traffic, page-table changes, fences, context switches and
+       resets.
+
+The testbench samples the block on the falling clock edge and drives it on
+the rising edge. A request that the L1 model decides on in cycle n is
+presented in cycle n+1, which is the cycle its latency counts from. The L1
+and core models keep their state in classes (``vt_l1_agent``, ``vt_core``)
+that thin pin modules step every cycle, so the tests, which are methods of
+``vt_test``, can call them directly.
+
+Power-on reset falls at time 1 rather than at time 0. With
+``--x-initial unique`` a flop can start at any value, and only a falling
+``rst_n`` guarantees that every flop and checker sees the reset.
+
+Checks in every test
+--------------------
+
+These checks run all the time, whatever the test does. Each failure prints an
+``ERROR`` line with the cycle, and the test fails at the end.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - check
+     - rule
+   * - answer
+     - The scoreboard accepts the answer: the model's translation or fault, on
+       an allowed lane. Between a page-table change and the acknowledge of a
+       fence that covers it, the old and the new translation are both
+       accepted. RETRY is always accepted.
+   * - IDs
+     - Every answer matches an outstanding ID of its port, and no ID is
+       answered on both lanes.
+   * - progress
+     - Every accepted request is answered within 30,000 cycles, no request
+       is answered RETRY more than 500 times in a row, and a presented
+       request is accepted within 2,000 cycles, init pass included.
+   * - hit-lane timing
+     - A hit-lane answer comes exactly 3 cycles after acceptance and at most 5
+       cycles after presentation. A request presented while the other port
+       is idle and nothing else runs (no fence in the last 8,000 cycles, no R
+       beat or walk-lane answer in the last 16, no test with evictions)
+       answers in exactly 3 cycles.
+   * - acceptance
+     - After the init pass, a presented request is accepted within 2 cycles.
+       This follows from the 5-cycle figure, because acceptance is decided
+       before hit or miss is known.
+   * - walk lane
+     - A walk-lane answer comes later than 3 cycles after acceptance.
+   * - fences
+     - Every fence is acknowledged at most 16 cycles after presentation, with
+       one ``fence_ack`` pulse, and ``fence_ready`` stays low from acceptance
+       to acknowledge.
+   * - reset
+     - While ``rst_n`` is low, no ready, response valid, ARVALID or
+       ``fence_ack`` is high. No ready is high in the first ``SETS`` cycles
+       after ``rst_n`` rises.
+   * - AXI
+     - The memory model checks ARLEN, ARSIZE, ARBURST, ARLOCK, ARCACHE, ARPROT,
+       alignment, one read per ID and at most six reads. RREADY stays high.
+   * - assertions
+     - The bound checkers in ``rtl/sva`` are compiled in with ``--assert``.
+   * - hang
+     - A test that runs past its cycle limit fails with the number of
+       requests still outstanding.
+
+Tests
+-----
+
+Each test is named, runs on fixed seeds and builds its own page tables. The
+test list (``dv/tests/top.list``) gives the seeds, the build variants and the
+cycle limit of each. Directed tests also compare key answers with values
+worked out by hand from the specification, so a fault shared by the model and
+the block still shows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - test
+     - stimulus and expected result
+   * - ``smoke``
+     - One Sv39 page: a walk, then a hit.
+   * - ``walk_v0``
+     - V=0 Sv39 and Sv48, 4 KiB, 2 MiB, 1 GiB and 512 GiB leaves, low and
+       sign-extended high addresses. Each page walks once and then hits, with
+       the hand-computed PPN and size (512 GiB reported as 1 GiB).
+   * - ``walk_nested``
+     - V=1, every pair of Sv39/Sv48 over Sv39x4/Sv48x4, with VS and G leaf
+       sizes from 4 KiB to 512 GiB. The size is the smaller of the two.
+   * - ``walk_single``
+     - G-only contexts (vsatp Bare) up to the highest guest-physical page of
+       the mode, and VS-only contexts (hgatp Bare).
+   * - ``identity``
+     - V=0 Bare and V=1 Bare/Bare: OK on the hit lane with PPN = VPN[43:0],
+       an access fault above 56 bits, and no memory read.
+   * - ``walk_overhead``
+     - One walk at a time with ARREADY high, for walks of 3, 4, 15 and 24
+       reads and their neighbour pages. The walk-lane answer, counted from 3
+       cycles after acceptance and less the AXI round trips in the memory
+       model's log, must be within 3 cycles per read.
+   * - ``walk_finish_race``
+     - A second request for a page is presented on each cycle from 8 before to
+       12 after the end of the first request's walk, from a fresh reset each
+       time. Both must end OK.
+   * - ``super_fill_pair``
+     - Two ASIDs walk different 4 KiB pages of one 2 MiB page, 0 to 3 cycles
+       apart, so their superpage fills meet. Both then hit every page.
+   * - ``fault_struct``
+     - Every structural check at every level, in the satp, vsatp and hgatp
+       tables: V clear, W without R, bits 63:54, non-leaf A, D or U, A clear,
+       a misaligned superpage, a pointer at level 0, a G leaf without U, and
+       a guest-physical address beyond Sv39x4 for the final address and for a
+       VS table. Expected PF, or GPF with the hand-computed ``gpa`` and
+       ``implicit``, on the walk lane, twice (faults are not cached).
+   * - ``fault_perm``
+     - Nine first-stage flag sets against every access type, privilege, SUM,
+       MXR, VS-level MXR and HLVX, in V=0 and V=1 contexts, all presented at
+       once so they merge and hit. Expected results from an independent rule
+       written in the test.
+   * - ``fault_gperm``
+     - G-stage flag sets against the same attributes in nested and G-only
+       contexts. A failure is a GPF with the final guest-physical page.
+   * - ``fault_implicit``
+     - The G leaf of a VS table page made execute-only (also with MXR set),
+       without U, without A, invalid, or W without R. Expected GPF with
+       ``implicit`` and the exact PTE address.
+   * - ``fault_axi``
+     - SLVERR and DECERR on each level of an Sv48 walk, on VS and G reads of a
+       nested walk and on the G read of a VS table page. Expected AF.
+   * - ``fault_range``
+     - Non-canonical Sv39 and Sv48 addresses, and G-only addresses at 2^41 and
+       2^50, after the low page is cached. Expected PF or GPF on the hit lane.
+   * - ``merge_access``
+     - Fetch, load, store and S-mode loads with and without SUM on one
+       read-only page, presented together. Each gets its own answer. The
+       nested variant checks a store and a fetch against a G read-only page.
+   * - ``ctx_alias``
+     - One address mapped to different frames by two ASIDs, two VMs and two
+       ASIDs of one VM, interleaved on both ports.
+   * - ``super_mix``
+     - A 2 MiB mapping of one context and a 4 KiB mapping of the same frame
+       in another. Then the 2 MiB leaf is replaced by a 4 KiB table without a
+       fence, and after the address fence only the new answer is accepted.
+   * - ``slot_exhaust``
+     - 20 V=0 contexts, then 20 V=1 contexts, in rotation over 16 slots, with
+       four requests of each new context back to back. Every request ends OK.
+   * - ``fence_forms``
+     - Every fence type with and without address, ASID and VMID, each after a
+       change it covers. After the acknowledge the new frame is expected. In
+       ``HYP=0`` the hfence types are acknowledged with no effect.
+   * - ``ctx_switch``
+     - A new satp for the same ASID takes effect without a fence, then random
+       traffic whose context set changes every 300 cycles.
+   * - ``splinter_fence``
+     - Two ASIDs of one VM cache pieces of a global 2 MiB VS page over 4 KiB G
+       pages. The page is moved and one address fence is sent. Every piece
+       must then give the new frame in both ASIDs.
+   * - ``gstore_shared``
+     - Two VMs map one host frame, read-only in the G stage, at different
+       guest-physical addresses. Loads hit the shared entry, and each VM's
+       store gets a GPF with its own ``gpa`` on the walk lane.
+   * - ``ar_backpressure``
+     - Random traffic with ARREADY low 70% of the time and R gaps.
+   * - ``axi_errors``
+     - Random traffic with 2% SLVERR or DECERR responses and page-table
+       changes.
+   * - ``reset_traffic``
+     - Six resets in random traffic with fences running. After even resets a
+       request is presented in the first cycle after ``rst_n`` rises and must
+       be accepted between ``SETS`` and ``SETS`` + 16 cycles later. Through
+       odd resets the L1 models keep presenting, and nothing is accepted.
+   * - ``hit_latency``
+     - Both ports present every cycle, mostly to pages that hit, while fences,
+       page-table changes, evictions and sweeps run (5-cycle check). Then,
+       after a reset, one accepted request a cycle is required for 200 cycles
+       while six nested Sv48 walks are in flight. Last, 40 isolated hits must
+       answer in exactly 3 cycles.
+   * - ``dedup_workload``
+     - 8 V=1 contexts with 400 pages each, 300 mapped to the same host frames
+       with the same permissions, 16,000 touches in a seeded random order. It
+       prints the walk count (walk-start events) and the leaf PTE reads seen
+       on AXI.
+   * - ``random``
+     - Every context kind, 4 KiB, 2 MiB, global, splintered and shared pages,
+       random attributes, with page-table changes and covering fences, other
+       fences, context switches, AXI errors, ARREADY stalls and resets.
+   * - ``rev_evict_walk``
+     - A nested Sv48 walk is in flight when 14 new contexts make the slot
+       table retire its slot with no fence. After the sweep, a context with
+       other VS tables takes the slot and must get its own frames.
+   * - ``rev_no_live``
+     - 16 V=1 contexts, then hfence.gvma of all VMIDs, then new V=0 contexts
+       at once. Each must be answered and end OK.
+   * - ``rev_gvma_reserved``
+     - 14 V=0 contexts, then six new VMID 7 contexts back to back, so that the
+       later ones wait on reserved slots, then hfence.gvma of VMID 7. Every
+       VMID 7 request must be answered RETRY first and then OK.
+   * - ``rev_noncanon``
+     - An Sv39 context caches VA 0x1000 and loads VA 0x0004_0000_0000_1000
+       (PF). A G-only context loads a guest-physical address above 2^41 (GPF).
+   * - ``rev_tag_bare``
+     - In one VM, a vsatp Bare context and an Sv39 context, both ASID 0, map
+       the same addresses to different frames, half of them global. Neither
+       may hit the other's entries. It matters most in the ``DEDUP=0`` build.
+   * - ``rev_super_replace``
+     - A 1 GiB leaf replaces the 2 MiB leaf under it with no fence. Every
+       answer for the old range is the old or the new frame with its size,
+       and after the fence only the new one.
+
+Cover points
+------------
+
+The cover points below are read from the end-of-test summary, which prints
+the performance-event counts, the hit-latency histogram extremes, the fence
+acknowledge latency and the scoreboard totals.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - cover point
+     - seen as
+     - test
+   * - walk of each kind and leaf size
+     - OK answers with each size and stage flags
+     - ``walk_*``
+   * - each structural fault, per stage and level
+     - hand-checked PF and GPF
+     - ``fault_struct``
+   * - implicit GPF
+     - GPF with ``implicit`` set
+     - ``fault_implicit``
+   * - AF from SLVERR and from DECERR
+     - AF answers, ``axi: errors sent``
+     - ``fault_axi``, ``axi_errors``
+   * - hit-lane PF, range PF and range GPF
+     - hit-lane fault answers
+     - ``fault_perm``, ``fault_range``
+   * - merged miss
+     - fewer walk starts than misses
+     - ``merge_access``, ``fault_perm``
+   * - miss on each cycle around a walk's end
+     - second answer OK at every offset
+     - ``walk_finish_race``
+   * - superpage fills in adjacent cycles
+     - both contexts hit afterwards
+     - ``super_fill_pair``
+   * - dedup merge
+     - event 4
+     - ``dedup_workload``, ``random``
+   * - RETRY on each lane of each port
+     - events 8 to 11
+     - ``slot_exhaust``, ``rev_*``, ``random``
+   * - sweep pass
+     - event 7
+     - ``slot_exhaust``, ``rev_evict_walk``
+   * - fence of every type and form
+     - event 6, core fence count
+     - ``fence_forms``
+   * - fence acknowledge at its largest
+     - ``max ack latency``
+     - ``hit_latency``, ``random``
+   * - hit latency of 4 and 5 cycles
+     - ``max hit latency``
+     - ``hit_latency``
+   * - six reads outstanding
+     - memory model maximum
+     - ``hit_latency``
+   * - reset with walks and a fence in flight
+     - core reset count
+     - ``reset_traffic``, ``random``
+   * - old translation accepted before a fence
+     - scoreboard ``old translations accepted``
+     - ``super_mix``, ``random``
+
+Running
+-------
+
+``make test-top`` builds the default build under ``$(BUILD)/top/base`` and
+runs every test that the list gives for it, several at a time
+(``TOP_JOBS``, by default the number of processors). ``make test-top-d0``,
+``test-top-h0`` and ``test-top-d0h0`` do the same for the ``DEDUP=0``,
+``HYP=0`` and both-off builds, which run the random test and their own
+directed tests, and ``make test-top-variants`` runs all three. Each run
+prints one line per test and a closing ``N passed, N failed`` line, and fails
+if any test fails. ``TOP_TESTS="name ..."`` selects tests. Logs are in
+``$(BUILD)/top/logs/<build>/<test>_<seed>.log``.
+
+``make dedup-compare`` runs the dedup workload in the default and ``DEDUP=0``
+builds on the same seed and passes when the default build walks at least
+40% less often.
+
+Every run uses ``+verilator+rand+reset+2`` with the test's seed, so the block
+starts from random state, and the build uses ``--x-initial unique`` and
+``--x-assign unique``.

@@ -1,0 +1,223 @@
+// Shared test helpers, included in vt_test
+
+    // PTE flag sets
+    localparam bit [7:0] F_UR = FLAG_V | FLAG_R | FLAG_U | FLAG_A;
+    localparam bit [7:0] F_URW = FLAG_V | FLAG_R | FLAG_W | FLAG_U | FLAG_A | FLAG_D;
+    localparam bit [7:0] F_URWX = F_URW | FLAG_X;
+    localparam bit [7:0] F_URX = F_UR | FLAG_X;
+    localparam bit [7:0] F_UX = FLAG_V | FLAG_X | FLAG_U | FLAG_A;
+    localparam bit [7:0] F_SRW = FLAG_V | FLAG_R | FLAG_W | FLAG_A | FLAG_D;
+    localparam bit [7:0] F_SRWX = F_SRW | FLAG_X;
+    localparam bit [7:0] F_G_ALL = F_URWX;
+    localparam bit [7:0] F_G_R = F_UR;
+    localparam bit [7:0] F_PTR = FLAG_V;
+
+    localparam int PORT_I = 0;
+    localparam int PORT_D = 1;
+
+    // page counts of the leaf sizes
+    localparam longint unsigned PAGES_2M = 64'd512;
+    localparam longint unsigned PAGES_1G = 64'd1 << 18;
+    localparam longint unsigned PAGES_512G = 64'd1 << 27;
+
+    int next_tag = 0;
+
+    function vt_attr_t load_u();
+      return make_attr(ACC_LOAD, 0);
+    endfunction
+
+    function vt_attr_t store_u();
+      return make_attr(ACC_STORE, 0);
+    endfunction
+
+    function vt_attr_t fetch_u();
+      return make_attr(ACC_FETCH, 0);
+    endfunction
+
+    function longint unsigned pages_of(int size);
+      case (size)
+        PG_2M: return PAGES_2M;
+        PG_1G: return PAGES_1G;
+        PG_512G: return PAGES_512G;
+        default: return 64'd1;
+      endcase
+    endfunction
+
+    // requests
+    function int send(int port, vt_context_t ctx, bit [VPN_W-1:0] vpn, vt_attr_t attr);
+      int tag;
+      tag = next_tag++;
+      if (port == PORT_I) l1[0].push(make_req(ctx, vpn, attr), tag);
+      else l1[1].push(make_req(ctx, vpn, attr), tag);
+      return tag;
+    endfunction
+
+    function vt_l1_answer_t answer(int port, int tag);
+      return (port == PORT_I) ? l1[0].answer_of(tag) : l1[1].answer_of(tag);
+    endfunction
+
+    function bit both_idle();
+      return l1[0].idle() && l1[1].idle();
+    endfunction
+
+    task wait_cycles(int unsigned n);
+      repeat (n) #10;
+    endtask
+
+    task wait_idle();
+      while (!both_idle()) #10;
+    endtask
+
+    task wait_done(int port, int tag);
+      while (!answer(port, tag).done) #10;
+    endtask
+
+    task wait_accepted(int port, int tag);
+      while (!((port == PORT_I) ? l1[0].is_accepted(tag) : l1[1].is_accepted(tag)))
+        #10;
+    endtask
+
+    // one request, waited for
+    task access(int port, vt_context_t ctx, bit [VPN_W-1:0] vpn, vt_attr_t attr,
+                          output vt_l1_answer_t result);
+      int tag;
+      tag = send(port, ctx, vpn, attr);
+      wait_done(port, tag);
+      result = answer(port, tag);
+    endtask
+
+    // hand-written expectations
+    function void expect_ok(vt_l1_answer_t a, bit [PPN_W-1:0] ppn, bit [SIZE_W-1:0] size,
+                            string what);
+      if (a.dropped) return;
+      check(a.rsp.status == ST_OK && a.rsp.ppn == ppn && a.rsp.size == size,
+            $sformatf("%s: got %s, expected OK ppn=%h size=%0d", what, rsp_text(a.rsp), ppn, size));
+    endfunction
+
+    function void expect_status(vt_l1_answer_t a, bit [ST_W-1:0] status, string what);
+      if (a.dropped) return;
+      check(a.rsp.status == status,
+            $sformatf("%s: got %s, expected %s", what, rsp_text(a.rsp), status_name(status)));
+    endfunction
+
+    function void expect_gpf(vt_l1_answer_t a, bit [GPA_W-1:0] gpa, bit implicit, string what);
+      if (a.dropped) return;
+      check(a.rsp.status == ST_GPF && a.rsp.gpa == gpa && a.rsp.implicit == implicit,
+            $sformatf("%s: got %s, expected GPF gpa=%h implicit=%0d", what, rsp_text(a.rsp), gpa,
+                      implicit));
+    endfunction
+
+    function void expect_lane(vt_l1_answer_t a, int lane, string what);
+      if (a.dropped) return;
+      check(a.lane == lane, $sformatf("%s: answered on the %s lane", what,
+                                      a.lane == LANE_HIT ? "hit" : "walk"));
+    endfunction
+
+    // block control
+    task start_block();
+      reset_block(4);
+      while (!st.ready_seen) #10;
+    endtask
+
+    // Reset the block for some cycles and return once rst_n is high again
+    task reset_block(int unsigned cycles);
+      int unsigned done;
+      done = core.resets_done;
+      core.reset_cycles = cycles;
+      while (core.resets_done == done) #10;
+    endtask
+
+    task fence_now(vt_fence_t f);
+      int unsigned done;
+      done = core.completed;
+      core.requests.push_back(f);
+      while (core.completed == done) #10;
+    endtask
+
+    function void mem_configure(int unsigned lat_min, int unsigned lat_max, int unsigned stall_pct,
+                                int unsigned gap_pct);
+      st.mem_lat_min = lat_min;
+      st.mem_lat_max = lat_max;
+      st.mem_stall_pct = stall_pct;
+      st.mem_gap_pct = gap_pct;
+      st.mem_dirty = 1;
+    endfunction
+
+    function void mem_error_rate(int unsigned per_mille, bit [1:0] kind);
+      st.mem_error_per_mille = per_mille;
+      st.mem_error_kind = kind;
+      st.mem_dirty = 1;
+    endfunction
+
+    // Address fences of each kind. A G-stage change needs hfence.gvma of the
+    // guest-physical page.
+    function vt_fence_t fence_for(vt_context_t ctx, bit [VPN_W-1:0] page, bit g_stage,
+                                            int form);
+      bit use_addr;
+      bit use_id;
+      use_addr = form[0];
+      use_id = form[1];
+      if (g_stage)
+        return make_fence(FT_HGVMA, use_addr, page, 0, 0, use_id, ctx.vmid);
+      if (hyp != 0 && ctx.v)
+        return make_fence(FT_HVVMA, use_addr, page, use_id, ctx.asid, 1, ctx.vmid);
+      return make_fence(FT_SFENCE, use_addr, page, use_id, ctx.asid);
+    endfunction
+
+    // leaf PTE host addresses, for counting walks from AXI traffic
+    function void note_leaf(vt_table_t t, bit [VPN_W-1:0] vpn, int level);
+      bit [63:0] addr;
+      addr = builder.pte_addr(t, vpn, level);
+      if (addr != '1) st.leaf_pte[builder.table_host(t, addr)>>3] = 1;
+    endfunction
+
+    // drain at the end of a test
+    task finish();
+      wait_idle();
+      wait_cycles(50);
+      if (board.outstanding() != 0)
+        fail($sformatf("%0d requests still outstanding at the end", board.outstanding()));
+    endtask
+
+    task run_test(string name);
+      case (name)
+        "smoke": test_smoke();
+        "walk_v0": test_walk_v0();
+        "walk_nested": test_walk_nested();
+        "walk_single": test_walk_single();
+        "walk_overhead": test_walk_overhead();
+        "global_pointer": test_global_pointer();
+        "walk_finish_race": test_walk_finish_race();
+        "super_fill_pair": test_super_fill_pair();
+        "splinter_fence": test_splinter_fence();
+        "identity": test_identity();
+        "fault_struct": test_fault_struct();
+        "fault_perm": test_fault_perm();
+        "fault_gperm": test_fault_gperm();
+        "fault_implicit": test_fault_implicit();
+        "fault_axi": test_fault_axi();
+        "fault_range": test_fault_range();
+        "merge_access": test_merge_access();
+        "ctx_alias": test_ctx_alias();
+        "super_mix": test_super_mix();
+        "slot_exhaust": test_slot_exhaust();
+        "fence_forms": test_fence_forms();
+        "ctx_switch": test_ctx_switch();
+        "gstore_shared": test_gstore_shared();
+        "ar_backpressure": test_ar_backpressure();
+        "axi_errors": test_axi_errors();
+        "reset_traffic": test_reset_traffic();
+        "hit_latency": test_hit_latency();
+        "dedup_workload": test_dedup_workload();
+        "random": test_random();
+        "rev_evict_walk": test_rev_evict_walk();
+        "rev_no_live": test_rev_no_live();
+        "rev_gvma_reserved": test_rev_gvma_reserved();
+        "rev_noncanon": test_rev_noncanon();
+        "rev_tag_bare": test_rev_tag_bare();
+        "rev_super_replace": test_rev_super_replace();
+        default: begin
+          fail($sformatf("unknown test %s", name));
+        end
+      endcase
+    endtask

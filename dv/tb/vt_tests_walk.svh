@@ -1,0 +1,381 @@
+// Walk kinds and identity answers, included in vt_test
+
+    // a page to check, with its hand-computed answer
+    typedef struct {
+      vt_context_t ctx;
+      bit [VPN_W-1:0] vpn;
+      bit [PPN_W-1:0] ppn;
+      int size;
+    } page_case_t;
+
+    page_case_t cases[$];
+
+    function void add_case(vt_context_t ctx, bit [VPN_W-1:0] vpn, bit [PPN_W-1:0] ppn, int size);
+      page_case_t c;
+      c.ctx = ctx;
+      c.vpn = vpn;
+      c.ppn = ppn;
+      c.size = (size > PG_1G) ? PG_1G : size;
+      cases.push_back(c);
+    endfunction
+
+    // The first access walks. The repeat waits until the fill must have been
+    // written, because until then it is answered from the walk on the walk lane.
+    task walk_and_hit(page_case_t c);
+      vt_l1_answer_t a;
+      string what;
+      what = $sformatf("%s vpn %h", ctx_text(c.ctx), c.vpn);
+      access(PORT_D, c.ctx, c.vpn, load_u(), a);
+      expect_ok(a, c.ppn, SIZE_W'(c.size), {what, " first access"});
+      expect_lane(a, LANE_WALK, {what, " first access"});
+      wait_cycles(50);
+      access(PORT_I, c.ctx, c.vpn, load_u(), a);
+      expect_ok(a, c.ppn, SIZE_W'(c.size), {what, " repeat"});
+      expect_lane(a, LANE_HIT, {what, " repeat"});
+    endtask
+
+    task run_cases();
+      foreach (cases[k]) walk_and_hit(cases[k]);
+    endtask
+
+    task test_smoke();
+      vt_table_t s1;
+      bit [PPN_W-1:0] frame;
+      s1 = builder.new_s1(AMODE_SV39);
+      frame = builder.alloc_host();
+      builder.map(s1, 52'h100, frame, F_URWX);
+      add_case(make_context(0, 0, 16'd1, s1, bare_table()), 52'h100, frame, PG_4K);
+      image.seal();
+      start_block();
+      run_cases();
+    endtask
+
+    // V=0, Sv39 and Sv48, every leaf size, low and high halves
+    task test_walk_v0();
+      vt_table_t s1;
+      vt_context_t ctx;
+      bit [PPN_W-1:0] frame;
+      bit [VPN_W-1:0] high;
+
+      for (int mode = 0; mode < 2; mode++) begin
+        s1 = builder.new_s1(mode == 0 ? AMODE_SV39 : AMODE_SV48);
+        ctx = make_context(0, 0, 16'(mode + 1), s1, bare_table());
+
+        frame = builder.alloc_host();
+        builder.map(s1, 52'h100, frame, F_URWX);
+        add_case(ctx, 52'h100, frame, PG_4K);
+
+        frame = builder.alloc_host(PAGES_2M, PAGES_2M);
+        builder.map(s1, 52'h400, frame, F_URWX, PG_2M);
+        add_case(ctx, 52'h407, frame + 44'h7, PG_2M);
+
+        frame = builder.alloc_host(PAGES_1G, PAGES_1G);
+        builder.map(s1, 52'h40000, frame, F_URWX, PG_1G);
+        add_case(ctx, 52'h41234, frame + 44'h1234, PG_1G);
+
+        // top of the address space, sign-extended
+        high = (mode == 0) ? 52'hf_ffff_fc00_0010 : 52'hf_fff8_0000_0010;
+        frame = builder.alloc_host();
+        builder.map(s1, high, frame, F_URWX);
+        add_case(ctx, high, frame, PG_4K);
+
+        if (mode == 1) begin
+          frame = builder.alloc_host(PAGES_512G, PAGES_512G);
+          builder.map(s1, 52'h800_0000, frame, F_URWX, PG_512G);
+          add_case(ctx, 52'h812_3456, frame + 44'h12_3456, PG_512G);
+        end
+      end
+      image.seal();
+      start_block();
+      run_cases();
+    endtask
+
+    // One VS leaf of vs_size over one G leaf of g_size, in its own 1 GiB (or
+    // 512 GiB) region of guest-virtual and guest-physical space.
+    function void map_nested(vt_table_t vs, vt_table_t g, vt_context_t ctx, int region,
+                             int vs_size, int g_size);
+      bit [VPN_W-1:0] va_base;
+      bit [VPN_W-1:0] gpn_base;
+      bit [VPN_W-1:0] vpn;
+      bit [VPN_W-1:0] gpn;
+      bit [VPN_W-1:0] g_base;
+      bit [PPN_W-1:0] host;
+      longint unsigned span;
+      span = (vs_size == PG_512G || g_size == PG_512G) ? PAGES_512G : PAGES_1G;
+      va_base = VPN_W'(span * longint'(region + 1));
+      gpn_base = VPN_W'(span * longint'(region + 4));
+      vpn = va_base + ((vs_size > PG_4K) ? 52'h15 : 52'h0);
+      gpn = gpn_base + (vpn - va_base);
+      g_base = gpn - (gpn % VPN_W'(pages_of(g_size)));
+      host = builder.alloc_host(int'(pages_of(g_size)), int'(pages_of(g_size)));
+      builder.map(vs, va_base, PPN_W'(gpn_base), F_URWX, vs_size);
+      builder.map(g, g_base, host, F_G_ALL, g_size);
+      add_case(ctx, vpn, host + PPN_W'(gpn - g_base), (vs_size < g_size) ? vs_size : g_size);
+    endfunction
+
+    // V=1, VS stage over G stage, every mode pair and leaf size pair
+    task test_walk_nested();
+      vt_table_t g;
+      vt_table_t vs;
+      vt_context_t ctx;
+      int region;
+      int sizes[$];
+      sizes = '{PG_4K, PG_4K, PG_2M, PG_4K, PG_4K, PG_2M, PG_2M, PG_2M, PG_1G, PG_2M, PG_2M,
+                PG_1G, PG_1G, PG_1G};
+
+      for (int pair = 0; pair < 4; pair++) begin
+        g = builder.new_g(pair[1] ? AMODE_SV48 : AMODE_SV39);
+        vs = builder.new_vs(pair[0] ? AMODE_SV48 : AMODE_SV39, g);
+        ctx = make_context(1, 14'(pair + 1), 16'd1, vs, g);
+        region = 0;
+        for (int k = 0; k < sizes.size(); k += 2) begin
+          map_nested(vs, g, ctx, region, sizes[k], sizes[k+1]);
+          region++;
+        end
+        if (pair == 3) begin
+          map_nested(vs, g, ctx, region, PG_512G, PG_2M);
+          map_nested(vs, g, ctx, region + 1, PG_2M, PG_512G);
+          map_nested(vs, g, ctx, region + 2, PG_512G, PG_512G);
+        end
+      end
+      image.seal();
+      start_block();
+      run_cases();
+    endtask
+
+    // V=1 with one stage only: G only (vsatp Bare) and VS only (hgatp Bare)
+    task test_walk_single();
+      vt_table_t g;
+      vt_table_t vs;
+      vt_table_t none;
+      vt_context_t ctx;
+      bit [PPN_W-1:0] frame;
+      none = '0;
+
+      for (int mode = 0; mode < 2; mode++) begin
+        g = builder.new_g(mode == 0 ? AMODE_SV39 : AMODE_SV48);
+        ctx = make_context(1, 14'(10 + mode), 16'd0, none, g);
+        frame = builder.alloc_host();
+        builder.map(g, 52'h123, frame, F_G_ALL);
+        add_case(ctx, 52'h123, frame, PG_4K);
+        frame = builder.alloc_host(PAGES_2M, PAGES_2M);
+        builder.map(g, 52'h1_0000, frame, F_G_ALL, PG_2M);
+        add_case(ctx, 52'h1_0042, frame + 44'h42, PG_2M);
+        frame = builder.alloc_host(PAGES_1G, PAGES_1G);
+        builder.map(g, 52'h10_0000, frame, F_G_ALL, PG_1G);
+        add_case(ctx, 52'h10_4321, frame + 44'h4321, PG_1G);
+        // highest guest-physical page of the mode
+        frame = builder.alloc_host();
+        builder.map(g, (mode == 0) ? 52'h1fff_ffff : 52'h3f_ffff_ffff, frame, F_G_ALL);
+        add_case(ctx, (mode == 0) ? 52'h1fff_ffff : 52'h3f_ffff_ffff, frame, PG_4K);
+
+        vs = builder.new_vs(mode == 0 ? AMODE_SV39 : AMODE_SV48, bare_table());
+        ctx = make_context(1, 14'(12 + mode), 16'd3, vs, bare_table());
+        frame = builder.alloc_host();
+        builder.map(vs, 52'h321, frame, F_URWX);
+        add_case(ctx, 52'h321, frame, PG_4K);
+        frame = builder.alloc_host(PAGES_2M, PAGES_2M);
+        builder.map(vs, 52'h2_0000, frame, F_URWX, PG_2M);
+        add_case(ctx, 52'h2_0101, frame + 44'h101, PG_2M);
+      end
+      image.seal();
+      start_block();
+      run_cases();
+    endtask
+
+    // No stage: identity on the hit lane, nothing cached
+    task test_identity();
+      vt_table_t none;
+      vt_context_t ctxs[$];
+      vt_l1_answer_t a;
+      bit [VPN_W-1:0] vpns[$];
+      none = '0;
+      ctxs.push_back(make_context(0, 0, 16'd4, none, none));
+      ctxs.push_back(make_context(1, 14'd9, 16'd4, none, none));
+      vpns = '{52'h0, 52'h1_2345, 52'h0_0fff_ffff_ffff, 52'h1_0000_0000_0000, 52'hf_ffff_ffff_ffff};
+      image.seal();
+      start_block();
+      foreach (ctxs[c]) begin
+        foreach (vpns[k]) begin
+          for (int round = 0; round < 2; round++) begin
+            access(round, ctxs[c], vpns[k], (round == 0) ? load_u() : fetch_u(), a);
+            if (vpns[k][VPN_W-1:PPN_W] != 0) expect_status(a, ST_AF, "identity above 56 bits");
+            else expect_ok(a, vpns[k][PPN_W-1:0], SIZE_4K, "identity");
+            expect_lane(a, LANE_HIT, "identity");
+          end
+        end
+      end
+      check(st.mem_reads == 0, "identity answers read memory");
+    endtask
+
+    // Walker overhead: the walk-lane answer, counted from 3 cycles after
+    // acceptance and less the AXI round trips, within 3 cycles per read
+    task walk_overhead_case(vt_context_t ctx, bit [VPN_W-1:0] vpn, string what);
+      vt_l1_answer_t a;
+      int tag;
+      int first;
+      int reads;
+      longint unsigned accepted;
+      longint unsigned trips;
+      longint signed overhead;
+      first = st.axi_log.size();
+      tag = send(PORT_D, ctx, vpn, load_u());
+      wait_done(PORT_D, tag);
+      a = answer(PORT_D, tag);
+      accepted = l1[1].accepted_at[tag];
+      trips = 0;
+      reads = 0;
+      for (int k = first; k < st.axi_log.size(); k++) begin
+        if (st.axi_log[k].ar_cycle >= accepted && st.axi_log[k].r_cycle <= a.cycle) begin
+          trips += st.axi_log[k].r_cycle - st.axi_log[k].ar_cycle;
+          reads++;
+        end
+      end
+      overhead = longint'(a.cycle) - longint'(accepted + 3) - longint'(trips);
+      $display("walker overhead %s: %0d reads, %0d cycles beyond the round trips", what, reads,
+               overhead);
+      check(a.lane == LANE_WALK && reads > 0, $sformatf("%s: no walk", what));
+      check(overhead <= 3 * reads, $sformatf("%s: walker overhead %0d cycles for %0d reads", what,
+                                             overhead, reads));
+      wait_cycles(50);
+    endtask
+
+    task test_walk_overhead();
+      vt_table_t s39;
+      vt_table_t s48;
+      vt_table_t g;
+      vt_table_t vs;
+      vt_context_t c39;
+      vt_context_t c48;
+      vt_context_t cn;
+      vt_context_t cn48;
+      vt_table_t g48;
+      vt_table_t vs48;
+      s39 = builder.new_s1(AMODE_SV39);
+      s48 = builder.new_s1(AMODE_SV48);
+      c39 = make_context(0, 0, 16'd1, s39, bare_table());
+      c48 = make_context(0, 0, 16'd2, s48, bare_table());
+      for (int k = 0; k < 2; k++) begin
+        builder.map(s39, 52'h100 + VPN_W'(k), builder.alloc_host(), F_URWX);
+        builder.map(s48, 52'h100 + VPN_W'(k), builder.alloc_host(), F_URWX);
+      end
+      if (hyp != 0) begin
+        g = builder.new_g(AMODE_SV39);
+        vs = builder.new_vs(AMODE_SV39, g);
+        cn = make_context(1, 14'd1, 16'd1, vs, g);
+        g48 = builder.new_g(AMODE_SV48);
+        vs48 = builder.new_vs(AMODE_SV48, g48);
+        cn48 = make_context(1, 14'd2, 16'd1, vs48, g48);
+        for (int k = 0; k < 2; k++) begin
+          builder.map(vs, 52'h100 + VPN_W'(k), 44'h2_0000 + PPN_W'(k * 1024), F_URWX);
+          builder.map(g, 52'h2_0000 + VPN_W'(k * 1024), builder.alloc_host(), F_G_ALL);
+          builder.map(vs48, 52'h100 + VPN_W'(k), 44'h2_0000 + PPN_W'(k * 1024), F_URWX);
+          builder.map(g48, 52'h2_0000 + VPN_W'(k * 1024), builder.alloc_host(), F_G_ALL);
+        end
+      end
+      image.seal();
+      mem_configure(40, 120, 0, 0);
+      start_block();
+      // cold walks, then a neighbour page that can use the walk caches
+      for (int k = 0; k < 2; k++) begin
+        walk_overhead_case(c39, 52'h100 + VPN_W'(k), $sformatf("Sv39 page %0d", k));
+        walk_overhead_case(c48, 52'h100 + VPN_W'(k), $sformatf("Sv48 page %0d", k));
+        if (hyp != 0) begin
+          walk_overhead_case(cn, 52'h100 + VPN_W'(k), $sformatf("Sv39 over Sv39x4 page %0d", k));
+          walk_overhead_case(cn48, 52'h100 + VPN_W'(k), $sformatf("Sv48 over Sv48x4 page %0d", k));
+        end
+      end
+    endtask
+
+    // A second request for a page lands on each cycle around the end of the
+    // first one's walk
+    task test_walk_finish_race();
+      vt_table_t s1;
+      vt_context_t ctx;
+      bit [PPN_W-1:0] frame;
+      vt_l1_answer_t a;
+      int first;
+      int second;
+      longint unsigned walk_time;
+      s1 = builder.new_s1(AMODE_SV39);
+      ctx = make_context(0, 0, 16'd1, s1, bare_table());
+      frame = builder.alloc_host();
+      builder.map(s1, 52'h321, frame, F_URWX);
+      image.seal();
+      mem_configure(60, 60, 0, 0);
+
+      // calibrate with one walk
+      start_block();
+      access(PORT_D, ctx, 52'h321, load_u(), a);
+      walk_time = a.cycle - l1[1].accepted_at[next_tag-1];
+      for (int offset = -8; offset <= 12; offset++) begin
+        start_block();
+        first = send(PORT_D, ctx, 52'h321, load_u());
+        wait_accepted(PORT_D, first);
+        wait_cycles(int'(walk_time) + offset);
+        second = send(PORT_I, ctx, 52'h321, load_u());
+        wait_idle();
+        expect_ok(answer(PORT_D, first), frame, SIZE_4K, "first request");
+        expect_ok(answer(PORT_I, second), frame, SIZE_4K,
+                  $sformatf("second request %0d cycles from the walk's end", offset));
+      end
+    endtask
+
+    // Two slots fill different 4 KiB pages of one 2 MiB page in adjacent cycles
+    task test_super_fill_pair();
+      vt_table_t s1;
+      vt_context_t ca;
+      vt_context_t cb;
+      bit [PPN_W-1:0] frame;
+      int ta;
+      int tb;
+      vt_l1_answer_t a;
+      s1 = builder.new_s1(AMODE_SV39);
+      ca = make_context(0, 0, 16'd1, s1, bare_table());
+      cb = make_context(0, 0, 16'd2, s1, bare_table());
+      frame = builder.alloc_host(PAGES_2M, PAGES_2M);
+      builder.map(s1, 52'h600, frame, F_URWX, PG_2M);
+      image.seal();
+      mem_configure(60, 60, 0, 0);
+      for (int gap = 0; gap < 4; gap++) begin
+        start_block();
+        ta = send(PORT_I, ca, 52'h601, load_u());
+        wait_cycles(gap);
+        tb = send(PORT_D, cb, 52'h602, load_u());
+        wait_idle();
+        expect_ok(answer(PORT_I, ta), frame + 44'h1, SIZE_2M, "first superpage fill");
+        expect_ok(answer(PORT_D, tb), frame + 44'h2, SIZE_2M, "second superpage fill");
+        wait_cycles(50);
+        for (int k = 0; k < 4; k++) begin
+          access(k % 2, (k < 2) ? ca : cb, 52'h600 + VPN_W'(k * 7), load_u(), a);
+          expect_ok(a, frame + PPN_W'(k * 7), SIZE_2M, "superpage after the pair of fills");
+          expect_lane(a, LANE_HIT, "superpage after the pair of fills");
+        end
+      end
+    endtask
+
+    // G set in a pointer PTE makes the leaf below it global
+    task test_global_pointer();
+      vt_table_t s1;
+      vt_context_t ctx[2];
+      bit [PPN_W-1:0] frame;
+      bit [63:0] pte;
+      vt_l1_answer_t a;
+      s1 = builder.new_s1(AMODE_SV39);
+      frame = builder.alloc_host();
+      builder.map(s1, 52'h100, frame, F_URWX);
+      pte = builder.read_pte(s1, 52'h100, 1);
+      builder.write_pte(s1, 52'h100, 1, pte | 64'(FLAG_G));
+      for (int c = 0; c < 2; c++) ctx[c] = make_context(0, 0, 16'(c + 1), s1, bare_table());
+      image.seal();
+      start_block();
+      for (int round = 0; round < 2; round++) begin
+        for (int c = 0; c < 2; c++) begin
+          access(c, ctx[c], 52'h100, load_u(), a);
+          expect_ok(a, frame, SIZE_4K, "leaf under a global pointer");
+          check(a.dropped || a.rsp.s1_perm == 6'b111111,
+                $sformatf("leaf under a global pointer: s1_perm %b, expected 111111", a.rsp.s1_perm));
+          wait_cycles(50);
+        end
+      end
+    endtask

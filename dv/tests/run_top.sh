@@ -1,0 +1,65 @@
+#!/usr/bin/env bash
+# Run the top-level tests of the list for the given build variants, several
+# at a time, and report them in list order
+# usage: run_top.sh <build dir> <variant[,variant]> <list> [test ...]
+set -uo pipefail
+
+build=$1
+variants=$2
+list=$3
+shift 3
+only=" $* "
+jobs=${TOP_JOBS:-$(nproc)}
+
+run_one() {
+  local variant=$1 name=$2 seed=$3 limit=$4 build=$5
+  local log="$build/logs/$variant/${name}_$seed.log"
+  "$build/$variant/Vtb_top" +TEST="$name" +SEED="$seed" +MAXCYCLES="$limit" \
+    +verilator+rand+reset+2 +verilator+seed+"$seed" +verilator+error+limit+100 \
+    > "$log" 2>&1
+  local code=$?
+  if [ $code -eq 0 ] && grep -q "^TEST $name PASSED" "$log" && ! grep -q "%Error" "$log"; then
+    echo PASS > "$log.result"
+  else
+    echo FAIL > "$log.result"
+  fi
+}
+export -f run_one
+
+# the runs, one line each
+runs=()
+for variant in ${variants//,/ }; do
+  mkdir -p "$build/logs/$variant"
+  while read -r name seeds builds limit; do
+    [[ -z "$name" || "$name" == \#* ]] && continue
+    [[ ",$builds," == *",$variant,"* ]] || continue
+    [[ "$only" == "  " || "$only" == *" $name "* ]] || continue
+    for seed in ${seeds//,/ }; do
+      runs+=("$variant $name $seed $limit")
+      rm -f "$build/logs/$variant/${name}_$seed.log.result"
+    done
+  done < "$list"
+done
+
+printf '%s\n' "${runs[@]}" | xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$1" "$2" "$3" '"$build"
+
+passed=0
+failed=0
+failures=""
+for run in "${runs[@]}"; do
+  read -r variant name seed limit <<< "$run"
+  log="$build/logs/$variant/${name}_$seed.log"
+  if [ "$(cat "$log.result" 2> /dev/null)" = PASS ]; then
+    passed=$((passed + 1))
+    echo "PASS $variant $name seed $seed"
+  else
+    failed=$((failed + 1))
+    failures="$failures $variant/$name/$seed"
+    echo "FAIL $variant $name seed $seed ($log)"
+    grep -m 5 -E "ERROR|%Error|FAILED" "$log" | cut -c1-300 | sed 's/^/    /'
+  fi
+done
+
+[ -n "$failures" ] && echo "failed:$failures"
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]

@@ -1,0 +1,67 @@
+# Top-level testbench: build and run, one binary per build variant
+
+TOP_BUILD := $(BUILD)/top
+TOP_LIST ?= $(VT_ROOT)/dv/tests/top.list
+TOP_TESTS ?=
+VERILATOR ?= verilator
+TOP_JOBS ?= $(shell nproc)
+
+TOP_SOURCES := \
+  $(VT_ROOT)/dv/model/vt_model_pkg.sv \
+  $(VT_ROOT)/dv/tb/vt_tb_pkg.sv \
+  $(VT_ROOT)/dv/tb/vt_test_pkg.sv \
+  $(VT_ROOT)/dv/model/vt_axi_mem.sv \
+  $(VT_ROOT)/dv/tb/vt_l1_model.sv \
+  $(VT_ROOT)/dv/tb/vt_core_model.sv \
+  $(VT_ROOT)/dv/tb/tb_top.sv
+
+TOP_DEPS = $(TOP_SOURCES) $(wildcard $(VT_ROOT)/dv/tb/*.svh) $(wildcard $(VT_ROOT)/rtl/*.v) \
+  $(wildcard $(VT_ROOT)/rtl/*.vh) $(wildcard $(VT_ROOT)/rtl/sva/*.sv) $(VT_ROOT)/rtl/vt_tlb.f
+
+# Warnings are lint's job; the testbench build only has to succeed.
+TOP_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+  --x-initial unique --x-assign unique --timescale 1ns/1ps \
+  -CFLAGS -O1 --output-split 20000 --output-split-cfuncs 2000 \
+  --build-jobs $(TOP_JOBS) --top-module tb_top \
+  +incdir+$(VT_ROOT)/rtl +incdir+$(VT_ROOT)/dv/tb
+
+# variant name, then its -G settings
+TOP_VARIANTS := base d0 h0 d0h0
+TOP_G_base :=
+TOP_G_d0 := -GDEDUP=0
+TOP_G_h0 := -GHYP=0
+TOP_G_d0h0 := -GDEDUP=0 -GHYP=0
+
+define top_variant
+$(TOP_BUILD)/$(1)/Vtb_top: $(TOP_DEPS)
+	@mkdir -p $(TOP_BUILD)/$(1)
+	VT_ROOT=$(VT_ROOT) $(VERILATOR) $(TOP_FLAGS) $(TOP_G_$(1)) --Mdir $(TOP_BUILD)/$(1) \
+	  -f $(VT_ROOT)/rtl/vt_tlb.f $(wildcard $(VT_ROOT)/rtl/sva/*.sv) $(TOP_SOURCES) \
+	  > $(TOP_BUILD)/$(1)/build.log 2>&1 || { tail -n 40 $(TOP_BUILD)/$(1)/build.log; exit 1; }
+endef
+$(foreach v,$(TOP_VARIANTS),$(eval $(call top_variant,$(v))))
+
+.PHONY: test-top test-top-d0 test-top-h0 test-top-d0h0 test-top-variants top-build dedup-compare
+
+top-build: $(foreach v,$(TOP_VARIANTS),$(TOP_BUILD)/$(v)/Vtb_top)
+
+# default build, full list
+test-top: $(TOP_BUILD)/base/Vtb_top
+	@bash $(VT_ROOT)/dv/tests/run_top.sh $(TOP_BUILD) base $(TOP_LIST) $(TOP_TESTS)
+
+test-top-d0: $(TOP_BUILD)/d0/Vtb_top
+	@bash $(VT_ROOT)/dv/tests/run_top.sh $(TOP_BUILD) d0 $(TOP_LIST) $(TOP_TESTS)
+
+test-top-h0: $(TOP_BUILD)/h0/Vtb_top
+	@bash $(VT_ROOT)/dv/tests/run_top.sh $(TOP_BUILD) h0 $(TOP_LIST) $(TOP_TESTS)
+
+test-top-d0h0: $(TOP_BUILD)/d0h0/Vtb_top
+	@bash $(VT_ROOT)/dv/tests/run_top.sh $(TOP_BUILD) d0h0 $(TOP_LIST) $(TOP_TESTS)
+
+# the three reduced builds in one run, with one closing line
+test-top-variants: $(TOP_BUILD)/d0/Vtb_top $(TOP_BUILD)/h0/Vtb_top $(TOP_BUILD)/d0h0/Vtb_top
+	@bash $(VT_ROOT)/dv/tests/run_top.sh $(TOP_BUILD) d0,h0,d0h0 $(TOP_LIST) $(TOP_TESTS)
+
+# walk counts of the dedup workload in the default and DEDUP=0 builds
+dedup-compare: $(TOP_BUILD)/base/Vtb_top $(TOP_BUILD)/d0/Vtb_top
+	@bash $(VT_ROOT)/dv/tests/dedup_compare.sh $(TOP_BUILD)

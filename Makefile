@@ -8,7 +8,7 @@ SHELL := /bin/bash
 PYTHON ?= python3
 UNITS ?=
 
-TESTS := test-model test-arr test-ptw test-top test-top-variants
+TESTS := test-model test-arr test-ptw test-top test-top-variants dedup-compare
 
 .DEFAULT_GOAL := help
 
@@ -16,6 +16,7 @@ include $(wildcard dv/unit/*/*.mk)
 -include dv/model/model.mk
 -include dv/top.mk
 -include dv/murphi/model.mk
+-include syn/syn.mk
 
 .PHONY: help lint test elab mutants mutants-draw
 

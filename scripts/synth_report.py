@@ -1,0 +1,49 @@
+#!/usr/bin/env python3
+"""Summarize make synth: slow-corner slack, worst endpoints by unit, cells, area."""
+import collections
+import glob
+import re
+import sys
+
+work = sys.argv[1]
+
+
+def need(path_glob):
+    paths = sorted(glob.glob(path_glob))
+    if not paths:
+        sys.exit(f"synth_report: missing {path_glob}")
+    return paths[0]
+
+
+sta = open(need(f"{work}/sta.rpt")).read()
+stat = open(need(f"{work}/reports/asap7/vt_tlb/base/synth_stat.txt")).read()
+
+wns = re.search(r"^wns\s+(?:max\s+)?(-?[\d.]+)", sta, re.M)
+tns = re.search(r"^tns\s+(?:max\s+)?(-?[\d.]+)", sta, re.M)
+cells = re.search(r"^\s*(\d+)\s+[\d.]+\s+cells\s*$", stat, re.M) or \
+    re.search(r"Number of cells:\s+(\d+)", stat)
+area = re.search(r"Chip area for (?:top )?module.*?:\s+([\d.]+)", stat)
+if not (wns and tns and cells and area):
+    sys.exit("synth_report: could not parse wns, tns, cell count or area")
+
+if "== paths" not in sta or "== worst" not in sta:
+    sys.exit("synth_report: sta.rpt lacks its path sections")
+paths = sta.split("== paths", 1)[1].split("== worst", 1)[0]
+worst = collections.OrderedDict()
+for line in paths.splitlines():
+    fields = line.split()
+    if len(fields) < 4 or not re.match(r"-?[\d.]+$", fields[-1]):
+        continue
+    endpoint = fields[0]
+    unit = endpoint.split("/")[0].split(".")[0] if "/" in endpoint or "." in endpoint else "top"
+    slack = float(fields[-1])
+    if unit not in worst or slack < worst[unit]:
+        worst[unit] = slack
+
+print(f"worst slack (ps, slow corner): {float(wns.group(1)):.1f}")
+print(f"total negative slack (ps): {float(tns.group(1)):.1f}")
+print(f"cells: {int(cells.group(1))}")
+print(f"area (um^2): {float(area.group(1)):.1f}")
+print("worst endpoint slack by unit (ps):")
+for unit, slack in sorted(worst.items(), key=lambda item: item[1]):
+    print(f"  {unit:24s} {slack:10.1f}")

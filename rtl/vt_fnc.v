@@ -25,6 +25,7 @@ module vt_fnc (
     ctx_fmatch,
     fnc_retire_vld,
     fnc_retire_mask,
+    fnc_retire_keep,
     ctx_state_all,
     ctx_splinter,
     fnc_sweep_start,
@@ -77,6 +78,7 @@ module vt_fnc (
   input [SLOTS-1:0] ctx_fmatch;
   output fnc_retire_vld;
   output [SLOTS-1:0] fnc_retire_mask;
+  output fnc_retire_keep;
   input [2*SLOTS-1:0] ctx_state_all;
   input [SLOTS-1:0] ctx_splinter;
   output fnc_sweep_start;
@@ -184,6 +186,7 @@ module vt_fnc (
   assign fnc_fq_vmid = fnc_vmid_q;
   assign fnc_retire_vld = fnc_fstep_q == FSTEP_RETIRE;
   assign fnc_retire_mask = ctx_fmatch;
+  assign fnc_retire_keep = 1'b0;
 
   // Address fences retire their whole targets for now, so the set operation,
   // the superpage clear and the G-stage flush stay idle.

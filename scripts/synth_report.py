@@ -18,13 +18,12 @@ def need(path_glob):
 sta = open(need(f"{work}/sta.rpt")).read()
 stat = open(need(f"{work}/reports/asap7/vt_tlb/base/synth_stat.txt")).read()
 
-wns = re.search(r"^wns\s+(?:max\s+)?(-?[\d.]+)", sta, re.M)
+worst_slack = re.search(r"^worst slack\s+(?:max\s+)?(-?[\d.]+)", sta, re.M)
 tns = re.search(r"^tns\s+(?:max\s+)?(-?[\d.]+)", sta, re.M)
-cells = re.search(r"^\s*(\d+)\s+[\d.]+\s+cells\s*$", stat, re.M) or \
-    re.search(r"Number of cells:\s+(\d+)", stat)
+cells = re.search(r"^\s*(\d+)\s+[\d.E+]+\s+cells\s*$", stat, re.M)
 area = re.search(r"Chip area for (?:top )?module.*?:\s+([\d.]+)", stat)
-if not (wns and tns and cells and area):
-    sys.exit("synth_report: could not parse wns, tns, cell count or area")
+if not (worst_slack and tns and cells and area):
+    sys.exit("synth_report: could not parse worst slack, tns, cell count or area")
 
 if "== paths" not in sta or "== worst" not in sta:
     sys.exit("synth_report: sta.rpt lacks its path sections")
@@ -40,7 +39,7 @@ for line in paths.splitlines():
     if unit not in worst or slack < worst[unit]:
         worst[unit] = slack
 
-print(f"worst slack (ps, slow corner): {float(wns.group(1)):.1f}")
+print(f"worst slack (ps, slow corner): {float(worst_slack.group(1)):.1f}")
 print(f"total negative slack (ps): {float(tns.group(1)):.1f}")
 print(f"cells: {int(cells.group(1))}")
 print(f"area (um^2): {float(area.group(1)):.1f}")

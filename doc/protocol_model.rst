@@ -1,0 +1,295 @@
+Protocol models
+===============
+
+The ordering rules of Veldt-TLB (slot retirement, epochs and kills, fences,
+fills and sweeps) are model-checked in two small Murphi models. The message model (``dv/murphi/protocol.m``) follows requests,
+walks, fills, fences and sweeps as they pass between the units, one message at
+a time. The pipeline model (``dv/murphi/pipeline.m``) follows the main array
+cycle by cycle, with its lookup stages, its operation engine and the SRAM rule.
+Both run under Rumur with ``make model``, outside CI, and each finishes in
+under a minute.
+
+Each model has a few boolean constants, one per design rule that a review case
+or a counterexample depends on. The checked-in values are the design.
+``make model`` also runs copies with one rule cleared and requires each copy to
+give the result listed below (most of them fail), so a later edit that makes a
+model blind to a failure is noticed.
+
+Message model
+-------------
+
+The model holds the slot table, the front end's pending requests and miss
+queue, the walker with its two walk caches, the main array, the fence engine,
+the sweeper and a core that changes page tables. One rule is one message or
+one unit step:
+
+- A request is accepted, looked up in the slot table (hit, new slot, join or
+  make a reservation, eviction, or no slot) and reads the array, the non-leaf
+  cache and the G-stage TLB (L0 to L2 in one step).
+- L3 answers a hit, or hands the miss on: RETRY on an old epoch, merge with a
+  walk or a queued miss of the same (page, slot, epoch), start a walk, or queue.
+- A queued miss starts a walk once its slot is LIVE.
+- A walk takes its tables from its start descriptor, the non-leaf cache or the
+  root, and its G-stage result from the descriptor, the G-stage TLB or a
+  G-stage walk, fills whichever cache missed and ends with the leaf.
+- The fill is written with the LIVE and epoch check and the three dedup rules.
+- The walk lane answers each waiter from the walk result.
+- A fence retires its targets (LIVE slots, and reserved slots whose new key
+  matches), flushes the G-stage TLB for hfence.gvma and is acknowledged once
+  every lookup accepted up to the retirement has left L3.
+- The slot table retires a LIVE slot ahead of time.
+- A sweep pass starts (RETIRED slots become SWEEPING) and ends (they become
+  FREE, or LIVE for their reserved key).
+- The core changes a first-stage leaf of one context, or the G-stage leaf,
+  and later presents a fence that covers the change.
+
+Retirement and kill are one step, because the RTL makes the new epoch and
+``ctx_kill`` visible in the same cycle. Requests that the kill makes stale are
+answered RETRY in that step. Each epoch is kept as its holder's distance from
+the slot's epoch modulo ``EPOCHS``, which gives the same comparisons as
+absolute epochs with far fewer states. A translation is a pair of bits (first
+stage, G stage). Contexts 0 and 1 start with identical page tables, so they
+share entries, until the core changes one of them.
+
+The model has 2 slots, 2 contexts of one VMID, 1 page, 2 requests, 1 walk, 2
+ways and 4 epoch values, and the core makes one page-table change per run. A
+second configuration has 1 slot, so that a new context can find every slot
+reserved by the other one.
+
+Pipeline model
+--------------
+
+One rule is one clock cycle. The rule's parameters choose what the outside
+does in that cycle: a new request on each idle port (context and page), the
+end of the walk in flight, and a fence after a page-table change. The model
+holds:
+
+- Two request ports that hold a request until it is accepted, with
+  round-robin arbitration.
+- L0 (slot lookup with allocation and reservation, epoch sample, SRAM read),
+  L1, L2 and L3 (hit answer, or a walk start when the epoch is current and the
+  walker is idle).
+- One walker, which cancels its walk or its waiting fill on a kill.
+- The operation engine with fence operation before fill before sweep, each
+  taking an SRAM read, a compare cycle and an SRAM write.
+- The SRAM rule, under which an operation gets an SRAM cycle while a request
+  is presented only if neither of the two cycles before went to one.
+- The slot table with ``ctx_kill`` one cycle after a retirement, the sweeper,
+  and the fence engine (accept, retire in the next cycle, acknowledge once the
+  lookups accepted up to the retirement cycle have left L3).
+
+The model has 1 set with 2 ways and tree-PLRU, 1 page, 2 contexts, 2 slots, 1
+walk and 4 epoch values, and the core makes one page-table change per run.
+With one set the set lock orders every operation, so the engine holds one
+operation at a time.
+
+Properties
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 15 15
+
+   * - property
+     - message
+     - pipeline
+   * - A hit or walk answer returns the current translation, or the old one
+       only until the acknowledge of the fence that covers the change. This is
+       checked for the first stage and the G stage separately.
+     - yes
+     - hits
+   * - At most one valid entry matches any (page, slot), checked after every
+       write.
+     - yes
+     - yes
+   * - A slot that goes LIVE has no sharer bit left in the array and no
+       non-leaf cache entry, and no walk of its old owner can still fill it.
+     - yes
+     - array only
+   * - A walk whose slot was retired after it started never writes the array,
+       the non-leaf cache or the G-stage TLB.
+     - yes
+     - array only
+   * - One LIVE or reserved slot per context.
+     - yes
+     - yes
+   * - Every request is answered: from every reachable state, a state with no
+       request outstanding can be reached (Rumur liveness), and no state is
+       stuck (deadlock check).
+     - yes
+     - no
+   * - A hit is answered within 5 cycles of presentation.
+     - no
+     - yes
+   * - A fence is acknowledged within 16 cycles of presentation.
+     - no
+     - yes
+
+RETRY counts as an answer. The models do not show that a reissued request
+eventually gets a translation.
+
+Results
+-------
+
+These are the figures of one ``make model`` run on an 8-core host. The time is
+the checker's own, without the C compile.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 48 12 12
+
+   * - run
+     - configuration
+     - states
+     - seconds
+   * - ``protocol``
+     - message model as designed
+     - 2,107,184
+     - 43
+   * - ``protocol_one_slot``
+     - message model, 1 slot
+     - 81,186
+     - 2
+   * - ``pipeline``
+     - pipeline model as designed
+     - 859,371
+     - 5
+
+Every property holds in the three runs. In the pipeline model no hit is
+answered later than 5 cycles after presentation, and no fence is acknowledged
+later than 5 cycles after presentation. With a limit of 4, each check fails.
+
+Review cases
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - case
+     - as first planned
+     - with the fix
+   * - 1. A walk whose slot was evicted, with no fence, fills a walk cache
+       that the next owner uses.
+     - Fails (``case1_plan``). Only a fence marks walks stale, so the walk
+       writes the slot's non-leaf cache entry after the retirement cleared it,
+       and the next owner's walk starts from it.
+     - Passes. Every retirement raises ``ctx_kill``, and a killed walk fills
+       no cache.
+   * - 2. No FREE and no LIVE slot, every slot RETIRED or SWEEPING and
+       reserved, and a new context.
+     - Fails (``case2_plan``, deadlock). The miss has no slot, so nothing ever
+       starts its walk.
+     - Passes. The request gets RETRY on the hit lane and the L1 reissues it.
+   * - 3. hfence.gvma while a request waits on a reserved slot with a G-stage
+       result taken earlier.
+     - Fails (``case3_plan``). The reserved slot is not a target, so the
+       request keeps its epoch and answers with the old G-stage result after
+       the acknowledge.
+     - Passes. Reserved slots whose new key matches are targets, and the
+       request gets RETRY.
+
+Counterexamples
+---------------
+
+Each trace below is one the checker finds. Context numbers and the order of
+independent steps can change from run to run, because the checker runs on
+several threads.
+
+Case 1 (``case1_plan_answer``, with the checks on the walk caches removed so
+that the wrong answer shows at the port). The walk of context A on slot s is in
+flight when the slot table retires s ahead of time. The walk is not killed, so
+it reads A's root, writes the non-leaf entry of s after the retirement cleared
+it, and then drops its fill at the LIVE check. The sweep frees s, A's leaf
+changes, and a fence retires the slot of the other context B, which then takes
+s. B's walk starts from A's non-leaf entry and answers B with A's leaf. With
+the walk-cache checks in place the model stops earlier, at the write into the
+non-leaf cache. If the walk is not killed, its epoch alone protects the array
+only until the epoch wraps (with 4 epoch values the model finds such a fill
+after 4 reuses of the slot). The specification must say that every retirement
+kills the slot's walks, and that a killed walk writes neither walk cache.
+
+Case 2 (``case2_plan``). With one slot, context A takes the slot and context B
+evicts and reserves it. While the sweep runs, A presents again and finds no
+LIVE, no FREE and no unreserved slot. As first planned, its miss waits in the
+queue with no slot and is never answered. The specification must say that
+such a request gets RETRY on the hit lane.
+
+Case 3 (``case3_plan``). Slot s of context A is retired ahead of time and the
+sweep starts. A presents again, reserves s, and its lookup takes the G-stage
+TLB result in L2. The core changes the G-stage leaf and presents hfence.gvma,
+which retires the LIVE slot of context B and flushes the G-stage TLB. The
+sweep ends and s goes LIVE with its old epoch, so A's miss passes the L3
+check, starts its walk from L3 with the old G-stage result, and answers with it
+after the acknowledge. Dropping the descriptor of a queued miss does not help
+(``case3_queue_drop_only``), because the walk starts straight from L3. Once
+reserved slots are targets, a queued miss may keep its descriptor
+(``case3_queue_keeps_desc`` passes).
+
+G-stage TLB flush after the retirement (``gflush_after_retire``). The fence
+retires the slot, a new lookup samples the new epoch and reads the G-stage TLB
+before the flush, and its walk answers with the old G-stage leaf after the
+acknowledge. A lookup reads the G-stage TLB in L2, two cycles after it sampled
+the epoch, so the flush must take effect no later than two cycles after the
+retirement cycle. We make it take effect with the retirement.
+
+Two epoch values (``epoch_two_values``). Two misses of one context join the
+reservation of a slot. Between their L0 and L3 a fence targets the reserved
+slot, the sweep makes it LIVE and the slot table retires it ahead of time.
+Their epoch is back to the sampled value, so they queue for a slot that is
+no longer reserved for them, and they are never answered. A lookup can see
+two retirements of its slot before L3, so ``EPOCH_W`` must be at least 2. It
+is 4.
+
+Without the SRAM rule (``no_one_in_three``), a fill's read and write and a
+lookup of the other port delay a request to 6 cycles. With the acknowledge
+sent before the lookups have drained (``ack_before_drain``), a lookup accepted
+in the retirement cycle hits the old entry after the acknowledge.
+
+An exact address fence (``exact_address_fence``), which clears the page in
+its set and retires nothing, is not safe on its own. A walk that read the old
+leaf holds its fill while the fence operation clears the page, the fence is
+acknowledged, and the fill then writes the old translation back, since the
+slot keeps its epoch. This release retires the targets of every fence. An
+exact fence must also cancel the walks and waiting fills of its page and
+slots. In this model its acknowledge comes at most 15 cycles after
+presentation, which leaves one cycle against the 16-cycle limit.
+
+Without the epoch check at the fill write (``fill_no_epoch_check``) the
+pipeline model still passes, because a fill that holds the set lock keeps the
+sweep of that set out, so a stale fill always finds its slot not LIVE. We keep
+the epoch check anyway, since it costs one compare.
+
+Decisions
+---------
+
+- Eviction and retire-ahead pick any LIVE slot, not the least recently used
+  one. This allows more than the RTL does, so safety results carry over.
+- Retire-ahead runs while every slot is LIVE (a threshold of one). With two
+  slots, the design's threshold of two would retire every slot as soon as it
+  goes LIVE.
+- A sweep pass takes hundreds of cycles, so the message model ends a pass only
+  after every lookup that was in the pipeline at its start has left L3.
+- The core presents a fence only after a page-table change, and each fence
+  covers it. One change per run is enough for every trace above.
+- Each fence in the pipeline model retires the context of the change. The
+  message model also has hfence.vvma for all ASIDs and hfence.gvma.
+- The hit latency counts from the first cycle the request is presented, and
+  the fence acknowledge from the cycle the fence is presented and accepted.
+
+What the models leave out
+-------------------------
+
+The models leave out permissions and faults, the superpage array, global fills
+and splinter flags, the ``DEDUP=0`` and ``HYP=0`` builds, reset and the init
+pass, AXI, the number of reads of a walk, the three-cycle delay before a walk
+is freed, and the order of walk-lane answers. The pipeline model has one set,
+so it does not check two operations in flight on different sets. It has no
+eviction and no retire-ahead, because two contexts always find a slot among
+two, and it checks hits but not walk answers.
+
+We cut three things to keep each run well inside five minutes. Two pages in
+the pipeline model ran for more than ten minutes without finishing. A second
+walk in the message model had reached 39 million states when it was stopped at
+five minutes. Two page-table changes per run gave 15.6 million states, and the
+liveness proof over them had not finished at five minutes.

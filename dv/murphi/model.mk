@@ -1,0 +1,56 @@
+# Murphi models of the ordering protocol, run with Rumur (make model)
+
+BUILD ?= build
+MURPHI_DIR := dv/murphi
+MURPHI_OUT := $(BUILD)/murphi
+MURPHI_CC := cc -O2 -mcx16
+
+# $(1) run name, $(2) model, $(3) sed script applied to the model's
+# constants, $(4) text that the checker's output must contain
+define murphi_run
+	@sed -e '$(3)' $(MURPHI_DIR)/$(2).m > $(MURPHI_OUT)/$(1).m
+	@rumur --quiet $(MURPHI_OUT)/$(1).m --output $(MURPHI_OUT)/$(1).c
+	@$(MURPHI_CC) $(MURPHI_OUT)/$(1).c -o $(MURPHI_OUT)/$(1) -lpthread
+	@$(MURPHI_OUT)/$(1) > $(MURPHI_OUT)/$(1).log 2>&1 || true
+	@grep -q '$(4)' $(MURPHI_OUT)/$(1).log || \
+	  { echo "$(1): FAIL, expected '$(4)' in $(MURPHI_OUT)/$(1).log"; exit 1; }
+	@grep -E '^[[:space:]]*[0-9]+ states, ' $(MURPHI_OUT)/$(1).log | tail -n 1 | \
+	  awk -v run='$(1)' -v ok="$$(grep -q 'No error found' $(MURPHI_OUT)/$(1).log && echo pass || echo fails)" \
+	  '{ sub(/s\.$$/, "", $$NF); sub(/^in$$/, "", $$(NF-1)); printf "%-26s %-6s %10s %6s\n", run, ok, $$1, $$NF }'
+endef
+
+# constant overrides
+MURPHI_ONE_SLOT := s/^  SLOTS: 2;/  SLOTS: 1;/;s/RETIRE_AHEAD_MIN: 1;/RETIRE_AHEAD_MIN: 0;/
+MURPHI_NO_GSTAGE := s/GSTAGE: true;/GSTAGE: false;/
+MURPHI_PLAN_EVICT := $(MURPHI_NO_GSTAGE);s/KILL_ON_EVICT: true;/KILL_ON_EVICT: false;/;s/EPOCHS: 4;/EPOCHS: 16;/;/assert !walks\[w\].retired "walk on a retired slot fills the non-leaf cache";/d;/assert !nlc\[s\].valid/d
+MURPHI_FENCE_ERR := answer carries a G-stage translation that a fence removed
+
+.PHONY: model
+model:
+	@mkdir -p $(MURPHI_OUT)
+	@printf '%-26s %-6s %10s %6s\n' run result states time
+
+	@# the design
+	$(call murphi_run,protocol,protocol,,No error found)
+	$(call murphi_run,protocol_one_slot,protocol,$(MURPHI_ONE_SLOT),No error found)
+	$(call murphi_run,pipeline,pipeline,,No error found)
+
+	@# review case 1: a walk on an evicted slot fills the non-leaf cache
+	$(call murphi_run,case1_plan,protocol,$(MURPHI_NO_GSTAGE);s/KILL_ON_EVICT: true;/KILL_ON_EVICT: false;/,walk on a retired slot fills the non-leaf cache)
+	$(call murphi_run,case1_plan_answer,protocol,$(MURPHI_PLAN_EVICT),answer carries a first-stage translation that a fence removed)
+
+	@# review case 2: a new context finds every slot reserved by others
+	$(call murphi_run,case2_plan,protocol,$(MURPHI_ONE_SLOT);s/RETRY_NO_SLOT: true;/RETRY_NO_SLOT: false;/,deadlock)
+
+	@# review case 3: hfence.gvma against a request waiting on a reserved slot
+	$(call murphi_run,case3_plan,protocol,s/FENCE_RESERVED: true;/FENCE_RESERVED: false;/;s/QUEUE_DROPS_DESC: true;/QUEUE_DROPS_DESC: false;/,$(MURPHI_FENCE_ERR))
+	$(call murphi_run,case3_queue_drop_only,protocol,s/FENCE_RESERVED: true;/FENCE_RESERVED: false;/,$(MURPHI_FENCE_ERR))
+	$(call murphi_run,case3_queue_keeps_desc,protocol,s/QUEUE_DROPS_DESC: true;/QUEUE_DROPS_DESC: false;/,No error found)
+
+	@# further rules
+	$(call murphi_run,gflush_after_retire,protocol,s/GFLUSH_AT_RETIRE: true;/GFLUSH_AT_RETIRE: false;/,$(MURPHI_FENCE_ERR))
+	$(call murphi_run,epoch_two_values,protocol,s/EPOCHS: 4;/EPOCHS: 2;/,deadlock)
+	$(call murphi_run,no_one_in_three,pipeline,s/ONE_IN_THREE: true;/ONE_IN_THREE: false;/,hit answered too late)
+	$(call murphi_run,ack_before_drain,pipeline,s/ACK_AFTER_DRAIN: true;/ACK_AFTER_DRAIN: false;/,hit returns a translation that an acknowledged fence removed)
+	$(call murphi_run,fill_no_epoch_check,pipeline,s/FILL_CHECKS_EPOCH: true;/FILL_CHECKS_EPOCH: false;/,No error found)
+	$(call murphi_run,exact_address_fence,pipeline,s/EXACT_ADDRESS_FENCE: false;/EXACT_ADDRESS_FENCE: true;/,hit returns a translation that an acknowledged fence removed)

@@ -4,8 +4,7 @@ Design review
 The plan was reviewed twice before and during the RTL work, by reading it
 against the requirements and working concrete cases through it. Each finding
 below is a case that failed under the plan, with its fix and the test or run
-that covers it. A test marked as a known issue exists but does not pass yet
-(see the README).
+that covers it. Every test named here passes in ``make test``.
 
 First review
 ------------
@@ -27,14 +26,16 @@ First review
      - While a request is presented, at most one SRAM cycle in any three goes
        to an array operation. Round robin between the ports then bounds every
        hit at 5 cycles.
-     - hit latency checked on every hit in every top-level test, and
-       ``hit_latency_busy`` (both ports every cycle during sweeps and fills)
+     - the latency check on every hit of every top-level test, and
+       ``hit_latency`` (both ports every cycle during sweeps, fills and
+       fences)
    * - 2
      - Each finishing walk took a fill read, a fill write and one port skip
        per waiter, so hits fell to about 0.79 a cycle with six short walks.
      - high
      - Walk outcomes have their own walk lane on each response port.
-     - ``hit_throughput`` (six long walks, a hit presented every cycle)
+     - ``hit_latency`` (200 accepted requests in 200 cycles with six walks
+       in flight)
    * - 3
      - The 3-cycle budget per read counted only the gap between reads. A
        one-read walk took 7 cycles against 3.
@@ -42,7 +43,8 @@ First review
      - The first read issues the cycle after L3, the walk caches are looked
        up in the lookup pipeline, and a walk answers two cycles after its
        last R beat.
-     - ``walk_overhead`` (walks of 1, 4, 15 and 24 reads)
+     - ``walk_overhead`` (walks of 3, 4, 15 and 24 reads; a one-read walk
+       needs the walk caches, not built yet)
    * - 4
      - A store from one VM hit a shared entry whose page was read-only in the
        G stage and needed a guest-page fault with its own guest-physical
@@ -50,7 +52,7 @@ First review
      - high
      - A hit that fails only the G-stage check is handed on as a miss, and
        the walk reports the address.
-     - ``shared_gstage_ro``
+     - ``gstore_shared``
    * - 5
      - A lookup in L1 when a fence retired its slot missed, walked, and
        filled after the slot had been swept and given to another context.
@@ -58,7 +60,8 @@ First review
      - Lookups carry the epoch sampled in L0. A stale miss at L3 or at walk
        start answers RETRY, walks keep their epoch, and every retirement
        kills the slot's waiting requests and walks at once.
-     - ``retire_walk_in_flight``, ``fence_around_miss``
+     - ``rev_evict_walk`` (eviction with a walk in flight and the slot
+       reused), ``fence_forms`` and ``random``
    * - 6
      - A global fill set the sharer bit of a context of the same VMID whose
        first stage was Bare, which then got a guest-virtual translation for a
@@ -67,28 +70,29 @@ First review
      - A global fill adds only LIVE slots of the same V and VMID whose first
        stage is not Bare. In the tag build a global entry matches only
        contexts with a first stage.
-     - ``global_bare_context``
+     - ``rev_tag_bare`` (global pages in a VM with a Bare-first-stage
+       context)
    * - 7
      - A global splinter fill set the splinter flag of the walking slot only,
        so an address fence left another sharer's piece in place.
      - high
      - A splinter fill sets the flag of every slot in its sharer set.
-     - not built yet (exact address fences come later; every fence retires
-       its slots today)
+     - ``splinter_fence`` (passes because every fence retires its slots
+       today; exact address fences are not built yet)
    * - 8
      - In the tag build, sfence.vma of all ASIDs retired every V=0 slot, but a
        global entry stayed until the sweep reached it and a new ASID hit it.
      - high
      - Tag-build entries keep the filling slot's index and match only while
        that slot is LIVE. The sweep clears them by that index.
-     - ``random`` and the fence tests on the ``DEDUP=0`` build
+     - ``fence_forms`` and ``random`` on the ``DEDUP=0`` build
    * - 9
      - With no FREE slot, every request of a new context retired another
        slot, and the context ended up LIVE in three slots.
      - high
      - The first request reserves the retired slot for its key, later
        requests join the reservation, and the slot goes LIVE for that key.
-     - ``slot_exhaustion`` (20 contexts, back-to-back requests)
+     - ``slot_exhaust`` (20 contexts, back-to-back requests)
    * - 10
      - A miss matched a walk in the cycle the walk finished and freed its
        entry, so it was never answered.
@@ -96,26 +100,27 @@ First review
      - A finished walk stays matchable with its result until three cycles
        after its fill is written, and such a miss is answered from the
        result.
-     - ``miss_around_finish``
+     - ``walk_finish_race``
    * - 11
      - The retire-ahead rule counted only FREE slots and retired seven slots
        in a row during one sweep. V=0 keys took one slot per VM.
      - medium
      - Retire ahead only while FREE, RETIRED and SWEEPING slots number fewer
        than two. V=0 keys zero VMID and the G-stage root.
-     - ``slot_exhaustion`` and the slot-table checker
+     - ``slot_exhaust`` and the slot-table checker
    * - 12
      - The full-size design would exceed the 40,000-cell layout budget with
        no way to shrink it.
      - medium
      - Every table size is a parameter, with the required sizes as defaults.
-     - not run yet (synthesis comes later)
+     - ``make synth`` at full size (107,171 cells); no reduced size has been
+       synthesized yet
    * - 13
      - Two superpage fills for different 4 KiB pages of one 2 MiB page used
        different main-array sets, so the set lock did not order them.
      - low
      - The superpage array compares and writes in one cycle.
-     - ``superpage_back_to_back``
+     - ``super_fill_pair``
 
 Second review
 -------------
@@ -137,7 +142,8 @@ Second review
      - Every retirement, whatever its cause, marks the slot's walks stale in
        the cycle it happens, and a stale walk fills neither array nor walk
        cache.
-     - ``evict_walk_in_flight`` (the walk caches are not built yet)
+     - ``rev_evict_walk`` and the Murphi message model (the walk caches are
+       not built yet)
    * - 15
      - With every slot RETIRED or SWEEPING and none LIVE, a new context found
        nothing to retire, got no reservation, and was never restarted.
@@ -145,28 +151,28 @@ Second review
      - A new context first reserves an unreserved RETIRED or SWEEPING slot. If
        every such slot is reserved and none is LIVE, the request is answered
        RETRY.
-     - ``no_live_slot``
+     - ``rev_no_live`` and the Murphi message model
    * - 16
      - hfence.gvma did not reach a request that waited on a reserved slot
        with a G-stage result taken earlier, which then walked an old table.
      - high
      - Fences match reserved keys too, and the requests waiting on a matching
        reservation get RETRY.
-     - ``fence_reserved_slot``
+     - ``rev_gvma_reserved`` and the Murphi message model
    * - 17
      - A non-canonical address aliased a cached page, because entries hold
        only 38 page-number bits, and hit instead of faulting.
      - high
      - The full address is checked against the context's mode in L2. A
        failing address never hits and never joins a walk.
-     - ``noncanonical_alias``
+     - ``rev_noncanon`` and ``fault_range``
    * - 18
      - In the tag build, a Bare-first-stage context and a paged context of one
        VM, both with ASID 0, hit each other's entries.
      - high
      - Tag-build entries also store the first-stage-present flag, which must
        equal the context's for a lookup or a fill replacement to match.
-     - ``bare_asid0_tag_build``
+     - ``rev_tag_bare`` on the ``DEDUP=0`` build
    * - 19
      - A 1 GiB fill over a slot's 2 MiB entry did not remove the 2 MiB entry,
        and a later lookup hit both and ORed their frames.
@@ -174,4 +180,4 @@ Second review
      - For superpage fills a tag match is an overlap: only the page bits
        above the larger size are compared, so the fill removes its sharers
        from every overlapping entry.
-     - ``superpage_overlap``
+     - ``rev_super_replace``

@@ -212,7 +212,10 @@ The core shifts ``gpa`` right by two for ``htval``.
 
 RETRY carries no translation. The L1 TLB must present the request again. It is
 given when the request's context was retired by a fence or by the slot table
-while the request waited, and when no slot could be had for the context.
+while the request waited, and when no slot could be had for the context. A
+reissued request can get RETRY again only if its context is retired again, or
+still finds no slot, before it is answered. With no fence and at most 16
+contexts in use, the reissued request is translated.
 
 The hit lane answers three cycles after the request is accepted. It carries
 hits (OK, or a first-stage permission fault), identity answers, address-range

@@ -309,3 +309,15 @@ A walker fill that is waiting for ``fill_rdy`` can be replaced by the next one
 in the cycle after its slot is killed. Otherwise the fill's fields are stable
 until it is accepted. If the kill comes in the cycle the fill is accepted, the
 array drops the fill by its epoch.
+
+Retirement rules
+~~~~~~~~~~~~~~~~
+
+Every retirement, whether by a fence, an eviction or retire-ahead, raises
+``ctx_kill`` for the slot. A killed walk fills neither the arrays nor a walk
+cache, and when a kill and a non-leaf cache write for the same slot meet in
+one cycle, the clear wins. The epoch is four bits wide. It must be at least
+two, because a lookup can see two retirements of its slot before L3 and would
+otherwise come back to its own epoch. The G-stage TLB flush of an hfence.gvma
+must take effect no later than two cycles after the retirement, so
+``fnc_gfl_vld`` is raised in the same cycle as ``fnc_retire_vld``.

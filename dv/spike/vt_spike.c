@@ -1,0 +1,188 @@
+// Loads through the generated page tables in S, VS and HS mode on Spike
+
+#include <stdint.h>
+
+#define HOW_S 0
+#define HOW_VS 1
+#define HOW_HLV 2
+
+#define EXPECT_OK 0
+#define EXPECT_PF 1
+#define EXPECT_GPF 2
+
+#define CAUSE_ECALL_S 9
+#define CAUSE_ECALL_VS 10
+#define CAUSE_LOAD_PAGE_FAULT 13
+#define CAUSE_LOAD_GUEST_PAGE_FAULT 21
+
+#define MSTATUS_MPP (3UL << 11)
+#define MSTATUS_MPP_S (1UL << 11)
+#define MSTATUS_MPRV (1UL << 17)
+#define MSTATUS_SUM (1UL << 18)
+#define MSTATUS_MXR (1UL << 19)
+#define MSTATUS_MPV (1UL << 39)
+#define HSTATUS_SPVP (1UL << 8)
+
+#define PMP_NAPOT_RWX 0x1f
+#define SYS_WRITE 64
+
+#define csr_read(name)                                      \
+  ({                                                        \
+    uint64_t csr_value;                                     \
+    __asm__ volatile("csrr %0, " #name : "=r"(csr_value)); \
+    csr_value;                                              \
+  })
+#define csr_write(name, value) __asm__ volatile("csrw " #name ", %0" ::"r"((uint64_t)(value)))
+
+struct vt_case {
+  uint64_t satp;
+  uint64_t vsatp;
+  uint64_t hgatp;
+  uint64_t va;
+  uint64_t how;
+  uint64_t expect_status;
+  uint64_t expect_value;
+};
+
+struct vt_result {
+  uint64_t value;
+  uint64_t scause;
+  uint64_t htval;
+  uint64_t stval;
+  uint64_t mcause;
+  uint64_t mtval;
+};
+
+extern const struct vt_case vt_cases[];
+extern const uint64_t vt_case_count;
+extern const uint64_t vt_frames[];
+extern const uint64_t vt_frame_count;
+extern struct vt_result vt_results[];
+
+extern void vt_enter(uint64_t va, uint64_t pc);
+extern char vt_probe_load[];
+extern char vt_probe_hlv[];
+extern char vt_probe_trap[];
+
+volatile struct vt_result vt_trap;
+volatile uint64_t tohost __attribute__((section(".tohost"), aligned(64)));
+volatile uint64_t fromhost __attribute__((section(".tohost"), aligned(64)));
+
+static volatile uint64_t syscall_block[8] __attribute__((aligned(64)));
+static char line[128];
+
+static void htif_write(const char *text, uint64_t length) {
+  syscall_block[0] = SYS_WRITE;
+  syscall_block[1] = 1;
+  syscall_block[2] = (uint64_t)(uintptr_t)text;
+  syscall_block[3] = length;
+  __sync_synchronize();
+  tohost = (uint64_t)(uintptr_t)syscall_block;
+  while (fromhost == 0) {
+  }
+  fromhost = 0;
+}
+
+static char *put_text(char *out, const char *text) {
+  while (*text) *out++ = *text++;
+  return out;
+}
+
+static char *put_hex(char *out, uint64_t value) {
+  *out++ = ' ';
+  for (int shift = 60; shift >= 0; shift -= 4) *out++ = "0123456789abcdef"[(value >> shift) & 15];
+  return out;
+}
+
+static int case_passed(const struct vt_case *c, const struct vt_result *r) {
+  uint64_t ecall = CAUSE_ECALL_S;
+
+  // a fault is taken in HS mode, whose handler makes the ecall
+  if (c->how == HOW_VS && c->expect_status == EXPECT_OK) ecall = CAUSE_ECALL_VS;
+  if (r->mcause != ecall) return 0;
+
+  switch (c->expect_status) {
+    case EXPECT_OK:
+      return r->scause == 0 && r->value == c->expect_value;
+    case EXPECT_PF:
+      return r->scause == CAUSE_LOAD_PAGE_FAULT && r->htval == 0 && r->stval == c->va;
+    default:
+      return r->scause == CAUSE_LOAD_GUEST_PAGE_FAULT && r->htval == c->expect_value &&
+             r->stval == c->va;
+  }
+}
+
+static void run_case(const struct vt_case *c, struct vt_result *r) {
+  uint64_t status;
+  uint64_t pc;
+
+  csr_write(satp, c->satp);
+  csr_write(vsatp, c->vsatp);
+  csr_write(hgatp, c->hgatp);
+  __asm__ volatile("sfence.vma" ::: "memory");
+  __asm__ volatile("hfence.gvma" ::: "memory");
+  __asm__ volatile("hfence.vvma" ::: "memory");
+
+  status = csr_read(mstatus);
+  status &= ~(MSTATUS_MPP | MSTATUS_MPV | MSTATUS_MPRV | MSTATUS_SUM | MSTATUS_MXR);
+  status |= MSTATUS_MPP_S;
+  if (c->how == HOW_VS) status |= MSTATUS_MPV;
+  csr_write(mstatus, status);
+
+  pc = (uint64_t)(uintptr_t)(c->how == HOW_HLV ? vt_probe_hlv : vt_probe_load);
+  vt_enter(c->va, pc);
+
+  r->value = vt_trap.value;
+  r->scause = vt_trap.scause;
+  r->htval = vt_trap.htval;
+  r->stval = vt_trap.stval;
+  r->mcause = vt_trap.mcause;
+  r->mtval = vt_trap.mtval;
+}
+
+int vt_main(void) {
+  int failed = 0;
+
+  // every data page holds its own frame number
+  for (uint64_t k = 0; k < vt_frame_count; k++) {
+    volatile uint64_t *page = (volatile uint64_t *)(uintptr_t)(vt_frames[k] << 12);
+    for (int word = 0; word < 512; word++) page[word] = vt_frames[k];
+  }
+
+  // open PMP for S and U, delegate load faults to HS
+  csr_write(pmpaddr0, ~0UL);
+  csr_write(pmpcfg0, PMP_NAPOT_RWX);
+  csr_write(medeleg, (1UL << CAUSE_LOAD_PAGE_FAULT) | (1UL << CAUSE_LOAD_GUEST_PAGE_FAULT));
+  csr_write(mideleg, 0);
+  csr_write(mie, 0);
+  csr_write(stvec, (uint64_t)(uintptr_t)vt_probe_trap);
+  csr_write(hedeleg, 0);
+  csr_write(hideleg, 0);
+  csr_write(hstatus, csr_read(hstatus) | HSTATUS_SPVP);
+  csr_write(vsstatus, csr_read(vsstatus) & ~(MSTATUS_SUM | MSTATUS_MXR));
+
+  for (uint64_t k = 0; k < vt_case_count; k++) {
+    const struct vt_case *c = &vt_cases[k];
+    struct vt_result *r = &vt_results[k];
+    char *out = line;
+
+    run_case(c, r);
+    if (!case_passed(c, r)) failed++;
+
+    out = put_text(out, "result");
+    out = put_hex(out, k);
+    out = put_hex(out, r->value);
+    out = put_hex(out, r->scause);
+    out = put_hex(out, r->htval);
+    out = put_hex(out, r->stval);
+    out = put_hex(out, r->mcause);
+    out = put_hex(out, r->mtval);
+    *out++ = '\n';
+    htif_write(line, (uint64_t)(out - line));
+  }
+
+  csr_write(satp, 0);
+  csr_write(vsatp, 0);
+  csr_write(hgatp, 0);
+  return failed;
+}

@@ -1,0 +1,25 @@
+/* Program at the base of Spike memory, probe page and page tables at fixed addresses */
+OUTPUT_ARCH(riscv)
+ENTRY(_start)
+
+SECTIONS
+{
+  . = 0x80000000;
+  .text : { *(.text.start) *(.text .text.*) }
+  .rodata : { *(.rodata .rodata.* .srodata .srodata.*) }
+  .data : { *(.data .data.* .sdata .sdata.*) }
+  .bss : { *(.bss .bss.* .sbss .sbss.* COMMON) }
+  .tohost : ALIGN(64) { *(.tohost) }
+  ASSERT(. <= 0x80010000, "program runs into the probe page")
+
+  /* every page table maps this page at its own address */
+  . = 0x80010000;
+  .probe : { *(.probe) }
+  ASSERT(. <= 0x80011000, "probe code is larger than one page")
+
+  /* must match the host base given to the page-table builder */
+  . = 0x80100000;
+  .tables : { *(.vt_tables) }
+
+  /DISCARD/ : { *(.comment) *(.riscv.attributes) *(.note .note.*) *(.eh_frame) }
+}

@@ -30,14 +30,16 @@ if "== paths" not in sta or "== worst" not in sta:
 paths = sta.split("== paths", 1)[1].split("== worst", 1)[0]
 worst = collections.OrderedDict()
 for line in paths.splitlines():
-    fields = line.split()
-    if len(fields) < 4 or not re.match(r"-?[\d.]+$", fields[-1]):
+    row = re.match(r"^(\S+).*\s(-?[\d.]+)\s+\((MET|VIOLATED)\)\s*$", line)
+    if not row:
         continue
-    endpoint = fields[0]
-    unit = endpoint.split("/")[0].split(".")[0] if "/" in endpoint or "." in endpoint else "top"
-    slack = float(fields[-1])
+    endpoint = row.group(1)
+    unit = endpoint.split(".")[0] if endpoint.startswith("u_") else "ports"
+    slack = float(row.group(2))
     if unit not in worst or slack < worst[unit]:
         worst[unit] = slack
+if not worst:
+    sys.exit("synth_report: no endpoint rows in sta.rpt")
 
 print(f"worst slack (ps, slow corner): {float(worst_slack.group(1)):.1f}")
 print(f"total negative slack (ps): {float(tns.group(1)):.1f}")

@@ -24,5 +24,12 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
+# Layout runs at reduced sizes, because the full design is over the
+# 40,000-cell budget of the flow here. make synth uses the full size.
+ifeq ($(VT_SIZE),reduced)
+export VERILOG_TOP_PARAMS = SETS 64 SP_ENTRIES 8 SLOTS 8 GTLB_ENTRIES 16 NLC_ENTRIES 8 ID_W 2
+export DESIGN_NICKNAME = vt_tlb_reduced
+endif
+
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.55

@@ -24,6 +24,6 @@ report_worst_slack -max
 report_wns
 report_tns
 puts "== paths"
-report_checks -path_delay max -group_path_count 40 -endpoint_path_count 1 -format end
+report_checks -path_delay max -group_path_count 20000 -endpoint_path_count 1 -format end
 puts "== worst"
 report_checks -path_delay max -group_path_count 5 -format full

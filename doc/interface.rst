@@ -359,8 +359,9 @@ is cached as the 1 GiB piece that holds the address and reported with size
 Fence port
 ----------
 
-The core sends one fence at a time. A fence is transferred when
-``fence_valid`` and ``fence_ready`` are both high. ``fence_ack`` pulses for one
+The core sends one fence at a time: it presents the next fence only after
+the previous one's ``fence_ack``. A fence is transferred when ``fence_valid``
+and ``fence_ready`` are both high. ``fence_ack`` pulses for one
 cycle when its effect is complete, at most 16 cycles after the fence was first
 presented, whatever walks are in flight. ``fence_ready`` is low while a fence is
 in progress and during the init pass. A fence presented before the init pass

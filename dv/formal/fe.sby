@@ -1,0 +1,25 @@
+# Request front end at two walks and two IDs per port
+
+[tasks]
+alloc
+answer
+
+[options]
+alloc: mode prove
+answer: mode bmc
+answer: depth 24
+timeout 120
+
+[engines]
+alloc: abc pdr
+answer: smtbmc bitwuzla
+
+[script]
+alloc: read_slang -G WALKS=2 -G ID_W=1 -G SLOTS=4 --top vt_fe_formal vt_fe_formal.sv vt_fe.v
+answer: read_slang -G WALKS=2 -G ID_W=1 -G SLOTS=2 -G LIVENESS=1 --top vt_fe_formal vt_fe_formal.sv vt_fe.v
+prep -top vt_fe_formal
+
+[files]
+vt_fe_formal.sv
+../../rtl/vt_fe.v
+../../rtl/vt_defs.vh

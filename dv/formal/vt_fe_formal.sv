@@ -1,0 +1,458 @@
+// Formal top for the request front end
+
+module vt_fe_formal (
+    clk,
+    rst_n,
+    ireq_valid,
+    ireq_id,
+    ireq_vpn,
+    ireq_acc,
+    ireq_hlvx,
+    ireq_priv,
+    ireq_sum,
+    ireq_mxr,
+    ireq_vmxr,
+    ireq_v,
+    ireq_vmid,
+    ireq_asid,
+    ireq_s1_mode,
+    ireq_s1_ppn,
+    ireq_s2_mode,
+    ireq_s2_ppn,
+    dreq_valid,
+    dreq_id,
+    dreq_vpn,
+    dreq_acc,
+    dreq_hlvx,
+    dreq_priv,
+    dreq_sum,
+    dreq_mxr,
+    dreq_vmxr,
+    dreq_v,
+    dreq_vmid,
+    dreq_asid,
+    dreq_s1_mode,
+    dreq_s1_ppn,
+    dreq_s2_mode,
+    dreq_s2_ppn,
+    arr_init_done,
+    arr_lkp_rdy,
+    ctx_lst_l0,
+    ctx_slot_l0,
+    ctx_epoch_l0,
+    rsp_miss_l3,
+    ctx_state_all,
+    ctx_epoch_all,
+    ptw_ws_l3,
+    ptw_fin_vld,
+    ptw_fin_walk,
+    ptw_filled
+);
+
+  `include "vt_defs.vh"
+
+  // With LIVENESS set, the environment is fair within these bounds and
+  // every request must be answered within ANSWER_MAX cycles.
+  parameter LIVENESS = 0;
+  parameter FIN_MAX = 3;
+  parameter FILL_MAX = 2;
+  parameter SLOT_MAX = 3;
+  parameter ANSWER_MAX = 17;
+
+  localparam IDS = 1 << ID_W;
+  localparam AGE_W = 6;
+
+  input clk;
+  input rst_n;
+  input ireq_valid;
+  input [ID_W-1:0] ireq_id;
+  input [VPN_W-1:0] ireq_vpn;
+  input [2-1:0] ireq_acc;
+  input ireq_hlvx;
+  input ireq_priv;
+  input ireq_sum;
+  input ireq_mxr;
+  input ireq_vmxr;
+  input ireq_v;
+  input [VMID_W-1:0] ireq_vmid;
+  input [ASID_W-1:0] ireq_asid;
+  input [4-1:0] ireq_s1_mode;
+  input [PPN_W-1:0] ireq_s1_ppn;
+  input [4-1:0] ireq_s2_mode;
+  input [PPN_W-1:0] ireq_s2_ppn;
+  input dreq_valid;
+  input [ID_W-1:0] dreq_id;
+  input [VPN_W-1:0] dreq_vpn;
+  input [2-1:0] dreq_acc;
+  input dreq_hlvx;
+  input dreq_priv;
+  input dreq_sum;
+  input dreq_mxr;
+  input dreq_vmxr;
+  input dreq_v;
+  input [VMID_W-1:0] dreq_vmid;
+  input [ASID_W-1:0] dreq_asid;
+  input [4-1:0] dreq_s1_mode;
+  input [PPN_W-1:0] dreq_s1_ppn;
+  input [4-1:0] dreq_s2_mode;
+  input [PPN_W-1:0] dreq_s2_ppn;
+  input arr_init_done;
+  input arr_lkp_rdy;
+  input [2-1:0] ctx_lst_l0;
+  input [SLOT_W-1:0] ctx_slot_l0;
+  input [EPOCH_W-1:0] ctx_epoch_l0;
+  input rsp_miss_l3;
+  input [2*SLOTS-1:0] ctx_state_all;
+  input [EPOCH_W*SLOTS-1:0] ctx_epoch_all;
+  input [WS_W-1:0] ptw_ws_l3;
+  input ptw_fin_vld;
+  input [WALK_W-1:0] ptw_fin_walk;
+  input [WALKS-1:0] ptw_filled;
+
+  wire ireq_ready;
+  wire dreq_ready;
+  wire fe_req_present;
+  wire fe_vld_l0;
+  wire [VPN_W-1:0] fe_vpn_l0;
+  wire [KEY_W-1:0] fe_key_l0;
+  wire fe_vld_l1;
+  wire [PAGE_W-1:0] fe_page_l1;
+  wire [SLOT_W-1:0] fe_slot_l1;
+  wire fe_live_l1;
+  wire [TC_W-1:0] fe_tc_l1;
+  wire fe_vld_l2;
+  wire fe_port_l2;
+  wire [ID_W-1:0] fe_id_l2;
+  wire [VPN_W-1:0] fe_vpn_l2;
+  wire [ATTR_W-1:0] fe_attr_l2;
+  wire [2-1:0] fe_lst_l2;
+  wire [MODE_W-1:0] fe_s1mode_l2;
+  wire [MODE_W-1:0] fe_s2mode_l2;
+  wire fe_wst_vld;
+  wire [WALK_W-1:0] fe_wst_walk;
+  wire [PAGE_W-1:0] fe_wst_page;
+  wire [SLOT_W-1:0] fe_wst_slot;
+  wire [EPOCH_W-1:0] fe_wst_epoch;
+  wire [WS_W-1:0] fe_wst_ws;
+  wire fe_wfree_vld;
+  wire [WALK_W-1:0] fe_wfree_walk;
+  wire [PORTS-1:0] fe_ans_vld;
+  wire [PORTS*ID_W-1:0] fe_ans_id;
+  wire [PORTS*ATTR_W-1:0] fe_ans_attr;
+  wire [PORTS*WALK_W-1:0] fe_ans_walk;
+  wire [PORTS-1:0] fe_ans_retry;
+  wire [PORTS-1:0] fe_ans_fin;
+  wire fe_ev_walk;
+
+  // kill pulses, registered from the epoch advance as the slot table does
+  reg [EPOCH_W*SLOTS-1:0] epoch_prev_q;
+  reg epoch_prev_vld_q;
+  reg [SLOTS-1:0] ctx_kill;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) epoch_prev_vld_q <= 1'b0;
+    else epoch_prev_vld_q <= 1'b1;
+  end
+
+  always @(posedge clk) epoch_prev_q <= ctx_epoch_all;
+
+  always @* begin : p_kill
+    integer s;
+    for (s = 0; s < SLOTS; s = s + 1) begin
+      ctx_kill[s] = epoch_prev_vld_q &&
+          ctx_epoch_all[EPOCH_W*s+:EPOCH_W] != epoch_prev_q[EPOCH_W*s+:EPOCH_W];
+    end
+  end
+
+  vt_fe #(
+      .DEDUP(DEDUP),
+      .HYP(HYP),
+      .SETS(SETS),
+      .WAYS(WAYS),
+      .SP_ENTRIES(SP_ENTRIES),
+      .SLOTS(SLOTS),
+      .WALKS(WALKS),
+      .GTLB_ENTRIES(GTLB_ENTRIES),
+      .NLC_ENTRIES(NLC_ENTRIES),
+      .ID_W(ID_W)
+  ) u_fe (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ireq_valid(ireq_valid),
+      .ireq_ready(ireq_ready),
+      .ireq_id(ireq_id),
+      .ireq_vpn(ireq_vpn),
+      .ireq_acc(ireq_acc),
+      .ireq_hlvx(ireq_hlvx),
+      .ireq_priv(ireq_priv),
+      .ireq_sum(ireq_sum),
+      .ireq_mxr(ireq_mxr),
+      .ireq_vmxr(ireq_vmxr),
+      .ireq_v(ireq_v),
+      .ireq_vmid(ireq_vmid),
+      .ireq_asid(ireq_asid),
+      .ireq_s1_mode(ireq_s1_mode),
+      .ireq_s1_ppn(ireq_s1_ppn),
+      .ireq_s2_mode(ireq_s2_mode),
+      .ireq_s2_ppn(ireq_s2_ppn),
+      .dreq_valid(dreq_valid),
+      .dreq_ready(dreq_ready),
+      .dreq_id(dreq_id),
+      .dreq_vpn(dreq_vpn),
+      .dreq_acc(dreq_acc),
+      .dreq_hlvx(dreq_hlvx),
+      .dreq_priv(dreq_priv),
+      .dreq_sum(dreq_sum),
+      .dreq_mxr(dreq_mxr),
+      .dreq_vmxr(dreq_vmxr),
+      .dreq_v(dreq_v),
+      .dreq_vmid(dreq_vmid),
+      .dreq_asid(dreq_asid),
+      .dreq_s1_mode(dreq_s1_mode),
+      .dreq_s1_ppn(dreq_s1_ppn),
+      .dreq_s2_mode(dreq_s2_mode),
+      .dreq_s2_ppn(dreq_s2_ppn),
+      .arr_init_done(arr_init_done),
+      .arr_lkp_rdy(arr_lkp_rdy),
+      .fe_req_present(fe_req_present),
+      .fe_vld_l0(fe_vld_l0),
+      .fe_vpn_l0(fe_vpn_l0),
+      .fe_key_l0(fe_key_l0),
+      .ctx_lst_l0(ctx_lst_l0),
+      .ctx_slot_l0(ctx_slot_l0),
+      .ctx_epoch_l0(ctx_epoch_l0),
+      .fe_vld_l1(fe_vld_l1),
+      .fe_page_l1(fe_page_l1),
+      .fe_slot_l1(fe_slot_l1),
+      .fe_live_l1(fe_live_l1),
+      .fe_tc_l1(fe_tc_l1),
+      .fe_vld_l2(fe_vld_l2),
+      .fe_port_l2(fe_port_l2),
+      .fe_id_l2(fe_id_l2),
+      .fe_vpn_l2(fe_vpn_l2),
+      .fe_attr_l2(fe_attr_l2),
+      .fe_lst_l2(fe_lst_l2),
+      .fe_s1mode_l2(fe_s1mode_l2),
+      .fe_s2mode_l2(fe_s2mode_l2),
+      .rsp_miss_l3(rsp_miss_l3),
+      .ctx_state_all(ctx_state_all),
+      .ctx_epoch_all(ctx_epoch_all),
+      .ctx_kill(ctx_kill),
+      .ptw_ws_l3(ptw_ws_l3),
+      .fe_wst_vld(fe_wst_vld),
+      .fe_wst_walk(fe_wst_walk),
+      .fe_wst_page(fe_wst_page),
+      .fe_wst_slot(fe_wst_slot),
+      .fe_wst_epoch(fe_wst_epoch),
+      .fe_wst_ws(fe_wst_ws),
+      .ptw_fin_vld(ptw_fin_vld),
+      .ptw_fin_walk(ptw_fin_walk),
+      .ptw_filled(ptw_filled),
+      .fe_wfree_vld(fe_wfree_vld),
+      .fe_wfree_walk(fe_wfree_walk),
+      .fe_ans_vld(fe_ans_vld),
+      .fe_ans_id(fe_ans_id),
+      .fe_ans_attr(fe_ans_attr),
+      .fe_ans_walk(fe_ans_walk),
+      .fe_ans_retry(fe_ans_retry),
+      .fe_ans_fin(fe_ans_fin),
+      .fe_ev_walk(fe_ev_walk)
+  );
+
+  // reset in the first cycle
+  reg first_q = 1'b1;
+
+  always @(posedge clk) first_q <= 1'b0;
+
+  always @* begin
+    if (first_q) assume (!rst_n);
+  end
+
+  integer e;
+  integer s;
+  integer w;
+
+  // L3 of the lookup pipeline
+  reg vld_l3_q;
+  reg [PORTS*IDS-1:0] entry_l3_hot_q;
+  reg [1:0] lst_l3_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) vld_l3_q <= 1'b0;
+    else vld_l3_q <= fe_vld_l2;
+  end
+
+  always @(posedge clk) begin
+    entry_l3_hot_q <= {{(PORTS * IDS - 1) {1'b0}}, 1'b1} << {fe_port_l2, fe_id_l2};
+    lst_l3_q <= fe_lst_l2;
+  end
+
+  wire miss_l3 = vld_l3_q && rsp_miss_l3;
+  wire hit_l3 = vld_l3_q && !rsp_miss_l3;
+
+  // requests by {port, id}: outstanding from acceptance to either answer,
+  // pending from the L3 miss to the walk-lane answer
+  wire [PORTS*IDS-1:0] accept_hot =
+      ({{(PORTS * IDS - 1) {1'b0}}, ireq_valid && ireq_ready} << {1'b0, ireq_id}) |
+      ({{(PORTS * IDS - 1) {1'b0}}, dreq_valid && dreq_ready} << {1'b1, dreq_id});
+  reg [PORTS*IDS-1:0] answer_hot;
+
+  always @* begin
+    for (e = 0; e < PORTS * IDS; e = e + 1) begin
+      answer_hot[e] = fe_ans_vld[e/IDS] && fe_ans_id[(e/IDS)*ID_W+:ID_W] == e % IDS;
+    end
+  end
+
+  reg [PORTS*IDS-1:0] outstanding_q;
+  reg [PORTS*IDS-1:0] pending_q;
+  reg [PORTS*IDS*AGE_W-1:0] age_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      outstanding_q <= {(PORTS * IDS) {1'b0}};
+      pending_q <= {(PORTS * IDS) {1'b0}};
+      age_q <= {(PORTS * IDS * AGE_W) {1'b0}};
+    end else begin
+      outstanding_q <= (outstanding_q & ~answer_hot & ~({(PORTS * IDS) {hit_l3}} & entry_l3_hot_q))
+          | accept_hot;
+      pending_q <= (pending_q & ~answer_hot) | ({(PORTS * IDS) {miss_l3}} & entry_l3_hot_q);
+      for (e = 0; e < PORTS * IDS; e = e + 1) begin
+        if (accept_hot[e]) age_q[e*AGE_W+:AGE_W] <= {AGE_W{1'b0}};
+        else if (outstanding_q[e] && age_q[e*AGE_W+:AGE_W] != {AGE_W{1'b1}})
+          age_q[e*AGE_W+:AGE_W] <= age_q[e*AGE_W+:AGE_W] + 1'b1;
+      end
+    end
+  end
+
+  // An ID is reused only once answered, at the earliest in the cycle of its
+  // hit-lane answer.
+  wire [PORTS*IDS-1:0] reusable = ~outstanding_q | ({(PORTS * IDS) {hit_l3}} & entry_l3_hot_q);
+  wire [PORTS*IDS-1:0] present_hot =
+      ({{(PORTS * IDS - 1) {1'b0}}, ireq_valid} << {1'b0, ireq_id}) |
+      ({{(PORTS * IDS - 1) {1'b0}}, dreq_valid} << {1'b1, dreq_id});
+
+  reg init_done_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) init_done_q <= 1'b0;
+    else init_done_q <= arr_init_done;
+  end
+
+  // Pages are limited to four values and the context fields that the front
+  // end only passes on are held at zero, to keep the solver fast.
+  always @* begin
+    assume (ireq_vpn < 4 && dreq_vpn < 4);
+    assume (ireq_vmid == 0 && ireq_asid == 0 && ireq_s1_ppn == 0 && ireq_s2_ppn == 0);
+    assume (dreq_vmid == 0 && dreq_asid == 0 && dreq_s1_ppn == 0 && dreq_s2_ppn == 0);
+  end
+
+  always @* begin
+    assume ((present_hot & ~reusable) == {(PORTS * IDS) {1'b0}});
+    if (init_done_q) assume (arr_init_done);
+    if (rsp_miss_l3) assume (vld_l3_q && lst_l3_q != LST_NONE);
+  end
+
+  // Epochs step by one, a slot leaves LIVE only with an epoch advance, and
+  // a slot that is not LIVE becomes LIVE or is retired again within
+  // SLOT_MAX cycles.
+  reg [SLOTS*AGE_W-1:0] slot_wait_q;
+  reg [SLOTS-1:0] live_prev_q;
+
+  always @(posedge clk) begin
+    for (s = 0; s < SLOTS; s = s + 1) live_prev_q[s] <= ctx_state_all[2*s+:2] == SLOT_LIVE;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_wait_q <= {(SLOTS * AGE_W) {1'b0}};
+    end else begin
+      for (s = 0; s < SLOTS; s = s + 1) begin
+        if (ctx_state_all[2*s+:2] == SLOT_LIVE || ctx_kill[s])
+          slot_wait_q[s*AGE_W+:AGE_W] <= {AGE_W{1'b0}};
+        else if (slot_wait_q[s*AGE_W+:AGE_W] != {AGE_W{1'b1}})
+          slot_wait_q[s*AGE_W+:AGE_W] <= slot_wait_q[s*AGE_W+:AGE_W] + 1'b1;
+      end
+    end
+  end
+
+  always @* begin
+    for (s = 0; s < SLOTS; s = s + 1) begin
+      if (epoch_prev_vld_q) begin
+        assume (ctx_epoch_all[EPOCH_W*s+:EPOCH_W] == epoch_prev_q[EPOCH_W*s+:EPOCH_W] ||
+                ctx_epoch_all[EPOCH_W*s+:EPOCH_W] == epoch_prev_q[EPOCH_W*s+:EPOCH_W] + 1'b1);
+        if (live_prev_q[s] && ctx_state_all[2*s+:2] != SLOT_LIVE) assume (ctx_kill[s]);
+      end
+      if (LIVENESS != 0) assume (slot_wait_q[s*AGE_W+:AGE_W] < SLOT_MAX);
+    end
+  end
+
+  // the walker finishes a started walk within FIN_MAX cycles and reports
+  // its fill within FILL_MAX cycles after that, once
+  reg [WALKS-1:0] walk_busy_q;
+  reg [WALKS-1:0] walk_done_q;
+  reg [WALKS-1:0] walk_filled_q;
+  reg [WALKS*AGE_W-1:0] walk_age_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_busy_q <= {WALKS{1'b0}};
+      walk_done_q <= {WALKS{1'b0}};
+      walk_filled_q <= {WALKS{1'b0}};
+      walk_age_q <= {(WALKS * AGE_W) {1'b0}};
+    end else begin
+      for (w = 0; w < WALKS; w = w + 1) begin
+        if (fe_wst_vld && fe_wst_walk == w) begin
+          walk_busy_q[w] <= 1'b1;
+          walk_done_q[w] <= 1'b0;
+          walk_filled_q[w] <= 1'b0;
+          walk_age_q[w*AGE_W+:AGE_W] <= {AGE_W{1'b0}};
+        end else begin
+          if (fe_wfree_vld && fe_wfree_walk == w) walk_busy_q[w] <= 1'b0;
+          if (ptw_fin_vld && ptw_fin_walk == w) begin
+            walk_done_q[w] <= 1'b1;
+            walk_age_q[w*AGE_W+:AGE_W] <= {AGE_W{1'b0}};
+          end else if (walk_age_q[w*AGE_W+:AGE_W] != {AGE_W{1'b1}}) begin
+            walk_age_q[w*AGE_W+:AGE_W] <= walk_age_q[w*AGE_W+:AGE_W] + 1'b1;
+          end
+          if (ptw_filled[w]) walk_filled_q[w] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always @* begin
+    if (ptw_fin_vld) begin
+      assume (ptw_fin_walk < WALKS && walk_busy_q[ptw_fin_walk] && !walk_done_q[ptw_fin_walk]);
+    end
+    for (w = 0; w < WALKS; w = w + 1) begin
+      if (ptw_filled[w]) assume (walk_busy_q[w] && walk_done_q[w] && !walk_filled_q[w]);
+      if (LIVENESS != 0 && walk_busy_q[w] && !walk_done_q[w]) begin
+        assume (walk_age_q[w*AGE_W+:AGE_W] < FIN_MAX);
+      end
+      if (LIVENESS != 0 && walk_busy_q[w] && walk_done_q[w] && !walk_filled_q[w]) begin
+        assume (walk_age_q[w*AGE_W+:AGE_W] < FILL_MAX);
+      end
+    end
+  end
+
+  // properties
+  always @(posedge clk) begin
+    if (rst_n) begin
+      a_one_accept : assert (!(ireq_valid && ireq_ready && dreq_valid && dreq_ready));
+      a_pend_free : assert (!miss_l3 || (pending_q & entry_l3_hot_q) == {(PORTS * IDS) {1'b0}});
+      a_answer_pending : assert ((answer_hot & ~pending_q) == {(PORTS * IDS) {1'b0}});
+    end
+  end
+
+  generate
+    genvar g;
+    for (g = 0; g < PORTS * IDS; g = g + 1) begin : g_entry
+      always @(posedge clk) begin
+        if (rst_n && LIVENESS != 0) begin
+          a_answer_bound : assert (!outstanding_q[g] || age_q[g*AGE_W+:AGE_W] <= ANSWER_MAX);
+        end
+      end
+    end
+  endgenerate
+
+endmodule

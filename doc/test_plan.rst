@@ -27,7 +27,8 @@ the ``DEDUP`` and ``HYP`` parameters of ``tb_top``.
      - Presents directed requests in order and random requests drawn from the
        test's target set, with random free IDs. It holds valid and the fields
        until ready, keeps one request per ID, takes both lanes every cycle,
-       and presents a request again when it is answered RETRY.
+       and presents a request again when it is answered RETRY, at once or
+       after a delay that the test sets (``retry_delay``).
    * - core model (``vt_core_model``)
      - Drives ``rst_n`` and the fence port. Resets are asserted and released
        between clock edges. One fence is sent at a time, and its acknowledge
@@ -249,6 +250,127 @@ the block still shows.
      - A 1 GiB leaf replaces the 2 MiB leaf under it with no fence. Every
        answer for the old range is the old or the new frame with its size,
        and after the fence only the new one.
+   * - ``afence_exact``
+     - A V=0 and a nested context cache eight pages each. One page is moved
+       and sfence.vma or hfence.vvma with its address is sent, with and
+       without the ASID. After the acknowledge the other seven pages hit with
+       no walk (walk-start events unchanged), an ASID that the fence did not
+       name still hits, and the fenced page walks and returns the new frame.
+   * - ``afence_splinter``
+     - Pieces of a 2 MiB VS page over 4 KiB G pages, cached by two ASIDs with
+       identical tables and by two ASIDs that share a global page, and 1 GiB
+       pieces of a 512 GiB leaf, private and global. An address fence names
+       one piece. Every piece of every covered sharer then gives the new
+       frame, and an ASID that was not covered keeps the old one.
+   * - ``fence_global_tag``
+     - Global pages of V=0 and V=1 contexts, cached by three ASIDs. After
+       sfence.vma x0, x0 (or hfence.vvma with no ASID), with and without the
+       address, an ASID first seen after the fence and the old ones get the
+       new frame. Run in the ``DEDUP=0`` build too.
+   * - ``fence_walks_random``
+     - 60 fences of random type and form, each sent while six cold Sv48 (or
+       Sv48 over Sv48x4) walks are in flight, half of them after a change
+       they cover. Every acknowledge is timed, the histogram is printed, and
+       at least half the fences must meet five or more reads outstanding.
+   * - ``alias_concurrent``
+     - Two ASIDs, and two VMs, map one address (4 KiB and 2 MiB) to
+       different frames. Their misses are presented 0 to 3 cycles apart, and
+       afterwards each hits its own frame.
+   * - ``super_4k_concurrent``
+     - A 2 MiB mapping, a 4 KiB mapping of a page in it, and a 4 KiB VS page
+       over a 2 MiB G page of the same frame, walked together 0 to 3 cycles
+       apart. Each then hits with its own size.
+   * - ``retire_walk_in_flight``
+     - A fence with no address (sfence.vma or hfence.vvma with and without
+       the ASID, hfence.gvma) is presented from 2 cycles before to 6 cycles
+       after a nested Sv48 miss, or 40 and 400 cycles into its walk. After
+       the sweep a context with other VS tables takes the slot while the
+       walk runs, and must get its own frames. A request that waited on the
+       walk is answered RETRY.
+   * - ``fence_around_miss``
+     - The VS leaf of a nested walk is changed after the walk read it, and
+       an address fence (or one with no address) is presented in each cycle
+       from 6 before to 8 after the walk's last R beat, from a fresh reset
+       each time. After the acknowledge only the new frame is accepted.
+   * - ``fill_same_set``
+     - Two contexts fill one set 0 to 3 cycles apart: the same page with
+       identical translations, the same page with different frames, and two
+       pages of the set. All of them then hit.
+   * - ``global_bare_context``
+     - A global VS page and a vsatp Bare context of the same VMID that maps
+       the same addresses to other frames through the G stage, with the Bare
+       context LIVE before, after and during the global fills. It never gets
+       the paged context's frame.
+   * - ``miss_around_finish``
+     - A load and a store for a read-only page land on each cycle from 10
+       before to 16 after the end of another request's walk, in a V=0 and a
+       nested context. The load gets OK and the store a page fault.
+   * - ``superpage_back_to_back``
+     - Two slots fill different pages of one 2 MiB page (identical) and of
+       one 1 GiB range (different frames) 0 to 4 cycles apart. Six pages of
+       each then hit in both slots.
+   * - ``slot_exhaustion``
+     - 14 contexts hold slots, then 1, 2 or 4 new contexts send four
+       back-to-back requests each. Each new context walks each page once and
+       then hits, and no more older contexts lose their slots (counted from
+       repeated walks) than there are new contexts.
+   * - ``hit_latency_busy``
+     - Both ports present every cycle, mostly hits, while fills, address
+       fences every 20 to 200 cycles and sweeps after fences with no address
+       run. Every hit is within 5 cycles. Then 64 isolated hits, at least 32
+       of them timed at exactly 3 cycles.
+   * - ``wcache_return``
+     - A nested walk, four walks of another VM, then a neighbour page of the
+       first context must take fewer AXI reads than the cold walk. After 16
+       other contexts have taken every slot, a third page must too.
+   * - ``wcache_gvma``
+     - With the G-stage TLB warm, a G leaf changes and hfence.gvma is sent in
+       each form. The next walk reads the G leaf again and returns the new
+       frame. Then the guest page that holds the VS leaf table is moved to a
+       copy with another leaf, and hfence.gvma of that page makes the walk
+       use the copy.
+   * - ``wcache_nonleaf``
+     - A pointer PTE above cached pages is changed to a new leaf table, and
+       sfence.vma or hfence.vvma with no address is sent. An untouched page
+       under the pointer and the cached pages return the new frames.
+   * - ``evict_walk_in_flight``
+     - 16 new contexts, back to back, take every slot while a nested Sv48
+       walk of the first context runs. After the sweep, a context with other
+       VS tables gets its own frames for four neighbour pages, and the first
+       context is answered RETRY and then translated.
+   * - ``mc_evict_reuse``
+     - Protocol-model trace 1: as ``evict_walk_in_flight`` with 15 contexts
+       one at a time, so that retire-ahead takes the slot.
+   * - ``mc_no_slot``
+     - Protocol-model trace 2: 16 contexts, then 16 new ones back to back,
+       so that every slot is reserved during the sweep pass, then a 33rd.
+       The 16 waiting requests hold every request ID, so a fence answers
+       them RETRY (their reservations stay) and the L1 models hold their
+       reissues for 150 cycles. The 33rd gets RETRY on a hit lane and is
+       translated after the pass.
+   * - ``mc_gvma_sweep_end``
+     - Protocol-model trace 3: a V=1 context retired ahead presents while
+       its reservation waits for the pass end, a G leaf changes and
+       hfence.gvma is presented from 7 cycles before to 4 after the
+       predicted pass end. After the acknowledge only the new frame is
+       accepted.
+   * - ``mc_gtlb_flush``
+     - Protocol-model trace 4: with the G-stage TLB warm a G leaf changes,
+       hfence.gvma is sent in six forms, and requests of the VMID follow in
+       each of the next six cycles. Every answer after the acknowledge has
+       the new frame.
+   * - ``mc_fence_storm``
+     - Protocol-model trace 5: random traffic over more contexts than slots,
+       with a fence sent 0 to 3 cycles after each sweep pass ends. Every
+       request is answered.
+   * - ``mc_busy_fence``
+     - Protocol-model trace 6: as ``hit_latency_busy`` with each fence
+       following a change of a page in use, every 300 to 1,200 cycles.
+   * - ``mc_fill_hold``
+     - Protocol-model trace 7: the leaf of a page changes after its walk
+       read it, while the other port presents hits every cycle and four
+       neighbour walks finish together, and an address fence of the page
+       follows. The page then returns the new frame.
 
 Cover points
 ------------
@@ -315,6 +437,36 @@ acknowledge latency and the scoreboard totals.
    * - old translation accepted before a fence
      - scoreboard ``old translations accepted``
      - ``super_mix``, ``random``
+   * - exact address fence, other pages kept
+     - no walk for the unfenced pages
+     - ``afence_exact``
+   * - splintered piece of each kind after an address fence
+     - new frame in every covered sharer
+     - ``afence_splinter``
+   * - fence with five or six walks in flight
+     - ``fences with five or six reads outstanding``
+     - ``fence_walks_random``
+   * - acknowledge latency of every fence
+     - ``ack after N cycles`` histogram
+     - ``fence_walks_random``
+   * - fence on each cycle around a lookup and around a last R beat
+     - ``fence offsets from the last R beat``
+     - ``retire_walk_in_flight``, ``fence_around_miss``
+   * - slot reused while the old walk runs
+     - ``slot taken by the second context``
+     - ``retire_walk_in_flight``
+   * - older contexts retired per new context
+     - ``older contexts lost their slots``
+     - ``slot_exhaustion``
+   * - no slot at all
+     - hit-lane RETRY events for the 33rd context
+     - ``mc_no_slot``
+   * - hfence.gvma around a sweep pass end
+     - ``offsets from the sweep pass end``
+     - ``mc_gvma_sweep_end``
+   * - walk-cache hit after a switch and after an eviction
+     - ``reads:`` lines
+     - ``wcache_return``
 
 Running
 -------
@@ -328,6 +480,14 @@ directed tests, and ``make test-top-variants`` runs all three. Each run
 prints one line per test and a closing ``N passed, N failed`` line, and fails
 if any test fails. ``TOP_TESTS="name ..."`` selects tests. Logs are in
 ``$(BUILD)/top/logs/<build>/<test>_<seed>.log``.
+
+On 8 cores, once the builds are done, ``make test-top`` takes about 2.5
+minutes and ``make test-top-variants`` about 3 minutes, most of it in the
+``random`` and ``dedup_workload`` runs of the ``DEDUP=0`` build. Each build
+takes 30 seconds to a minute more. To stay
+there, ``mc_fence_storm`` runs 1,500 requests per port and one seed, the
+directed ordering tests run one seed, and none of them runs in the
+both-off build.
 
 ``make dedup-compare`` runs the dedup workload in the default and ``DEDUP=0``
 builds on the same seed and passes when the default build walks at least

@@ -136,7 +136,10 @@ package vt_tb_pkg;
     int unsigned fetch_pct = 20;
     int unsigned answer_bound = 30000;
     int unsigned retry_limit = 500;
+    int unsigned retry_delay = 0;
     vt_l1_item_t queue[$];
+    vt_l1_item_t held[$];
+    longint unsigned held_until[$];
 
     // outstanding requests by ID
     vt_l1_item_t id_item[IDS];
@@ -224,7 +227,8 @@ package vt_tb_pkg;
     endfunction
 
     function bit idle();
-      return !presenting && queue.size() == 0 && random_left == 0 && outstanding() == 0;
+      return !presenting && queue.size() == 0 && held.size() == 0 && random_left == 0 &&
+          outstanding() == 0;
     endfunction
 
     function bit is_done(int tag);
@@ -350,7 +354,10 @@ package vt_tb_pkg;
                ),
                item.retries
                ));
-        else queue.push_front(item);
+        else if (retry_delay != 0) begin
+          held.push_back(item);
+          held_until.push_back(cycle + retry_delay);
+        end else queue.push_front(item);
         return;
       end
       if (item.tag >= 0) begin
@@ -436,6 +443,12 @@ package vt_tb_pkg;
                  ),
                  answer_bound
                  ));
+        end
+
+        // reissues held back after RETRY
+        while (held.size() != 0 && held_until[0] <= cycle) begin
+          queue.push_front(held.pop_front());
+          void'(held_until.pop_front());
         end
 
         next_request();

@@ -50,6 +50,8 @@ package vt_test_pkg;
     `include "vt_tests_context.svh"
     `include "vt_tests_stress.svh"
     `include "vt_tests_review.svh"
+    `include "vt_tests_order.svh"
+    `include "vt_tests_protocol.svh"
 
   endclass
 

@@ -216,6 +216,31 @@
         "rev_noncanon": test_rev_noncanon();
         "rev_tag_bare": test_rev_tag_bare();
         "rev_super_replace": test_rev_super_replace();
+        "afence_exact": test_afence_exact();
+        "afence_splinter": test_afence_splinter();
+        "fence_global_tag": test_fence_global_tag();
+        "fence_walks_random": test_fence_walks_random();
+        "alias_concurrent": test_alias_concurrent();
+        "super_4k_concurrent": test_super_4k_concurrent();
+        "retire_walk_in_flight": test_retire_walk_in_flight();
+        "fence_around_miss": test_fence_around_miss();
+        "fill_same_set": test_fill_same_set();
+        "global_bare_context": test_global_bare_context();
+        "miss_around_finish": test_miss_around_finish();
+        "superpage_back_to_back": test_superpage_back_to_back();
+        "slot_exhaustion": test_slot_exhaustion();
+        "hit_latency_busy": test_hit_latency_busy();
+        "wcache_return": test_wcache_return();
+        "wcache_gvma": test_wcache_gvma();
+        "wcache_nonleaf": test_wcache_nonleaf();
+        "evict_walk_in_flight": test_evict_walk_in_flight();
+        "mc_evict_reuse": test_mc_evict_reuse();
+        "mc_no_slot": test_mc_no_slot();
+        "mc_gvma_sweep_end": test_mc_gvma_sweep_end();
+        "mc_gtlb_flush": test_mc_gtlb_flush();
+        "mc_fence_storm": test_mc_fence_storm();
+        "mc_busy_fence": test_mc_busy_fence();
+        "mc_fill_hold": test_mc_fill_hold();
         default: begin
           fail($sformatf("unknown test %s", name));
         end

@@ -427,13 +427,21 @@ The guarantee is the one the privileged specification gives the core: after
 ``fence_ack``, no answer for a covered context and page reflects a page-table
 entry that was changed before the fence was presented. An answer given before
 ``fence_ack`` may reflect either the old or the new entry. A fence may remove
-more than it covers. In this release every fence retires each covered context's
-slot, so all of the context's cached translations go, and an address fence is
-treated like a fence without one.
+more than it covers.
 
-A request of a covered context that is waiting for a walk when the fence
-arrives gets RETRY, and the walk fills nothing. The same holds for a request
-whose context is waiting for a slot. Lookups go on while a fence runs.
+A fence without an address, and every hfence.gvma, drops all cached
+translations of the covered contexts. An sfence.vma or hfence.vvma with an
+address drops only the translations that hold the fenced page, so the covered
+contexts' other pages keep hitting. The exception is a context that has cached
+a piece of a larger first-stage page (a 2 MiB VS page over 4 KiB G-stage pages,
+or a 512 GiB page kept as 1 GiB pieces): such a context loses all of its
+cached translations, because the other pieces of the page cannot be found by
+address.
+
+Every fence answers RETRY to each request of a covered context that is waiting
+for a walk when the fence arrives, whatever its page, and that walk fills
+nothing. The same holds for a request whose context is waiting for a slot.
+Lookups go on while a fence runs.
 
 Ordering between requests
 -------------------------

@@ -138,9 +138,11 @@ Slot table
      - Fence query. ``ctx_fmatch`` is combinational: every LIVE slot, and
        every reserved slot, whose key matches the fence (see the fence table
        in the interface specification).
-   * - ``fnc_retire_vld``, ``fnc_retire_mask``
+   * - ``fnc_retire_vld``, ``fnc_retire_mask``, ``fnc_retire_keep``
      - Retire these slots. LIVE slots become RETIRED, reserved slots keep
-       their state and reservation, and both advance their epoch.
+       their state and reservation, and both advance their epoch. With
+       ``fnc_retire_keep`` the LIVE slots stay LIVE and only advance their
+       epoch (an address fence).
    * - ``fnc_sweep_start``, ``fnc_sweep_end``
      - Pulses. At the start every RETIRED slot becomes SWEEPING. At the end
        every SWEEPING slot becomes FREE, or LIVE if it is reserved.
@@ -321,3 +323,101 @@ two, because a lookup can see two retirements of its slot before L3 and would
 otherwise come back to its own epoch. The G-stage TLB flush of an hfence.gvma
 must take effect no later than two cycles after the retirement, so
 ``fnc_gfl_vld`` is raised in the same cycle as ``fnc_retire_vld``.
+
+Fences
+~~~~~~
+
+``vt_fnc`` takes one fence at a time. Say it is accepted in cycle P. In
+P+1 every target slot (``ctx_fmatch``) advances its epoch, and ``ctx_kill``
+follows in P+2, so every walk, queued miss, waiting answer and held fill of a
+target is cancelled or answered RETRY. What else happens depends on the fence.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 24 24 24
+
+   * - fence
+     - P
+     - P+1
+     - P+2
+   * - sfence.vma or hfence.vvma without an address
+     -
+     - targets retired
+     -
+   * - sfence.vma or hfence.vvma with an address
+     - set operation offered
+     - epochs advanced with ``fnc_retire_keep``, superpage clear
+     - splintered LIVE targets retired
+   * - hfence.gvma, with or without an address
+     -
+     - targets retired, ``fnc_gfl_vld``
+     -
+
+An address fence leaves its targets LIVE. The set operation removes the
+target bits from the entries of the page's set whose tag matches (with
+``DEDUP=0`` it invalidates those whose owner slot is a target), and the
+superpage clear does the same for entries that cover the page. The epoch
+advance is what makes this safe. A walk that read the old PTE before the fence
+can no longer fill, and a fill that ``vt_arr`` accepted before the advance is
+dropped by its epoch at the write stage. Note that ``vt_spa`` clears a killed
+slot's whole column today, so an address fence still empties the superpage
+entries of its targets.
+
+The splintered targets are retired one cycle after the advance, not with it.
+A splinter fill written in P+1 still carries the old epoch and sets its flag
+only in P+2, and we must see that flag.
+
+The set operation is offered in the accept cycle, with the page taken from
+``fence_addr`` and the mask from ``ctx_fmatch``. Until the fence is taken,
+``fnc_fq_*`` follow the fence port, so the slot table answers for the fence
+being presented. This puts a combinational path from the fence port into the
+main array's grant, which we accept because a set operation offered in P+1
+could miss the acknowledge limit (see below). After P the page and mask come
+from registers and stay stable until ``arr_fop_rdy``.
+
+The acknowledge follows the last change. A slot change or a superpage clear in
+cycle c is acknowledged no earlier than c+4, because a lookup accepted in c
+still saw the old state in L0 and answers in c+3. The set write uses the SRAM
+cycle c, so no lookup is accepted with it, and c+3 is enough there. A fence
+without an address is acknowledged in P+5. With ``HYP=0`` the two hfence types
+have no targets, no set operation and no flush, and are also acknowledged in
+P+5.
+
+Worst case of an address fence
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The set operation goes before fills and sweeps in ``vt_arr``, but it can
+still wait for two operations that are already in flight, and another
+operation can read between its read and its write. The longest case is 16
+cycles from presentation to ``fence_ack``, which is exactly the limit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - cycle
+     - event
+   * - P-1
+     - A fill reads the fence's set. The request ports are idle.
+   * - P
+     - The fence is presented and accepted. Its set is locked, so a sweep
+       operation on another set takes the read. The ports are busy from
+       P+1 on.
+   * - P+3
+     - The fill writes (one operation cycle in three).
+   * - P+6
+     - The sweep operation writes.
+   * - P+9
+     - The set operation reads.
+   * - P+10
+     - The ports are idle for one cycle, and another fill reads.
+   * - P+13
+     - The set operation writes (``arr_fop_done``).
+   * - P+16
+     - ``fence_ack``.
+
+Nothing longer is possible. At P the set operation can find at most two
+operations ahead of it, one of them holding its set, and writes go before
+reads. One more read can slip in between its read and its write, and while
+requests are presented the operations get one cycle in three. The fence
+checker asserts the 16-cycle limit in every test.

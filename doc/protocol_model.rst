@@ -250,9 +250,9 @@ An exact address fence (``exact_address_fence``), which clears the page in
 its set and retires nothing, is not safe on its own. A walk that read the old
 leaf holds its fill while the fence operation clears the page, the fence is
 acknowledged, and the fill then writes the old translation back, since the
-slot keeps its epoch. This release retires the targets of every fence. An
-exact fence must also cancel the walks and waiting fills of its page and
-slots. In this model its acknowledge comes at most 15 cycles after
+slot keeps its epoch. The exact address fence of the RTL therefore advances
+the epoch of every target slot, which cancels the slot's walks and waiting
+fills, and retires nothing unless the slot holds splintered pages. In this model its acknowledge comes at most 15 cycles after
 presentation, which leaves one cycle against the 16-cycle limit.
 
 Without the epoch check at the fill write (``fill_no_epoch_check``) the

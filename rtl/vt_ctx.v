@@ -82,17 +82,6 @@ module vt_ctx (
     end
   endfunction
 
-  function [SLOT_W-1:0] encode;
-    input [SLOTS-1:0] onehot;
-    integer i;
-    begin
-      encode = {SLOT_W{1'b0}};
-      for (i = 0; i < SLOTS; i = i + 1) begin
-        if (onehot[i]) encode = encode | i[SLOT_W-1:0];
-      end
-    end
-  endfunction
-
   function at_most_one;
     input [SLOTS-1:0] mask;
     begin
@@ -147,7 +136,8 @@ module vt_ctx (
     end
   endgenerate
 
-  // fence retirements
+  // Fence targets. With fnc_retire_keep a LIVE target only advances its
+  // epoch and is killed, which is how an address fence leaves it usable.
   wire [SLOTS-1:0] ctx_fence_hit = {SLOTS{fnc_retire_vld}} & fnc_retire_mask & ctx_live;
   wire [SLOTS-1:0] ctx_fence_live = ctx_fence_hit & {SLOTS{~fnc_retire_keep}};
   wire [SLOTS-1:0] ctx_fence_keep = ctx_fence_hit & {SLOTS{fnc_retire_keep}};
@@ -222,9 +212,30 @@ module vt_ctx (
     end
   end
 
-  wire [SLOTS-1:0] ctx_alloc_slot = {SLOTS{ctx_alloc}} & ctx_free_pick;
-  wire [SLOTS-1:0] ctx_reserve_slot = {SLOTS{ctx_reserve}} & ctx_open_pick;
-  wire [SLOTS-1:0] ctx_evict_slot = {SLOTS{ctx_evict}} & ctx_evict_pick;
+  wire [ SLOTS-1:0] ctx_alloc_slot = {SLOTS{ctx_alloc}} & ctx_free_pick;
+  wire [ SLOTS-1:0] ctx_reserve_slot = {SLOTS{ctx_reserve}} & ctx_open_pick;
+  wire [ SLOTS-1:0] ctx_evict_slot = {SLOTS{ctx_evict}} & ctx_evict_pick;
+
+  // Encode in one loop outside the branches below, because Yosys turns the
+  // locals of a function called on some paths only into latches.
+  reg  [SLOT_W-1:0] ctx_found_index;
+  reg  [SLOT_W-1:0] ctx_free_index;
+  reg  [SLOT_W-1:0] ctx_open_index;
+  reg  [SLOT_W-1:0] ctx_evict_index;
+
+  always @* begin : p_encode
+    integer i;
+    ctx_found_index = {SLOT_W{1'b0}};
+    ctx_free_index  = {SLOT_W{1'b0}};
+    ctx_open_index  = {SLOT_W{1'b0}};
+    ctx_evict_index = {SLOT_W{1'b0}};
+    for (i = 0; i < SLOTS; i = i + 1) begin
+      if (ctx_found[i]) ctx_found_index = ctx_found_index | i[SLOT_W-1:0];
+      if (ctx_free_pick[i]) ctx_free_index = ctx_free_index | i[SLOT_W-1:0];
+      if (ctx_open_pick[i]) ctx_open_index = ctx_open_index | i[SLOT_W-1:0];
+      if (ctx_evict_pick[i]) ctx_evict_index = ctx_evict_index | i[SLOT_W-1:0];
+    end
+  end
 
   reg [1:0] ctx_lst;
   reg [SLOT_W-1:0] ctx_slot;
@@ -237,19 +248,19 @@ module vt_ctx (
       ctx_epoch = {EPOCH_W{1'b0}};
     end else if (ctx_found_any) begin
       ctx_lst   = |ctx_hit ? LST_HIT : LST_WAIT;
-      ctx_slot  = encode(ctx_found);
+      ctx_slot  = ctx_found_index;
       ctx_epoch = ctx_match_epoch;
     end else if (ctx_free_any) begin
       ctx_lst   = LST_NEW;
-      ctx_slot  = encode(ctx_free_pick);
+      ctx_slot  = ctx_free_index;
       ctx_epoch = ctx_free_epoch;
     end else if (ctx_open_any) begin
       ctx_lst   = LST_WAIT;
-      ctx_slot  = encode(ctx_open_pick);
+      ctx_slot  = ctx_open_index;
       ctx_epoch = ctx_open_epoch;
     end else begin
       ctx_lst   = ctx_live_any ? LST_WAIT : LST_NONE;
-      ctx_slot  = encode(ctx_evict_pick);
+      ctx_slot  = ctx_evict_index;
       ctx_epoch = ctx_evict_epoch + 1'b1;
     end
   end

@@ -1,7 +1,9 @@
-// Fence and sweep engine. A fence is taken one at a time, its slot targets
-// are retired the cycle after, and it is acknowledged once every lookup from
-// before the retirement has left the pipeline. The sweeper runs passes over
-// every set in the background, clearing the columns of retired slots.
+// Fence and sweep engine. A fence is taken one at a time, and in the cycle
+// after it every target slot advances its epoch. A fence without an address
+// and every hfence.gvma retire their targets, while an address fence removes
+// its page from one main-array set and from the superpage array and retires
+// only splintered targets. The sweeper clears the columns of retired slots in
+// the background.
 
 module vt_fnc (
     clk,
@@ -108,12 +110,6 @@ module vt_fnc (
   output fnc_ev_fence;
   output fnc_ev_sweep;
 
-  // fence steps
-  localparam FSTEP_W = 3;
-  localparam [FSTEP_W-1:0] FSTEP_IDLE = 3'd0;
-  localparam [FSTEP_W-1:0] FSTEP_RETIRE = 3'd1;
-  localparam [FSTEP_W-1:0] FSTEP_ACK = 3'd5;
-
   // sweep pass
   localparam SW_W = 3;
   localparam [SW_W-1:0] SW_IDLE = 3'd0;
@@ -123,7 +119,38 @@ module vt_fnc (
   localparam [SW_W-1:0] SW_END = 3'd4;
   localparam [SET_W:0] SETS_ALL = SETS;
 
-  reg [FSTEP_W-1:0] fnc_fstep_q;
+  // A slot or superpage change in cycle c is acknowledged no earlier than
+  // c+4, after the lookups accepted up to c have left L3. The set write takes
+  // the SRAM cycle, so no lookup is accepted with it and c+3 is enough.
+  localparam DRAIN_W = 2;
+  localparam [DRAIN_W-1:0] DRAIN_SLOT = 2'd3;
+  localparam [DRAIN_W-1:0] DRAIN_SET = 2'd2;
+  localparam [DRAIN_W-1:0] DRAIN_LAST = 2'd1;
+  localparam [DRAIN_W-1:0] DRAIN_DONE = 2'd0;
+
+  // slot states
+  reg [SLOTS-1:0] fnc_live;
+  reg [SLOTS-1:0] fnc_retired;
+  reg [SLOTS-1:0] fnc_sweeping;
+
+  always @* begin : p_state
+    integer i;
+    for (i = 0; i < SLOTS; i = i + 1) begin
+      fnc_live[i] = ctx_state_all[2*i+:2] == SLOT_LIVE;
+      fnc_retired[i] = ctx_state_all[2*i+:2] == SLOT_RETIRED;
+      fnc_sweeping[i] = ctx_state_all[2*i+:2] == SLOT_SWEEPING;
+    end
+  end
+
+  // fence state
+  reg fnc_busy_q;
+  reg fnc_step1_q;
+  reg fnc_step2_q;
+  reg fnc_exact_q;
+  reg fnc_gvma_q;
+  reg fnc_fop_pend_q;
+  reg fnc_fop_wait_q;
+  reg [DRAIN_W-1:0] fnc_drain_q;
   reg fnc_ack_q;
   reg fnc_ev_fence_q;
   reg [FT_W-1:0] fnc_type_q;
@@ -132,27 +159,53 @@ module vt_fnc (
   reg fnc_vmid_vld_q;
   reg [VMID_W-1:0] fnc_vmid_q;
   reg [PAGE_W-1:0] fnc_page_q;
+  reg [SLOTS-1:0] fnc_tmask_q;
 
   wire fnc_accept = fence_valid && fence_ready;
+  wire fnc_exact_in = fence_addr_valid &&
+      (fence_type == FT_SFENCE || (HYP != 0 && fence_type == FT_HVVMA));
+  wire fnc_gvma_in = HYP != 0 && fence_type == FT_HGVMA;
 
-  assign fence_ready = arr_init_done && fnc_fstep_q == FSTEP_IDLE;
+  assign fence_ready = arr_init_done && !fnc_busy_q;
 
-  // The acknowledge comes four cycles after the retirement, so that every
-  // lookup accepted up to the retirement cycle has left L3 by then.
+  // acknowledge after the last change
+  wire fnc_fop_go = fnc_fop_vld && arr_fop_rdy;
+  wire fnc_slot_change = fnc_retire_vld || fnc_spc_vld;
+  wire [DRAIN_W-1:0] fnc_drain_left =
+      fnc_drain_q - {{(DRAIN_W - 1) {1'b0}}, fnc_drain_q != DRAIN_DONE};
+  wire [DRAIN_W-1:0] fnc_drain_load = fnc_slot_change ? DRAIN_SLOT :
+      arr_fop_done ? DRAIN_SET : DRAIN_DONE;
+  wire fnc_ack_d = fnc_busy_q && fnc_drain_q == DRAIN_LAST && !fnc_slot_change &&
+      !arr_fop_done && !fnc_fop_pend_q && !fnc_fop_wait_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fnc_fstep_q <= FSTEP_IDLE;
+      fnc_busy_q <= 1'b0;
+      fnc_step1_q <= 1'b0;
+      fnc_step2_q <= 1'b0;
+      fnc_exact_q <= 1'b0;
+      fnc_gvma_q <= 1'b0;
+      fnc_fop_pend_q <= 1'b0;
+      fnc_fop_wait_q <= 1'b0;
+      fnc_drain_q <= {DRAIN_W{1'b0}};
       fnc_ack_q <= 1'b0;
       fnc_ev_fence_q <= 1'b0;
     end else begin
       if (fnc_accept) begin
-        fnc_fstep_q <= FSTEP_RETIRE;
-      end else if (fnc_fstep_q == FSTEP_ACK) begin
-        fnc_fstep_q <= FSTEP_IDLE;
-      end else if (fnc_fstep_q != FSTEP_IDLE) begin
-        fnc_fstep_q <= fnc_fstep_q + 1'b1;
+        fnc_busy_q  <= 1'b1;
+        fnc_exact_q <= fnc_exact_in;
+        fnc_gvma_q  <= fnc_gvma_in;
+      end else if (fnc_ack_q) begin
+        fnc_busy_q <= 1'b0;
       end
-      fnc_ack_q <= fnc_fstep_q == FSTEP_ACK - 1'b1;
+      fnc_step1_q <= fnc_accept;
+      fnc_step2_q <= fnc_step1_q && fnc_exact_q;
+
+      fnc_fop_pend_q <= fnc_fop_vld && !arr_fop_rdy;
+      fnc_fop_wait_q <= fnc_fop_go || (fnc_fop_wait_q && !arr_fop_done);
+
+      fnc_drain_q <= (fnc_drain_load > fnc_drain_left) ? fnc_drain_load : fnc_drain_left;
+      fnc_ack_q <= fnc_ack_d;
       fnc_ev_fence_q <= fnc_accept;
     end
   end
@@ -165,6 +218,7 @@ module vt_fnc (
       fnc_vmid_vld_q <= 1'b0;
       fnc_vmid_q <= {VMID_W{1'b0}};
       fnc_page_q <= {PAGE_W{1'b0}};
+      fnc_tmask_q <= {SLOTS{1'b0}};
     end else if (fnc_accept) begin
       fnc_type_q <= fence_type;
       fnc_asid_vld_q <= fence_asid_valid;
@@ -172,49 +226,43 @@ module vt_fnc (
       fnc_vmid_vld_q <= fence_vmid_valid;
       fnc_vmid_q <= fence_vmid;
       fnc_page_q <= fence_addr[PAGE_W-1:0];
+      fnc_tmask_q <= ctx_fmatch;
     end
   end
 
   assign fence_ack = fnc_ack_q;
   assign fnc_ev_fence = fnc_ev_fence_q;
 
-  // slot query and retirement
-  assign fnc_fq_type = fnc_type_q;
-  assign fnc_fq_asid_vld = fnc_asid_vld_q;
-  assign fnc_fq_asid = fnc_asid_q;
-  assign fnc_fq_vmid_vld = fnc_vmid_vld_q;
-  assign fnc_fq_vmid = fnc_vmid_q;
-  assign fnc_retire_vld = fnc_fstep_q == FSTEP_RETIRE;
-  assign fnc_retire_mask = ctx_fmatch;
-  assign fnc_retire_keep = 1'b0;
+  // target query, from the port until the fence is taken
+  assign fnc_fq_type = fnc_busy_q ? fnc_type_q : fence_type;
+  assign fnc_fq_asid_vld = fnc_busy_q ? fnc_asid_vld_q : fence_asid_valid;
+  assign fnc_fq_asid = fnc_busy_q ? fnc_asid_q : fence_asid;
+  assign fnc_fq_vmid_vld = fnc_busy_q ? fnc_vmid_vld_q : fence_vmid_valid;
+  assign fnc_fq_vmid = fnc_busy_q ? fnc_vmid_q : fence_vmid;
 
-  // Address fences retire their whole targets for now, so the set operation,
-  // the superpage clear and the G-stage flush stay idle.
-  assign fnc_fop_vld = 1'b0;
-  assign fnc_fop_page = fnc_page_q;
-  assign fnc_fop_mask = {SLOTS{1'b0}};
-  assign fnc_spc_vld = 1'b0;
+  // Every target advances its epoch in the cycle after the accept. An exact
+  // fence keeps its targets LIVE there and retires the splintered ones a
+  // cycle later, so that a splinter fill written in the first cycle is seen.
+  assign fnc_retire_vld = fnc_step1_q || fnc_step2_q;
+  assign fnc_retire_mask = fnc_step1_q ? ctx_fmatch : (ctx_fmatch & ctx_splinter & fnc_live);
+  assign fnc_retire_keep = fnc_step1_q && fnc_exact_q;
+
+  // The set operation is offered in the accept cycle, with a target mask taken
+  // from the port fields, because one cycle later its worst case would miss
+  // the 16-cycle acknowledge limit.
+  assign fnc_fop_vld = fnc_fop_pend_q || (fnc_accept && fnc_exact_in);
+  assign fnc_fop_page = fnc_busy_q ? fnc_page_q : fence_addr[PAGE_W-1:0];
+  assign fnc_fop_mask = fnc_busy_q ? fnc_tmask_q : ctx_fmatch;
+
+  // superpage clear and G-stage flush, with the epoch advance
+  assign fnc_spc_vld = fnc_step1_q && fnc_exact_q;
   assign fnc_spc_page = fnc_page_q;
-  assign fnc_spc_mask = {SLOTS{1'b0}};
-  assign fnc_gfl_vld = 1'b0;
+  assign fnc_spc_mask = fnc_tmask_q;
+  assign fnc_gfl_vld = fnc_step1_q && fnc_gvma_q;
   assign fnc_gfl_all = !fnc_vmid_vld_q;
   assign fnc_gfl_vmid = fnc_vmid_q;
 
-  wire fnc_unused = &{
-    1'b0, fence_addr_valid, fence_addr[VPN_W-1:PAGE_W], arr_fop_rdy, arr_fop_done, ctx_splinter
-  };
-
-  // retired slots
-  reg [SLOTS-1:0] fnc_retired;
-  reg [SLOTS-1:0] fnc_sweeping;
-
-  always @* begin : p_state
-    integer i;
-    for (i = 0; i < SLOTS; i = i + 1) begin
-      fnc_retired[i]  = ctx_state_all[2*i+:2] == SLOT_RETIRED;
-      fnc_sweeping[i] = ctx_state_all[2*i+:2] == SLOT_SWEEPING;
-    end
-  end
+  wire fnc_unused = &{1'b0, fence_addr[VPN_W-1:PAGE_W]};
 
   // sweeper
   reg [SW_W-1:0] fnc_sw_q;

@@ -16,6 +16,7 @@ module vt_ctx_chk (
     ctx_fmatch,
     fnc_retire_vld,
     fnc_retire_mask,
+    fnc_retire_keep,
     fnc_sweep_start,
     fnc_sweep_end,
     fill_splinter_set,
@@ -26,7 +27,8 @@ module vt_ctx_chk (
     ctx_rsv,
     ctx_splinter,
     ctx_kill,
-    ctx_ahead_slot
+    ctx_ahead_slot,
+    ctx_evict_slot
 );
 
   `include "vt_defs.vh"
@@ -46,6 +48,7 @@ module vt_ctx_chk (
   input [SLOTS-1:0] ctx_fmatch;
   input fnc_retire_vld;
   input [SLOTS-1:0] fnc_retire_mask;
+  input fnc_retire_keep;
   input fnc_sweep_start;
   input fnc_sweep_end;
   input [SLOTS-1:0] fill_splinter_set;
@@ -57,6 +60,7 @@ module vt_ctx_chk (
   input [SLOTS-1:0] ctx_splinter;
   input [SLOTS-1:0] ctx_kill;
   input [SLOTS-1:0] ctx_ahead_slot;
+  input [SLOTS-1:0] ctx_evict_slot;
 
   wire [1:0] lkp_state = ctx_state_all[2*ctx_slot_l0+:2];
   wire [KEY_W-1:0] lkp_key = ctx_key_all[KEY_W*ctx_slot_l0+:KEY_W];
@@ -103,14 +107,17 @@ module vt_ctx_chk (
     end
   end
 
+  reg [SLOTS-1:0] prev_target;
+
   always @(posedge clk) begin
+    prev_target <= {SLOTS{fnc_retire_vld}} & fnc_retire_mask & (live | ctx_rsv);
     prev_state <= ctx_state_all;
     prev_epoch <= ctx_epoch_all;
     prev_start <= fnc_sweep_start;
-    prev_end   <= fnc_sweep_end;
-    prev_lst   <= ctx_lst_l0;
-    prev_slot  <= ctx_slot_l0;
-    prev_key   <= fe_key_l0;
+    prev_end <= fnc_sweep_end;
+    prev_lst <= ctx_lst_l0;
+    prev_slot <= ctx_slot_l0;
+    prev_key <= fe_key_l0;
   end
 
   reg [SLOTS-1:0] epoch_moved;
@@ -217,11 +224,32 @@ module vt_ctx_chk (
                   state == state_before ||
                   (state_before == SLOT_RETIRED && state == SLOT_SWEEPING && prev_start) ||
                   (state_before == SLOT_SWEEPING && state != SLOT_RETIRED && prev_end));
+          a_target_advance_imm : assert (!prev_target[s] || ctx_kill[s]);
           a_kill_epoch_imm :
           assert (ctx_kill[s] == (epoch != epoch_before) &&
                   (epoch == epoch_before || epoch == epoch_before + 1'b1));
         end
       end
+
+      // every fence target advances its epoch, and a kept target stays LIVE
+      a_target_advance :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          fnc_retire_vld && fnc_retire_mask[s] && (live[s] || ctx_rsv[s]) |=> ctx_kill[s]);
+
+      a_keep_live :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          fnc_retire_vld && fnc_retire_keep && fnc_retire_mask[s] && live[s] &&
+          !ctx_evict_slot[s] && !ctx_ahead_slot[s] |=> live[s]);
+
+      a_retire_live :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          fnc_retire_vld && !fnc_retire_keep && fnc_retire_mask[s] && live[s] |=> retired[s]);
+
+      a_advance_cause :
+      assert property (@(posedge clk) disable iff (!rst_n) prev_vld && ctx_kill[s] |-> $past(
+          (fnc_retire_vld && fnc_retire_mask[s] && (live[s] || ctx_rsv[s])) ||
+              ctx_evict_slot[s] || ctx_ahead_slot[s]
+      ));
 
       a_gmask_live :
       assert property (@(posedge clk) disable iff (!rst_n)

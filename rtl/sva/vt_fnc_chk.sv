@@ -22,6 +22,7 @@ module vt_fnc_chk (
     ctx_fmatch,
     fnc_retire_vld,
     fnc_retire_mask,
+    fnc_retire_keep,
     ctx_state_all,
     ctx_splinter,
     fnc_sweep_start,
@@ -71,6 +72,7 @@ module vt_fnc_chk (
   input [SLOTS-1:0] ctx_fmatch;
   input fnc_retire_vld;
   input [SLOTS-1:0] fnc_retire_mask;
+  input fnc_retire_keep;
   input [2*SLOTS-1:0] ctx_state_all;
   input [SLOTS-1:0] ctx_splinter;
   input fnc_sweep_start;
@@ -96,6 +98,11 @@ module vt_fnc_chk (
 
   wire accept = fence_valid && fence_ready;
   wire sop_go = fnc_sop_vld && arr_sop_rdy;
+  wire fop_go = fnc_fop_vld && arr_fop_rdy;
+  wire exact_in = fence_addr_valid &&
+      (fence_type == FT_SFENCE || (HYP != 0 && fence_type == FT_HVVMA));
+  wire gvma_in = HYP != 0 && fence_type == FT_HGVMA;
+  wire slot_change = fnc_retire_vld || fnc_spc_vld;
   wire [FT_W+1+VPN_W+1+ASID_W+1+VMID_W-1:0] fence_fields = {
     fence_type,
     fence_addr_valid,
@@ -106,11 +113,24 @@ module vt_fnc_chk (
     fence_vmid
   };
 
+  reg [SLOTS-1:0] live;
+
+  always @* begin
+    for (int i = 0; i < SLOTS; i++) live[i] = ctx_state_all[2*i+:2] == SLOT_LIVE;
+  end
+
   // fence bookkeeping
   reg busy;
   reg presented;
   reg [5:0] wait_age;
   reg [5:0] busy_age;
+  reg exact;
+  reg gvma;
+  reg step1;
+  reg step2;
+  reg [1:0] fop_takes;
+  reg [1:0] fop_writes;
+  reg fop_open;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -118,15 +138,26 @@ module vt_fnc_chk (
       presented <= 1'b0;
       wait_age <= 6'd0;
       busy_age <= 6'd0;
+      exact <= 1'b0;
+      gvma <= 1'b0;
+      step1 <= 1'b0;
+      step2 <= 1'b0;
+      fop_takes <= 2'd0;
+      fop_writes <= 2'd0;
+      fop_open <= 1'b0;
     end else begin
       if (accept) begin
         busy <= 1'b1;
         busy_age <= wait_age + 6'd1;
+        exact <= exact_in;
+        gvma <= gvma_in;
       end else if (fence_ack) begin
         busy <= 1'b0;
       end else if (busy && busy_age != 6'd63) begin
         busy_age <= busy_age + 6'd1;
       end
+      step1 <= accept;
+      step2 <= step1;
 
       // The count starts with the first presented cycle after the init pass.
       if (accept) begin
@@ -136,30 +167,52 @@ module vt_fnc_chk (
         presented <= 1'b1;
         wait_age  <= presented ? wait_age + 6'd1 : 6'd1;
       end
+
+      // set operations of the fence in progress
+      if (accept) begin
+        fop_takes  <= {1'b0, fop_go};
+        fop_writes <= 2'd0;
+      end else begin
+        if (fop_go && fop_takes != 2'd3) fop_takes <= fop_takes + 2'd1;
+        if (arr_fop_done && fop_writes != 2'd3) fop_writes <= fop_writes + 2'd1;
+      end
+      if (fop_go) fop_open <= 1'b1;
+      else if (arr_fop_done) fop_open <= 1'b0;
     end
   end
 
-  // retirements of the last three cycles, and stalled handshakes
-  reg [2:0] retire_history;
+  // changes of the last cycles, and stalled handshakes
+  reg [2:0] change_history;
+  reg [1:0] fop_history;
   reg fence_stalled;
   reg [$bits(fence_fields)-1:0] stalled_fields;
+  reg fop_stalled;
+  reg [PAGE_W+SLOTS-1:0] stalled_fop;
   reg sop_stalled;
   reg [SET_W+SLOTS-1:0] stalled_sop;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      retire_history <= 3'b000;
+      change_history <= 3'b000;
+      fop_history <= 2'b00;
       fence_stalled <= 1'b0;
+      fop_stalled <= 1'b0;
       sop_stalled <= 1'b0;
     end else begin
-      retire_history <= {retire_history[1:0], fnc_retire_vld};
+      change_history <= {change_history[1:0], slot_change};
+      fop_history <= {fop_history[0], arr_fop_done};
       fence_stalled <= fence_valid && !fence_ready;
+      fop_stalled <= fnc_fop_vld && !arr_fop_rdy;
       sop_stalled <= fnc_sop_vld && !arr_sop_rdy;
     end
   end
 
+  reg [SLOTS-1:0] accept_mask;
+
   always @(posedge clk) begin
+    if (accept) accept_mask <= ctx_fmatch;
     stalled_fields <= fence_fields;
+    stalled_fop <= {fnc_fop_page, fnc_fop_mask};
     stalled_sop <= {fnc_sop_set, fnc_sop_mask};
   end
 
@@ -177,14 +230,74 @@ module vt_fnc_chk (
   a_ack_for_fence :
   assert property (@(posedge clk) disable iff (!rst_n) fence_ack |-> busy);
 
+  a_fence_event :
+  assert property (@(posedge clk) disable iff (!rst_n) fnc_ev_fence == $past(accept));
+
+  // every target advances its epoch in the cycle after the accept
   a_retire_after_accept :
-  assert property (@(posedge clk) disable iff (!rst_n) accept |=> fnc_retire_vld);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      step1 |-> fnc_retire_vld && fnc_retire_mask == ctx_fmatch && fnc_retire_keep == exact);
 
-  a_retire_once :
-  assert property (@(posedge clk) disable iff (!rst_n) fnc_retire_vld |-> $past(accept));
+  a_retire_steps :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fnc_retire_vld |-> step1 || (step2 && exact));
 
+  a_keep_first_step :
+  assert property (@(posedge clk) disable iff (!rst_n) fnc_retire_keep |-> step1 && exact);
+
+  // an address fence retires splintered targets only
+  a_exact_retires_splinters :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fnc_retire_vld && !fnc_retire_keep && exact |->
+      (fnc_retire_mask & ~(ctx_splinter & live)) == {SLOTS{1'b0}});
+
+  a_exact_splinters_all :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      step2 && exact |-> fnc_retire_mask == (ctx_fmatch & ctx_splinter & live));
+
+  // exactly one set operation per address fence, none for other fences
+  a_fop_in_fence :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fnc_fop_vld |-> (accept && exact_in) || (busy && exact));
+
+  a_fop_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fop_stalled |-> fnc_fop_vld && {fnc_fop_page, fnc_fop_mask} == stalled_fop);
+
+  a_fop_page :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      accept && fnc_fop_vld |-> fnc_fop_page == fence_addr[PAGE_W-1:0] &&
+      fnc_fop_mask == ctx_fmatch);
+
+  a_fop_one :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fence_ack |-> fop_takes == {1'b0, exact} && fop_writes == {1'b0, exact});
+
+  a_fop_done_once :
+  assert property (@(posedge clk) disable iff (!rst_n) arr_fop_done |-> fop_open);
+
+  // superpage clear and G-stage flush with the epoch advance
+  a_spc_exact :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fnc_spc_vld |-> step1 && exact && fnc_spc_mask == accept_mask);
+
+  a_spc_for_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) step1 && exact |-> fnc_spc_vld);
+
+  a_gfl_with_retire :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fnc_gfl_vld |-> fnc_retire_vld && !fnc_retire_keep && step1 && gvma);
+
+  a_gfl_for_gvma :
+  assert property (@(posedge clk) disable iff (!rst_n) step1 && gvma |-> fnc_gfl_vld);
+
+  // Acknowledge once lookups from before the last change have left L3. No
+  // lookup is accepted in the cycle of the set write, so two cycles after it
+  // are enough there.
   a_ack_after_pipeline :
-  assert property (@(posedge clk) disable iff (!rst_n) fence_ack |-> retire_history == 3'b000);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fence_ack |-> change_history == 3'b000 && fop_history == 2'b00 && !slot_change &&
+      !arr_fop_done && !fop_open && !step1 && !step2);
 
   a_ack_in_time :
   assert property (@(posedge clk) disable iff (!rst_n) busy |-> busy_age <= ACK_LIMIT);
@@ -192,13 +305,14 @@ module vt_fnc_chk (
   a_wait_in_time :
   assert property (@(posedge clk) disable iff (!rst_n) presented |-> wait_age < ACK_LIMIT);
 
-  a_fence_event :
-  assert property (@(posedge clk) disable iff (!rst_n) fnc_ev_fence == $past(accept));
-
   always @(posedge clk) begin
     if (rst_n) begin
       a_one_fence_imm : assert (!(accept && busy));
       a_ack_in_time_imm : assert (!busy || busy_age <= ACK_LIMIT);
+      a_fop_one_imm : assert (!fence_ack || fop_takes == {1'b0, exact});
+      a_exact_keeps_imm :
+      assert (!(fnc_retire_vld && !fnc_retire_keep && exact) ||
+              (fnc_retire_mask & ~(ctx_splinter & live)) == {SLOTS{1'b0}});
     end
   end
 

@@ -1,0 +1,378 @@
+#!/usr/bin/env python3
+"""Per-file line and branch figures of the merged coverage data, and the test plan cover points."""
+
+import argparse
+import fnmatch
+import glob
+import os
+import re
+import subprocess
+import sys
+import tempfile
+
+problems = []
+
+
+def problem(text):
+    problems.append(text)
+    print(f"coverage: {text}", file=sys.stderr)
+
+
+# Data file records
+
+RECORD = re.compile(r"^C '(.*)' (\d+)$")
+
+
+def read_points(path):
+    header = None
+    points = []
+    with open(path, encoding="latin-1") as data:
+        for number, text in enumerate(data, 1):
+            text = text.rstrip("\n")
+            if number == 1:
+                header = text
+                continue
+            match = RECORD.match(text)
+            if not match:
+                problem(f"{path}:{number}: unreadable record")
+                continue
+            fields = {}
+            for item in match.group(1).split("\x01")[1:]:
+                key, _, value = item.partition("\x02")
+                fields[key] = value
+            if not {"f", "l", "t", "page"} <= set(fields):
+                problem(f"{path}:{number}: record without file, line, type or page")
+                continue
+            fields["count"] = int(match.group(2))
+            fields["text"] = text
+            points.append(fields)
+    if header is None or not header.startswith("# SystemC::Coverage"):
+        problem(f"{path}: not a coverage data file")
+    return header, points
+
+
+PARAMETERIZED = re.compile("(\x01page\x02[^\x01]*?)__[^\x01']*")
+
+
+def merge_builds(tool, files, merged):
+    # Verilator names a module built with other parameters vt_arr__D0 and so
+    # on, and files its points under that name. We put them back under the
+    # plain module name so that a point counts as covered when any build
+    # reaches it, and let verilator_coverage add up the copies.
+    with tempfile.NamedTemporaryFile("w", suffix=".dat", encoding="latin-1") as union:
+        for path in files:
+            header, points = read_points(path)
+            if header is None:
+                continue
+            if union.tell() == 0:
+                union.write(header + "\n")
+            for point in points:
+                union.write(PARAMETERIZED.sub(r"\1", point["text"], count=1) + "\n")
+        union.flush()
+        run = subprocess.run([tool, "--write", merged, union.name], capture_output=True, text=True, check=False)
+    if run.returncode != 0:
+        problem(f"{tool} --write failed: {run.stderr.strip()}")
+
+
+# Figures from verilator_coverage itself
+
+SUMMARY = re.compile(r"^\s*(line|branch)\s*:\s*[\d.]+%\s*\(\s*(\d+)/\s*(\d+)\)")
+
+
+def tool_summary(tool, header, points):
+    with tempfile.NamedTemporaryFile("w", suffix=".dat", encoding="latin-1") as part:
+        part.write(header + "\n")
+        for point in points:
+            part.write(point["text"] + "\n")
+        part.flush()
+        run = subprocess.run([tool, "--report", "summary", part.name],
+                             capture_output=True,
+                             text=True,
+                             check=False)
+    if run.returncode != 0:
+        problem(f"{tool} --report failed: {run.stderr.strip()}")
+        return {}
+    figures = {}
+    for text in run.stdout.splitlines():
+        match = SUMMARY.match(text)
+        if match:
+            figures[match.group(1)] = (int(match.group(2)), int(match.group(3)))
+    if set(figures) != {"line", "branch"}:
+        problem(f"{tool} --report gave no line and branch figures")
+    return figures
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+# Exclusions
+
+ARMS = {"*", "block", "if", "else", "elsif", "case", "cond_then", "cond_else"}
+
+
+def read_exclusions(path, root):
+    """Each entry is a line "<file> <arm> <source line>" and an indented reason below it."""
+    entries = []
+    with open(path, encoding="utf-8") as listing:
+        for number, text in enumerate(listing, 1):
+            if not text.strip() or text.startswith("#"):
+                continue
+            if text[0].isspace():
+                if not entries:
+                    problem(f"{path}:{number}: reason without an entry")
+                else:
+                    entries[-1]["reason"] = (entries[-1]["reason"] + " " + text.strip()).strip()
+                continue
+            parts = text.split(None, 2)
+            if len(parts) != 3 or parts[1] not in ARMS:
+                problem(f"{path}:{number}: expected <file> <arm> <source line>")
+                continue
+            entries.append({"at": f"{path}:{number}", "file": parts[0], "arm": parts[1],
+                            "source": parts[2].strip(), "reason": ""})
+    for entry in entries:
+        if not entry["reason"]:
+            problem(f"{entry['at']}: exclusion without a reason")
+        try:
+            with open(os.path.join(root, "rtl", entry["file"]), encoding="utf-8") as design:
+                lines = [text.strip() for text in design]
+        except OSError:
+            problem(f"{entry['at']}: rtl/{entry['file']} not found")
+            continue
+        found = [number for number, text in enumerate(lines, 1) if text == entry["source"]]
+        if len(found) != 1:
+            problem(f"{entry['at']}: source line found {len(found)} times in rtl/{entry['file']}")
+            continue
+        entry["line"] = found[0]
+    return [entry for entry in entries if "line" in entry]
+
+
+def excluded(entry, name, point):
+    return (entry["file"] == name and entry["line"] == int(point["l"]) and
+            entry["arm"] in ("*", point.get("o")))
+
+
+# Cover points of the test plan
+
+def read_summaries(logs):
+    runs = []
+    for log in sorted(glob.glob(os.path.join(logs, "*", "*.log"))):
+        variant = os.path.basename(os.path.dirname(log))
+        name = os.path.basename(log)[:-4]
+        with open(log, encoding="utf-8", errors="replace") as text:
+            body = text.read()
+        try:
+            with open(log + ".result", encoding="utf-8") as result:
+                passed = result.read().strip() == "PASS"
+        except OSError:
+            passed = False
+        run = {"run": f"{variant}/{name}", "test": name.rsplit("_", 1)[0], "passed": passed, "printed": False}
+        runs.append(run)
+        patterns = {
+            "events": r"events: hit (\d+) miss (\d+) walk (\d+) pte (\d+) merge (\d+) alloc (\d+) "
+                      r"fence (\d+) sweep (\d+) retry (\d+)/(\d+)/(\d+)/(\d+)",
+            "core": r"core: (\d+) fences, max ack latency (\d+), (\d+) resets",
+            "axi": r"axi: (\d+) reads, (\d+) errors sent, (\d+) protocol errors, (\d+) most outstanding",
+            "l1": r"max hit latency \d+ \((\d+)/(\d+)/(\d+) at 3/4/5\)",
+            "old": r"(\d+) old translations",
+        }
+        for key, pattern in patterns.items():
+            found = re.findall(pattern, body)
+            if not found:
+                if passed:
+                    problem(f"{log}: no '{key}' line in the summary")
+                break
+            values = [[int(v) for v in (item if isinstance(item, tuple) else (item,))] for item in found]
+            run[key] = [sum(column) for column in zip(*values)] if key == "l1" else values[-1]
+        else:
+            run["printed"] = True
+    return runs
+
+
+# Seen in the summary, by cover point as the plan names it: a label and a
+# figure per run. A point is hit when some run has a non-zero figure, and for
+# the acknowledge latency we also give the largest figure.
+PRINTED = {
+    "AF from SLVERR and from DECERR": [("errors sent", lambda r: r["axi"][1])],
+    "merged miss": [("misses beyond walk starts", lambda r: max(r["events"][1] - r["events"][2], 0))],
+    "dedup merge": [("event 4", lambda r: r["events"][4])],
+    "RETRY on each lane of each port": [
+        ("event 8, I hit lane", lambda r: r["events"][8]),
+        ("event 9, I walk lane", lambda r: r["events"][9]),
+        ("event 10, D hit lane", lambda r: r["events"][10]),
+        ("event 11, D walk lane", lambda r: r["events"][11]),
+    ],
+    "sweep pass": [("event 7", lambda r: r["events"][7])],
+    "fence of every type and form": [("event 6", lambda r: r["events"][6])],
+    "fence acknowledge at its largest": [("ack latency", lambda r: r["core"][1])],
+    "hit latency of 4 and 5 cycles": [
+        ("4 cycles", lambda r: r["l1"][1]),
+        ("5 cycles", lambda r: r["l1"][2]),
+    ],
+    "six reads outstanding": [("6 outstanding", lambda r: r["axi"][3] if r["axi"][3] >= 6 else 0)],
+    "reset with walks and a fence in flight": [("resets after power-on", lambda r: r["core"][2] - 1)],
+    "old translation accepted before a fence": [("old translations accepted", lambda r: r["old"][0])],
+}
+
+
+def plan_cover_points(plan):
+    with open(plan, encoding="utf-8") as text:
+        body = text.read()
+    section = body.split("\nCover points\n", 1)
+    if len(section) != 2:
+        problem(f"{plan}: no Cover points section")
+        return []
+    rows = re.findall(r"^   \* - (.+?)\n     - (.+?)\n     - (.+?)\n", section[1], re.M | re.S)
+    points = []
+    for name, _, tests in rows[1:]:
+        points.append((" ".join(name.split()), re.findall(r"``([^`]+)``", tests)))
+    if not points:
+        problem(f"{plan}: no cover point rows")
+    return points
+
+
+def cover_points(plan, runs, out):
+    missed = 0
+    for name, tests in plan_cover_points(plan):
+        named = [r for r in runs if any(fnmatch.fnmatch(r["test"], t) for t in tests)]
+        if name not in PRINTED:
+            state = "passed" if named and all(r["passed"] for r in named) else "NOT RUN" if not named else "FAILED"
+            out(f"  {name}: checked inside {', '.join(tests)} ({state})")
+            if state != "passed":
+                missed += 1
+            continue
+        for label, figure in PRINTED[name]:
+            seen = [(int(figure(r)), r["run"]) for r in runs if r["printed"] and figure(r) > 0]
+            if not seen:
+                out(f"  {name}, {label}: MISSED")
+                missed += 1
+                continue
+            largest = max(seen)
+            out(f"  {name}, {label}: {len(seen)} runs, largest {largest[0]} in {largest[1]}")
+    return missed
+
+
+# Report
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--root", required=True)
+    parser.add_argument("--data", required=True, help="directory of per-run data files")
+    parser.add_argument("--merged", required=True)
+    parser.add_argument("--annotate", required=True)
+    parser.add_argument("--exclude", required=True)
+    parser.add_argument("--plan", required=True)
+    parser.add_argument("--logs", required=True)
+    parser.add_argument("--min", type=float, default=90.0)
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--tool", default=os.environ.get("VERILATOR_COVERAGE", "verilator_coverage"))
+    args = parser.parse_args()
+
+    lines = []
+
+    def out(text=""):
+        lines.append(text)
+        print(text)
+
+    files = sorted(glob.glob(os.path.join(args.data, "*", "*.dat")))
+    if not files:
+        problem(f"{args.data}: no data files")
+    merge_builds(args.tool, files, args.merged)
+    header, points = read_points(args.merged) if os.path.exists(args.merged) else (None, [])
+    subprocess.run([args.tool, "--annotate", args.annotate, "--annotate-min", "1", args.merged],
+                   capture_output=True,
+                   check=False)
+    rtl_dir = os.path.realpath(os.path.join(args.root, "rtl"))
+    by_file = {}
+    for point in points:
+        path = os.path.realpath(point["f"])
+        name = os.path.basename(path)
+        if os.path.dirname(path) == rtl_dir and fnmatch.fnmatch(name, "vt_*.v"):
+            by_file.setdefault(name, []).append(point)
+    for path in glob.glob(os.path.join(rtl_dir, "vt_*.v")):
+        by_file.setdefault(os.path.basename(path), [])
+    if not any(by_file.values()):
+        problem(f"{args.merged}: no points in rtl/vt_*.v")
+
+    # exclusions come out before the figures
+    exclusions = read_exclusions(args.exclude, args.root)
+    for entry in exclusions:
+        points_before = len(by_file.get(entry["file"], []))
+        by_file[entry["file"]] = [p for p in by_file.get(entry["file"], []) if not excluded(entry, entry["file"], p)]
+        entry["points"] = points_before - len(by_file[entry["file"]])
+        if entry["points"] == 0:
+            problem(f"{entry['at']}: no coverage point on line {entry['line']} of rtl/{entry['file']}")
+
+    # per-file table
+    out(f"{'file':<16}{'lines':>16}{'':>9}{'branches':>16}")
+    rtl_points = []
+    for name in sorted(by_file):
+        if not by_file[name]:
+            out(f"{name:<16}{'no points':>16}")
+            continue
+        figures = tool_summary(args.tool, header, by_file[name])
+        rtl_points += by_file[name]
+        if figures:
+            (lh, lt), (bh, bt) = figures["line"], figures["branch"]
+            out(f"{name:<16}{lh:>7}/{lt:<6}{percent(lh, lt):6.1f}%{bh:>9}/{bt:<6}{percent(bh, bt):6.1f}%")
+    total = tool_summary(args.tool, header, rtl_points) if rtl_points else {}
+    if total:
+        (lh, lt), (bh, bt) = total["line"], total["branch"]
+        out(f"{'rtl/vt_*.v':<16}{lh:>7}/{lt:<6}{percent(lh, lt):6.1f}%{bh:>9}/{bt:<6}{percent(bh, bt):6.1f}%")
+    out()
+    out(f"excluded points ({os.path.basename(args.exclude)})")
+    for entry in exclusions:
+        out(f"  {entry['file']}:{entry['line']} {entry['arm']}, {entry.get('points', 0)} point(s)")
+        out(f"    {entry['reason']}")
+    if not exclusions:
+        out("  none")
+
+    # uncovered points, with the source line they sit on
+    out()
+    out("uncovered points (line, kind, lines spanned)")
+    for name in sorted(by_file):
+        with open(os.path.join(args.root, "rtl", name), encoding="utf-8") as design:
+            source = design.read().splitlines()
+        seen = {}
+        for point in by_file[name]:
+            key = (int(point["l"]), point["t"], point.get("o", ""), point.get("S", ""))
+            seen[key] = seen.get(key, 0) + point["count"]
+        missed = sorted(key for key, count in seen.items() if count == 0)
+        if not missed:
+            continue
+        out(f"  {name}")
+        for line, kind, comment, span in missed:
+            text = source[line - 1].strip() if line <= len(source) else ""
+            out(f"    {line:>5} {kind} {comment:<9} {span:<9} {text[:70]}")
+
+    # cover points
+    out()
+    out("test plan cover points")
+    runs = read_summaries(args.logs)
+    missed = cover_points(args.plan, runs, out)
+
+    # verdict
+    out()
+    failed = []
+    if total:
+        for kind in ("line", "branch"):
+            hit, count = total[kind]
+            if hit * 100 < args.min * count:
+                failed.append(f"{kind} coverage {percent(hit, count):.1f}% is below {args.min:g}%")
+    else:
+        failed.append("no figures")
+    if missed:
+        failed.append(f"{missed} cover points missed or not passed")
+    if problems:
+        failed.append(f"{len(problems)} problems reading the inputs")
+    for text in failed:
+        out(f"coverage: {text}")
+    out("coverage: " + ("FAILED" if failed else "PASSED"))
+
+    with open(args.out, "w", encoding="utf-8") as report:
+        report.write("\n".join(lines) + "\n")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -7,6 +7,7 @@ export BUILD
 SHELL := /bin/bash
 PYTHON ?= python3
 UNITS ?=
+IDS ?=
 
 TESTS := test-model test-arr test-ptw test-top test-top-variants dedup-compare
 
@@ -24,7 +25,7 @@ help:
 	@echo "make lint          Verilator -Wall and slang on the four builds, checkers included"
 	@echo "make test          $(TESTS)"
 	@echo "make elab          Yosys elaboration: no latch, loop, undriven or multiply driven net"
-	@echo "make mutants       run the dv/mutants.tsv rows of UNITS=\"<units>\" against their tests"
+	@echo "make mutants       run the dv/mutants.tsv rows of UNITS=\"<units>\" (or only IDS=\"<ids>\") against their tests"
 	@echo "make mutants-draw  append 30 newly drawn rows to dv/mutants.tsv"
 	@echo "make model         Murphi models of the fence, fill and sweep protocol (not in CI)"
 
@@ -38,7 +39,7 @@ elab:
 	@bash scripts/elab.sh
 
 mutants:
-	@$(PYTHON) scripts/mutants.py run --units "$(UNITS)"
+	@$(PYTHON) scripts/mutants.py run --units "$(UNITS)" --ids "$(IDS)"
 
 mutants-draw:
 	@$(PYTHON) scripts/mutants.py draw

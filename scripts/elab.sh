@@ -35,21 +35,38 @@ elaborate() {
   fi
   if grep -qE 'Found and reported [1-9][0-9]* problems' "$log"; then
     grep -E '^Warning:' "$log" >> "$findings"
+  elif ! grep -qE 'Found and reported 0 problems' "$log"; then
+    echo "no check report in $log" >> "$findings"
   fi
   if [ -s "$findings" ]; then
     echo "elab $name: FAILED ($(wc -l < "$findings") findings, $findings)"
     head -n 40 "$findings"
-    status=1
   else
     echo "elab $name: clean"
   fi
 }
 
+# The five runs are independent and mostly single-threaded, so they run at once.
+names=()
 for dedup in 0 1; do
   for hyp in 0 1; do
-    elaborate "dedup${dedup}_hyp${hyp}_sets16" "-G DEDUP=$dedup -G HYP=$hyp -G SETS=16"
+    name="dedup${dedup}_hyp${hyp}_sets16"
+    names+=("$name")
+    elaborate "$name" "-G DEDUP=$dedup -G HYP=$hyp -G SETS=16" > "$out/$name.result" &
   done
 done
-elaborate "dedup1_hyp1_full" ""
+names+=("dedup1_hyp1_full")
+elaborate "dedup1_hyp1_full" "" > "$out/dedup1_hyp1_full.result" &
+wait
+
+for name in "${names[@]}"; do
+  if ! grep -q "^elab $name: " "$out/$name.result"; then
+    echo "elab $name: FAILED (no result, $out/$name.log)"
+  fi
+  cat "$out/$name.result"
+  if ! grep -q "^elab $name: clean$" "$out/$name.result"; then
+    status=1
+  fi
+done
 
 exit $status

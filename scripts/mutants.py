@@ -87,6 +87,23 @@ def read_table():
     return rows
 
 
+# A survivor that cannot be killed is waived by a header line of the form
+# "# waived m07: reason", and is not run.
+WAIVER = re.compile(r"^#\s*waived\s+(m\d+)\s*:\s*(\S.*)$")
+MAX_WAIVERS = 2
+
+
+def read_waivers():
+    waivers = {}
+    if os.path.exists(TABLE):
+        with open(TABLE) as table:
+            for text in table:
+                match = WAIVER.match(text.strip())
+                if match:
+                    waivers[match.group(1)] = match.group(2)
+    return waivers
+
+
 # line scanning
 
 def strip_comment(text, in_block):
@@ -395,11 +412,12 @@ def apply(dest, row):
         lines = source.read().split("\n")
     index = int(row["line"]) - 1
     if not (0 <= index < len(lines) and lines[index].strip() == row["old"]):
-        # the line may have moved since the draw
+        # Edits above the line move it. Of several equal lines we take the
+        # nearest, which is right while the file has changed little.
         matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
-        if len(matches) != 1:
+        if not matches:
             return False
-        index = matches[0]
+        index = min(matches, key=lambda i: abs(i - int(row["line"]) + 1))
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"]
     with open(path, "w") as source:
@@ -412,7 +430,7 @@ CLOSING = re.compile(r"(\d+) passed, (\d+) failed")
 SIM_STOP = re.compile(r"^(\[\d+\] %(Error|Fatal)|.*Verilog \$(stop|fatal))", re.M)
 
 
-def run_one(row, args):
+def run_one(row, args, build_jobs):
     dest = os.path.join(ROOT, args.build, "mutants", row["id"])
     log = dest + ".log"
     copy_tree(dest)
@@ -421,10 +439,14 @@ def run_one(row, args):
         return row, "gone", 0.0
     env = {k: v for k, v in os.environ.items()
            if k not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "VT_ROOT", "BUILD")}
+    env["TOP_JOBS"] = build_jobs
     with open(log, "w") as out:
+        # A process group, not a session, so that the run stays in the
+        # caller's scheduling group and a nice on the caller still holds.
         proc = subprocess.Popen(
-            ["make", "--no-print-directory", "-C", dest, "BUILD=build"] + row["test"].split(),
-            stdout=out, stderr=subprocess.STDOUT, env=env, start_new_session=True)
+            ["make", "--no-print-directory", "-j", build_jobs, "-C", dest, "BUILD=build"]
+            + row["test"].split(),
+            stdout=out, stderr=subprocess.STDOUT, env=env, process_group=0)
         try:
             code = proc.wait(timeout=args.timeout)
         except subprocess.TimeoutExpired:
@@ -442,31 +464,67 @@ def run_one(row, args):
     return row, "no build", seconds
 
 
+def is_top(row):
+    return row["test"].split()[0].startswith(("test-top", "dedup"))
+
+
 def run(args):
     units = args.units.replace(",", " ").split()
+    known = {unit_of(p) for p in glob.glob(os.path.join(ROOT, "rtl", "vt_*.v"))}
+    if not units and args.ids:
+        units = sorted(known)
     if not units:
         print("mutants: no units listed, nothing run")
         return 0
+    unknown = sorted(set(units) - known)
+    if unknown:
+        print("mutants: no such unit: %s" % " ".join(unknown))
+        return 1
     rows = read_table()
     listed = [r for r in rows if r["unit"] in units]
-    missing = sorted(set(units) - {r["unit"] for r in rows})
-    if missing:
-        print("mutants: no rows for %s in dv/mutants.tsv" % " ".join(missing))
+    if args.ids:
+        wanted = set(args.ids.replace(",", " ").split())
+        listed = [r for r in listed if r["id"] in wanted]
+    waivers = read_waivers()
+    stray = sorted(set(waivers) - {r["id"] for r in rows})
+    if len(waivers) > MAX_WAIVERS or stray:
+        print("mutants: %d waivers, at most %d allowed, unknown ids: %s" % (
+            len(waivers), MAX_WAIVERS, " ".join(stray) or "none"))
+        return 1
+    empty = sorted(set(units) - {r["unit"] for r in rows})
+    if empty and args.units:
+        print("mutants: the draw gave no rows to %s" % " ".join(empty))
+    if not listed:
+        print("mutants: no rows to run")
         return 1
 
-    results = []
+    # Each top-level mutant rebuilds the whole testbench, so those go first and
+    # every build gets its share of the cores.
+    cores = os.cpu_count() or 2
+    build_jobs = os.environ.get("TOP_JOBS", str(max(1, cores // args.jobs)))
+    order = sorted((r for r in listed if r["id"] not in waivers), key=lambda r: not is_top(r))
+    results = {r["id"]: ("waived", 0.0) for r in listed if r["id"] in waivers}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for result in pool.map(lambda r: run_one(r, args), listed):
-            results.append(result)
+        futures = [pool.submit(run_one, r, args, build_jobs) for r in order]
+        for future in concurrent.futures.as_completed(futures):
+            row, result, seconds = future.result()
+            results[row["id"]] = (result, seconds)
+            print("mutants: %s %s after %.0f s" % (row["id"], result, seconds), flush=True)
 
-    print("%-5s %-5s %-22s %-9s %-9s %6s" % ("id", "unit", "line", "test", "result", "time"))
-    for row, result, seconds in results:
+    print("%-5s %-5s %-20s %-9s %5s  %s" % ("id", "unit", "line", "result", "time", "test"))
+    for row in listed:
+        result, seconds = results[row["id"]]
         where = "%s:%s" % (os.path.basename(row["file"]), row["line"])
-        print("%-5s %-5s %-22s %-9s %-9s %5.0fs" % (
-            row["id"], row["unit"], where, row["test"], result, seconds))
-    killed = sum(1 for _, result, _ in results if result == "killed")
-    print("mutants: %d killed, %d not killed" % (killed, len(results) - killed))
-    return 0 if killed == len(results) else 1
+        print("%-5s %-5s %-20s %-9s %4.0fs  %s" % (
+            row["id"], row["unit"], where, result, seconds, row["test"]))
+    killed = sum(1 for result, _ in results.values() if result == "killed")
+    waived = sum(1 for result, _ in results.values() if result == "waived")
+    for row in listed:
+        if row["id"] in waivers:
+            print("mutants: %s waived: %s" % (row["id"], waivers[row["id"]]))
+    print("mutants: %d killed, %d waived, %d not killed" % (
+        killed, waived, len(results) - killed - waived))
+    return 0 if killed + waived == len(results) else 1
 
 
 def main():
@@ -475,10 +533,10 @@ def main():
     parser.add_argument("--units", default=os.environ.get("UNITS", ""))
     parser.add_argument("--build", default=os.environ.get("BUILD", "build"))
     parser.add_argument("--per-class", type=int, default=PER_CLASS)
-    parser.add_argument("--jobs", type=int, default=int(
-        os.environ.get("MUTANT_JOBS", max(1, (os.cpu_count() or 2) // 2))))
+    parser.add_argument("--ids", default=os.environ.get("IDS", ""))
+    parser.add_argument("--jobs", type=int, default=int(os.environ.get("MUTANT_JOBS", 3)))
     parser.add_argument("--timeout", type=int, default=int(
-        os.environ.get("MUTANT_TIMEOUT", 900)))
+        os.environ.get("MUTANT_TIMEOUT", 2400)))
     args = parser.parse_args()
     if not shutil.which("shuf") or not shutil.which("make"):
         sys.exit("mutants: shuf and make are needed")

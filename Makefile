@@ -9,15 +9,18 @@ PYTHON ?= python3
 UNITS ?=
 IDS ?=
 
-TESTS := test-model test-arr test-ptw test-top test-top-variants dedup-compare
+TESTS := test-model test-arr test-ptw test-top test-top-variants dedup-compare test-spike
 
 .DEFAULT_GOAL := help
 
 include $(wildcard dv/unit/*/*.mk)
--include dv/model/model.mk
--include dv/top.mk
--include dv/murphi/model.mk
--include syn/syn.mk
+include dv/model/model.mk
+include dv/top.mk
+include dv/coverage/coverage.mk
+include dv/formal/formal.mk
+include dv/spike/spike.mk
+include dv/murphi/model.mk
+include syn/syn.mk
 
 .PHONY: help lint test elab mutants mutants-draw
 
@@ -27,7 +30,10 @@ help:
 	@echo "make elab          Yosys elaboration: no latch, loop, undriven or multiply driven net"
 	@echo "make mutants       run the dv/mutants.tsv rows of UNITS=\"<units>\" (or only IDS=\"<ids>\") against their tests"
 	@echo "make mutants-draw  append 30 newly drawn rows to dv/mutants.tsv"
+	@echo "make coverage      line, branch and cover-point coverage of the top-level tests"
+	@echo "make formal        SymbiYosys proofs of the units at small sizes"
 	@echo "make model         Murphi models of the fence, fill and sweep protocol (not in CI)"
+	@echo "make synth         ASAP7 synthesis and slow-corner timing (not in CI)"
 
 lint:
 	@bash scripts/lint.sh
@@ -43,10 +49,3 @@ mutants:
 
 mutants-draw:
 	@$(PYTHON) scripts/mutants.py draw
-
-ifeq ($(wildcard dv/murphi/model.mk),)
-.PHONY: model
-model:
-	@echo "model: dv/murphi/model.mk is missing" >&2
-	@exit 1
-endif

@@ -798,8 +798,7 @@ module vt_model_selftest;
     scoreboard_gstage();
     scoreboard_details();
     memory_cases();
-    if (failures == 0) $display("model self-test: %0d cases passed", cases);
-    else $display("model self-test: %0d of %0d cases FAILED", failures, cases);
+    $display("model self-test: %0d passed, %0d failed", cases - failures, failures);
     if (failures != 0) $fatal(1, "model self-test failed");
     $finish;
   end

@@ -133,7 +133,8 @@ Slot table
        cycle in which the new epoch is visible. Every holder of a request,
        walk, walk result or fill for the slot (pending table, miss queue,
        walks, waiting walk answers, the fill the walker holds) marks it stale
-       in this cycle, and the superpage array clears the slot's column.
+       in this cycle, and the superpage array clears the slot's column if
+       the slot is no longer LIVE.
    * - ``fnc_fq_*``, ``ctx_fmatch``
      - Fence query. ``ctx_fmatch`` is combinational: every LIVE slot, and
        every reserved slot, whose key matches the fence (see the fence table
@@ -359,9 +360,11 @@ target bits from the entries of the page's set whose tag matches (with
 superpage clear does the same for entries that cover the page. The epoch
 advance is what makes this safe. A walk that read the old PTE before the fence
 can no longer fill, and a fill that ``vt_arr`` accepted before the advance is
-dropped by its epoch at the write stage. Note that ``vt_spa`` clears a killed
-slot's whole column today, so an address fence still empties the superpage
-entries of its targets.
+dropped by its epoch at the write stage. ``vt_spa`` clears the whole column
+only of a killed slot that is no longer LIVE, so the targets of an address
+fence keep their other superpage entries. A superpage fill that still carries
+the old epoch is written at the latest in P+1, where the superpage clear wins
+over it, and fails the epoch check from P+2 on.
 
 The splintered targets are retired one cycle after the advance, not with it.
 A splinter fill written in P+1 still carries the old epoch and sets its flag
@@ -386,10 +389,11 @@ P+5.
 Worst case of an address fence
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-The set operation goes before fills and sweeps in ``vt_arr``, but it can
-still wait for two operations that are already in flight, and another
-operation can read between its read and its write. The longest case is 16
-cycles from presentation to ``fence_ack``, which is exactly the limit.
+The set operation goes before fills and sweeps in ``vt_arr``, and from the
+cycle it is offered until it has written, no fill or sweep starts a read. It
+can still wait for the two operations already in flight, one of which may hold
+its set. The longest case is 11 cycles from presentation to ``arr_fop_done``
+and 14 cycles to ``fence_ack``, two cycles inside the limit.
 
 .. list-table::
    :header-rows: 1
@@ -397,27 +401,28 @@ cycles from presentation to ``fence_ack``, which is exactly the limit.
 
    * - cycle
      - event
-   * - P-1
+   * - P-2
      - A fill reads the fence's set. The request ports are idle.
+   * - P-1
+     - A sweep operation reads another set.
    * - P
-     - The fence is presented and accepted. Its set is locked, so a sweep
-       operation on another set takes the read. The ports are busy from
-       P+1 on.
-   * - P+3
+     - The fence is presented and accepted. Its set is locked and both
+       operation slots are busy. The ports are busy from P on.
+   * - P+2
      - The fill writes (one operation cycle in three).
-   * - P+6
+   * - P+5
      - The sweep operation writes.
-   * - P+9
+   * - P+8
      - The set operation reads.
-   * - P+10
-     - The ports are idle for one cycle, and another fill reads.
-   * - P+13
+   * - P+11
      - The set operation writes (``arr_fop_done``).
-   * - P+16
+   * - P+14
      - ``fence_ack``.
 
-Nothing longer is possible. At P the set operation can find at most two
-operations ahead of it, one of them holding its set, and writes go before
-reads. One more read can slip in between its read and its write, and while
-requests are presented the operations get one cycle in three. The fence
-checker asserts the 16-cycle limit in every test.
+Nothing longer is possible. At P the set operation finds at most two
+operations ahead of it and none can join them, so the array needs four SRAM
+cycles: two writes, then the set read and the set write. While requests are
+presented these are three cycles apart, and the first comes no later than P+2
+because the read in P-1 blocks only P and P+1. The array checker asserts the
+11 cycles to ``arr_fop_done``, and the fence checker asserts the 16-cycle
+limit in every test.

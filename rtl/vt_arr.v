@@ -4,7 +4,9 @@
 // by read-modify-write operations (fills, address fences, sweeps). An
 // operation reads its set, computes the new row in the next cycle and writes
 // it when the SRAM is next free, holding a lock on the set in between. While a
-// request is presented, operations get at most one SRAM cycle in three.
+// request is presented, operations get at most one SRAM cycle in three. A
+// fence operation goes first and holds back new fills and sweeps until it has
+// written.
 
 module vt_arr (
     clk,
@@ -213,9 +215,21 @@ module vt_arr (
     end
   endgenerate
 
+  // Fills and sweeps start no read from the cycle a fence operation is
+  // offered until it has written, so it waits only for the operations already
+  // in flight. This keeps the fence acknowledge within its limit.
+  wire [OPS-1:0] fop_busy;
+  wire fop_hold = fnc_fop_vld || |fop_busy;
+
+  generate
+    for (w = 0; w < OPS; w = w + 1) begin : g_fop_busy
+      assign fop_busy[w] = op_busy_q[w] && op_kind_q[w*OP_W+:OP_W] == OP_AFENCE;
+    end
+  endgenerate
+
   wire fop_ok = fnc_fop_vld && !(|fop_lock);
-  wire fill_ok = ptw_fill_vld && ptw_fill_size == SIZE_4K && !(|fill_lock);
-  wire sop_ok = fnc_sop_vld && !(|sop_lock);
+  wire fill_ok = ptw_fill_vld && ptw_fill_size == SIZE_4K && !(|fill_lock) && !fop_hold;
+  wire sop_ok = fnc_sop_vld && !(|sop_lock) && !fop_hold;
   wire new_ok = fop_ok || fill_ok || sop_ok;
 
   wire free_any = !(&op_busy_q);

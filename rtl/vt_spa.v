@@ -3,8 +3,8 @@
 // The 2 MiB and 1 GiB entries sit in flops and are compared in parallel in
 // L1, next to the main array. A fill compares and writes in one cycle, so two
 // superpage fills never overlap, and every entry that overlaps the new page
-// counts as a tag match. Slot kills and address clears act at once and win
-// over a fill in the same cycle.
+// counts as a tag match. Kills of retired slots and address clears act at
+// once and win over a fill in the same cycle.
 
 module vt_spa (
     clk,
@@ -106,6 +106,12 @@ module vt_spa (
     end
   endgenerate
 
+  // An address fence kills its targets but leaves them LIVE, and its own
+  // page goes through the address clear. Only slots that are no longer LIVE
+  // lose their whole column. A fill of a LIVE target that still carries the
+  // old epoch fails the epoch check from the kill cycle on.
+  wire [SLOTS-1:0] kill_column = ctx_kill & ~live;
+
   // entries hold 2 MiB page numbers, zero below the entry size
   reg [SP_ENTRIES*SPN_W-1:0] ent_page;
   reg [SP_ENTRIES-1:0] ent_big;
@@ -122,7 +128,7 @@ module vt_spa (
   wire [SLOTS-1:0] fill_hot = {{(SLOTS - 1) {1'b0}}, 1'b1} << ptw_fill_slot;
   wire [SLOTS-1:0] fill_gmask = ctx_gmask_all[ptw_fill_slot*SLOTS+:SLOTS];
   wire [SLOTS-1:0] fill_mask = ptw_fill_glob ? (fill_gmask | fill_hot) : fill_hot;
-  wire [SLOTS-1:0] fill_add = fill_mask & live & ~ctx_kill;
+  wire [SLOTS-1:0] fill_add = fill_mask & live;
   wire [TR_W-1:0] fill_tr = ptw_fill_tr & TR_KEEP;
   wire [SPN_W-1:0] fill_spn = {
     ptw_fill_page[PAGE_W-1:2*LVL_BITS],
@@ -211,7 +217,7 @@ module vt_spa (
         wire [SLOTS-1:0] spc_bits = spc_hit ? fnc_spc_mask : {SLOTS{1'b0}};
 
         // kills and address clears win over the fill
-        assign shr_next[e*SLOTS+:SLOTS] = filled & ~ctx_kill & ~spc_bits;
+        assign shr_next[e*SLOTS+:SLOTS] = filled & ~kill_column & ~spc_bits;
         assign free[e] = ~|left;
         assign ent_valid[e] = |shr;
         assign entry_hit_l1[e] = shr[fe_slot_l1];
@@ -275,7 +281,7 @@ module vt_spa (
           owner = ent_write[i] ? ptw_fill_slot : owner_q[i*SLOT_W+:SLOT_W];
           covered = ent_write[i] ? spc_fill : spc_cover[i];
           valid_next[i] = ent_write[i] || (valid_q[i] && !(fill_go && match[i]));
-          if (ctx_kill[owner] || (covered && fnc_spc_mask[owner])) begin
+          if (kill_column[owner] || (covered && fnc_spc_mask[owner])) begin
             valid_next[i] = 1'b0;
           end
         end

@@ -119,6 +119,10 @@ module vt_arr_chk (
   localparam EN_S1_BIT = EN_SF_LSB + ((HYP != 0) ? SF_S1 : 0);
   localparam EN_G_BIT = EN_P1_LSB + P1_G;
   localparam BUSY_MAX = 9;
+  // Cycles from a fence operation first offered to its write. At most two
+  // operations in flight write first, then the fence reads and writes, each
+  // step three cycles apart under the one-in-three rule.
+  localparam FOP_MAX = 11;
 
   input ram_ce;
   input ram_we;
@@ -204,6 +208,11 @@ module vt_arr_chk (
   logic [2:0] fops_open;
   logic [2:0] sops_open;
   logic [3:0] busy_age[OPS];
+  logic [4:0] fop_age;
+
+  // fence operation offered or in flight
+  wire fop_pending = fnc_fop_vld || fops_open != 0;
+  wire fill_or_sop = arr_fill_rdy || arr_sop_rdy;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -211,6 +220,7 @@ module vt_arr_chk (
       fops_open  <= '0;
       sops_open  <= '0;
       for (int i = 0; i < OPS; i++) busy_age[i] <= '0;
+      fop_age <= '0;
     end else begin
       fills_open <= fills_open + 3'(arr_fill_rdy) - 3'(arr_fill_done);
       fops_open  <= fops_open + 3'(arr_fop_rdy) - 3'(arr_fop_done);
@@ -218,6 +228,8 @@ module vt_arr_chk (
       for (int i = 0; i < OPS; i++) begin
         busy_age[i] <= op_busy_q[i] ? busy_age[i] + 4'd1 : 4'd0;
       end
+      if (arr_fop_done) fop_age <= '0;
+      else if (arr_init_done && fop_pending && !(&fop_age)) fop_age <= fop_age + 5'd1;
     end
   end
 
@@ -229,6 +241,8 @@ module vt_arr_chk (
       a_one_match_imm : assert (!op_write || row_ok(ram_wdata));
       a_one_hit_imm : assert (!(fe_vld_l1 && fe_live_l1) || $onehot0(way_hit_l1));
       a_no_lookup_in_init_imm : assert (arr_init_done || !(arr_lkp_rdy || fe_vld_l0));
+      a_fop_first_imm : assert (!fill_or_sop || !fop_pending);
+      a_fop_bound_imm : assert (!arr_fop_done || fop_age <= FOP_MAX);
     end
   end
 
@@ -292,6 +306,10 @@ module vt_arr_chk (
   assert property (@(posedge clk) disable iff (!check_on) arr_fop_done |-> fops_open != 0);
   a_sop_done_open :
   assert property (@(posedge clk) disable iff (!check_on) arr_sop_done |-> sops_open != 0);
+  a_fop_first :
+  assert property (@(posedge clk) disable iff (!check_on) fill_or_sop |-> !fop_pending);
+  a_fop_bound :
+  assert property (@(posedge clk) disable iff (!check_on) arr_fop_done |-> fop_age <= FOP_MAX);
 
   // every operation writes within a bound
   for (genvar i = 0; i < OPS; i++) begin : g_age

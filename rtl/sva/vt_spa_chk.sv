@@ -106,6 +106,20 @@ module vt_spa_chk (
   end
   wire check_on = rst_n && armed;
 
+  // A kill clears a column only for a slot that is no longer LIVE, because
+  // an address fence kills its targets and leaves them LIVE.
+  logic [SLOTS-1:0] retired_kill;
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      retired_kill[s] = ctx_kill[s] && ctx_state_all[2*s+:2] != SLOT_LIVE;
+    end
+  end
+
+  // a fill is written only with the current epoch of a LIVE slot
+  wire fill_write = spa_ev_merge || spa_ev_alloc;
+  wire fill_current = ctx_state_all[2*ptw_fill_slot+:2] == SLOT_LIVE &&
+      ptw_fill_epoch == ctx_epoch_all[ptw_fill_slot*EPOCH_W+:EPOCH_W];
+
   function automatic logic overlaps(int a, int b);
     logic [SPN_W-1:0] pa;
     logic [SPN_W-1:0] pb;
@@ -132,11 +146,11 @@ module vt_spa_chk (
       end
     end
 
-    // a killed slot is gone from every entry in the next cycle
+    // a retired slot is gone from every entry in the next cycle
     a_kill_clears :
     assert property (@(posedge clk) disable iff (!check_on)
-        ctx_kill != '0 |=> (shr & {SP_ENTRIES{$past(
-        ctx_kill
+        retired_kill != '0 |=> (shr & {SP_ENTRIES{$past(
+        retired_kill
     )}}) == '0);
   end else begin : g_inv
     wire [  SP_ENTRIES*TC_W-1:0] tc = vt_spa.g_tag.tc_q;
@@ -167,16 +181,16 @@ module vt_spa_chk (
 
     logic [SP_ENTRIES-1:0] owner_killed;
     always_comb begin
-      for (int a = 0; a < SP_ENTRIES; a++) owner_killed[a] = ctx_kill[owner[a*SLOT_W+:SLOT_W]];
+      for (int a = 0; a < SP_ENTRIES; a++) owner_killed[a] = retired_kill[owner[a*SLOT_W+:SLOT_W]];
     end
 
-    // an entry of a killed owner is gone in the next cycle, unless a fill
+    // an entry of a retired owner is gone in the next cycle, unless a fill
     // replaced it in the kill cycle
     logic [SP_ENTRIES-1:0] killed_entries;
     assign killed_entries = owner_killed & ent_valid & ~ent_write;
 
     a_kill_clears :
-    assert property (@(posedge clk) disable iff (!check_on) ctx_kill != '0 |=> ($past(
+    assert property (@(posedge clk) disable iff (!check_on) retired_kill != '0 |=> ($past(
         killed_entries
     ) & ent_valid) == '0);
   end
@@ -185,6 +199,7 @@ module vt_spa_chk (
     if (check_on) begin
       a_entries_ok_imm : assert (entries_ok);
       a_one_hit_imm : assert (!(fe_vld_l1 && fe_live_l1) || $onehot0(hit_l1));
+      a_fill_current_imm : assert (!fill_write || fill_current);
     end
   end
 
@@ -199,6 +214,8 @@ module vt_spa_chk (
   a_fill_events :
   assert property (@(posedge clk) disable iff (!check_on)
       spa_ev_merge || spa_ev_alloc || spa_splinter_set != '0 |-> spa_fill_done);
+  a_fill_current :
+  assert property (@(posedge clk) disable iff (!check_on) fill_write |-> fill_current);
   a_merge_or_alloc :
   assert property (@(posedge clk) disable iff (!check_on) !(spa_ev_merge && spa_ev_alloc));
   a_hit_size :
@@ -209,10 +226,9 @@ module vt_spa_chk (
       spa_hit_l2 && spa_size_l2 == SIZE_2M |-> spa_tr_l2[TR_PPN_LSB+:LVL_BITS] == '0);
 
   /* verilator lint_off UNUSEDSIGNAL */  // the remaining inputs are checked by other units
-  wire unused = ^{fe_page_l1, fe_slot_l1, fe_tc_l1, spa_tr_l2, ctx_state_all, ctx_epoch_all,
-      ctx_key_all, ctx_gmask_all, ptw_fill_page, ptw_fill_tr, ptw_fill_slot, ptw_fill_epoch,
-      ptw_fill_glob, ptw_fill_splinter, fnc_spc_vld, fnc_spc_page, fnc_spc_mask, ent_valid,
-      ent_write};
+  wire unused = ^{fe_page_l1, fe_slot_l1, fe_tc_l1, spa_tr_l2, ctx_key_all, ctx_gmask_all,
+      ptw_fill_page, ptw_fill_tr, ptw_fill_glob, ptw_fill_splinter, fnc_spc_vld, fnc_spc_page,
+      fnc_spc_mask, ent_valid, ent_write};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

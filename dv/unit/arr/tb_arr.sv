@@ -11,6 +11,7 @@ module tb_arr;
   localparam int HOT_TAGS = 12;
   localparam int MAX_WAIT = 2;
   localparam int OP_SRAM_CYCLES = 2;
+  localparam int FOP_MAX = 11;
 
   // clock and reset
   logic clk = 1'b0;
@@ -350,6 +351,7 @@ module tb_arr;
   logic fill_taken;
   logic fop_taken;
   logic sop_taken;
+  logic fop_open;
 
   longint cycle;
   int phase;
@@ -437,11 +439,13 @@ module tb_arr;
       end
       if (!ptw_fill_vld && !draining && $urandom_range(3) == 0) new_fill();
 
-      // address fences
+      // address fences, one at a time after the init pass, often on the set
+      // of the last fill so that they wait for its lock
       if (fop_taken) fnc_fop_vld = 1'b0;
-      if (!fnc_fop_vld && !draining && $urandom_range(60) == 0) begin
+      if (!fnc_fop_vld && !fop_open && !draining && arr_init_done && $urandom_range(60) == 0) begin
         fnc_fop_vld  = 1'b1;
         fnc_fop_page = random_page();
+        if ($urandom_range(1) == 0) fnc_fop_page[SET_W-1:0] = last_fill_set;
         fnc_fop_mask = SLOTS'($urandom) & SLOTS'($urandom);
       end
 
@@ -492,6 +496,8 @@ module tb_arr;
   int n_lookups, n_hits, n_fills, n_merges, n_allocs, n_evicts, n_drops, n_fops, n_sops;
   int n_refused, n_held, max_wait, n_phase3_cycles, n_phase3_ops;
   int n_back_to_back, n_global, n_conflicts;
+  int max_fop_wait, n_fop_held;
+  longint fop_since;
   longint last_fill_accept;
   logic [SET_W-1:0] last_accept_set;
   int init_cycles;
@@ -688,6 +694,7 @@ module tb_arr;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       model_reset();
+      fop_open = 1'b0;
       acc_port_vld <= 1'b0;
       fill_taken <= 1'b0;
       fop_taken <= 1'b0;
@@ -751,10 +758,20 @@ module tb_arr;
         n_lookups++;
       end
 
+      // fence operation from its offer to its write
+      if (fnc_fop_vld && !fop_open) begin
+        fop_open  = 1'b1;
+        fop_since = cycle;
+      end
+
       // operations accepted this cycle
       if (int'(arr_fill_rdy) + int'(arr_fop_rdy) + int'(arr_sop_rdy) > 1) begin
         error("two operations accepted in one cycle");
       end
+      if ((arr_fill_rdy || arr_sop_rdy) && fop_open) begin
+        error("fill or sweep accepted while a fence operation is offered or in flight");
+      end
+      if (fop_open && (ptw_fill_vld && ptw_fill_size == SIZE_4K || fnc_sop_vld)) n_fop_held++;
       if (arr_fill_rdy && (!ptw_fill_vld || ptw_fill_size != SIZE_4K)) error("bad fill accept");
       if (ptw_fill_vld && ptw_fill_size != SIZE_4K) n_refused++;
       if (arr_fill_rdy || arr_fop_rdy || arr_sop_rdy) begin
@@ -823,8 +840,17 @@ module tb_arr;
                               arr_ev_merge, arr_ev_alloc, arr_splinter_set, merge, alloc,
                               splinter));
           end else begin
-            if (kind == K_FOP) n_fops++;
-            else n_sops++;
+            if (kind == K_FOP) begin
+              n_fops++;
+              if (int'(cycle - fop_since) > max_fop_wait) max_fop_wait = int'(cycle - fop_since);
+              if (cycle - fop_since > FOP_MAX) begin
+                error($sformatf("fence operation written %0d cycles after its offer",
+                                cycle - fop_since));
+              end
+              fop_open = 1'b0;
+            end else begin
+              n_sops++;
+            end
             apply_clear(op);
           end
         end
@@ -913,6 +939,10 @@ module tb_arr;
     n_back_to_back = 0;
     n_global = 0;
     n_conflicts = 0;
+    max_fop_wait = 0;
+    n_fop_held = 0;
+    fop_open = 1'b0;
+    fop_since = 0;
     last_fill_accept = 0;
     last_accept_set = '0;
 
@@ -978,6 +1008,8 @@ module tb_arr;
     $display("  longest lookup wait %0d cycles, %0d cycles held for operations", max_wait, n_held);
     $display("  %0d same-set fills back to back, %0d fills to several sharers, %0d conflicts",
              n_back_to_back, n_global, n_conflicts);
+    $display("  longest fence operation %0d cycles from offer to write, %0d cycles held for it",
+             max_fop_wait, n_fop_held);
     if (n_phase3_cycles > 0) begin
       $display("  idle sweep rate %0.3f operations per cycle", real'(n_phase3_ops) /
                real'(n_phase3_cycles));
@@ -988,7 +1020,7 @@ module tb_arr;
     end
     if ((n_merges == 0 && DEDUP != 0) || n_evicts == 0 || n_drops == 0 || n_hits == 0 ||
         n_back_to_back == 0 || (n_global == 0 && DEDUP != 0) || n_conflicts == 0 ||
-        n_fops == 0 || n_sops == 0) begin
+        n_fops == 0 || n_sops == 0 || n_fop_held == 0) begin
       $display("ERROR stimulus missed a case");
       total_errors++;
     end

@@ -201,19 +201,61 @@ module tb_spa;
 
   longint cycle;
 
+  // Address fence as the fence engine runs it. In step 1 the page is
+  // cleared, in step 2 the targets get a new epoch and a kill but stay LIVE.
+  // A target walk that read the old PTE offers its fill in every step.
+  int fence_step;
+  logic [PAGE_W-1:0] fence_page;
+  logic [SLOTS-1:0] fence_targets;
+  logic fence_verify;
+
+  task automatic stale_fill();
+    int s;
+    do s = $urandom_range(SLOTS - 1); while (!fence_targets[s]);
+    ptw_fill_vld = 1'b1;
+    ptw_fill_slot = SLOT_W'(s);
+    ptw_fill_walk = WALK_W'($urandom_range(WALKS - 1));
+    ptw_fill_page = fence_page;
+    ptw_fill_size = ($urandom_range(1) != 0) ? SIZE_1G : SIZE_2M;
+    ptw_fill_epoch = (fence_step >= 2) ? slot_epoch[s] - 1'b1 : slot_epoch[s];
+    ptw_fill_glob = 1'b0;
+    ptw_fill_splinter = $urandom_range(3) == 0;
+    ptw_fill_tr = random_tr(ptw_fill_page, ptw_fill_size == SIZE_1G, slot_ctx[s], 1'b0);
+  endtask
+
+  task automatic fence_drive();
+    fence_verify = fence_step >= 3;
+    if (fence_step == 1) begin
+      fnc_spc_vld  = 1'b1;
+      fnc_spc_page = fence_page;
+      fnc_spc_mask = fence_targets;
+    end
+    if (fence_step == 2) begin
+      for (int s = 0; s < SLOTS; s++) begin
+        if (fence_targets[s]) slot_epoch[s] = slot_epoch[s] + 1'b1;
+      end
+      ctx_kill = fence_targets;
+      drive_slots();
+    end
+    if (fence_step <= 3) stale_fill();
+    fence_step = (fence_step == 4) ? 0 : fence_step + 1;
+  endtask
+
   always @(negedge clk) begin
     if (!rst_n) begin
       fe_vld_l1 = 1'b0;
       ptw_fill_vld = 1'b0;
       fnc_spc_vld = 1'b0;
       ctx_kill = '0;
+      fence_step = 0;
+      fence_verify = 1'b0;
     end else begin
       int s;
       ctx_t c;
 
       // slot changes, with the kill pulse one cycle after a retirement
       ctx_kill = '0;
-      if ($urandom_range(30) == 0) begin
+      if (fence_step == 0 && $urandom_range(30) == 0) begin
         s = $urandom_range(SLOTS - 1);
         if (slot_state[s] == SLOT_LIVE) begin
           slot_state[s] = SLOT_RETIRED;
@@ -251,6 +293,21 @@ module tb_spa;
       fnc_spc_vld = $urandom_range(40) == 0;
       fnc_spc_page = random_page();
       fnc_spc_mask = SLOTS'($urandom) & SLOTS'($urandom);
+
+      // address fence, on a page that often holds an entry
+      if (fence_step == 0 && $urandom_range(50) == 0) begin
+        fence_targets = SLOTS'($urandom) & live_mask();
+        if (fence_targets != '0) begin
+          fence_page = ptw_fill_page;
+          fence_step = 1;
+        end
+      end
+      if (fence_step != 0) begin
+        fnc_spc_vld = 1'b0;
+        fence_drive();
+      end else begin
+        fence_verify = 1'b0;
+      end
     end
   end
 
@@ -262,6 +319,7 @@ module tb_spa;
   logic exp_big;
   logic [TR_W-1:0] exp_tr;
   int n_lookups, n_hits, n_fills, n_merges, n_allocs, n_drops, n_overlaps, n_clears;
+  int n_fences, n_kept;
 
   task automatic error(string msg);
     errors++;
@@ -296,7 +354,7 @@ module tb_spa;
     logic [SLOTS-1:0] live = live_mask();
     logic [SLOTS-1:0] mask = (SLOTS'(1) << ptw_fill_slot) |
         (ptw_fill_glob ? gmask_row(ptw_fill_slot) : '0);
-    logic [SLOTS-1:0] add = mask & live & ~ctx_kill;
+    logic [SLOTS-1:0] add = mask & live;
     logic big = ptw_fill_size == SIZE_1G;
     logic [SPN_W-1:0] spn = ptw_fill_page[PAGE_W-1:LVL_BITS];
     logic [SP_ENTRIES-1:0] overlap;
@@ -367,18 +425,55 @@ module tb_spa;
     if (ptw_fill_splinter) splinter = add;
   endtask
 
-  // kills and address clears win over a fill in the same cycle
+  // Kills of retired slots and address clears win over a fill in the same
+  // cycle. A LIVE slot keeps its entries through a kill.
   task automatic apply_clears();
+    logic [SLOTS-1:0] live = live_mask();
+    logic [SLOTS-1:0] retired_kill = ctx_kill & ~live;
+    logic [SLOTS-1:0] live_kill = ctx_kill & live;
     for (int i = 0; i < SP_ENTRIES; i++) begin
       logic hit = fnc_spc_vld && covers(model[i], fnc_spc_page);
       if (DEDUP != 0) begin
-        model[i].shr &= ~ctx_kill;
+        model[i].shr &= ~retired_kill;
         if (hit) model[i].shr &= ~fnc_spc_mask;
-      end else if (ctx_kill[model[i].owner] || (hit && fnc_spc_mask[model[i].owner])) begin
-        model[i].valid = 1'b0;
+        if ((model[i].shr & live_kill) != '0) n_kept++;
+      end else begin
+        if (retired_kill[model[i].owner] || (hit && fnc_spc_mask[model[i].owner])) begin
+          model[i].valid = 1'b0;
+        end
+        if (model[i].valid && live_kill[model[i].owner]) n_kept++;
       end
     end
     if (fnc_spc_vld) n_clears++;
+    if (live_kill != '0) n_fences++;
+  endtask
+
+  // DUT entries that serve a fence target
+  logic [SP_ENTRIES-1:0] dut_target;
+
+  if (DEDUP != 0) begin : g_target_shr
+    always_comb begin
+      for (int i = 0; i < SP_ENTRIES; i++) begin
+        dut_target[i] = (dut.g_shr.ent_shr[i*SLOTS+:SLOTS] & fence_targets) != '0;
+      end
+    end
+  end else begin : g_target_tag
+    always_comb begin
+      for (int i = 0; i < SP_ENTRIES; i++) begin
+        dut_target[i] = fence_targets[dut.g_tag.owner_q[i*SLOT_W+:SLOT_W]];
+      end
+    end
+  end
+
+  // after a fence no target finds the fenced page in the DUT
+  task automatic fence_check();
+    logic [SPN_W-1:0] spn = fence_page[PAGE_W-1:LVL_BITS];
+    for (int i = 0; i < SP_ENTRIES; i++) begin
+      logic [SPN_W-1:0] page = dut.ent_page[i*SPN_W+:SPN_W];
+      logic covered = dut.ent_valid[i] && spn[SPN_W-1:LVL_BITS] == page[SPN_W-1:LVL_BITS] &&
+          (dut.ent_big[i] || spn[LVL_BITS-1:0] == page[LVL_BITS-1:0]);
+      if (covered && dut_target[i]) error($sformatf("entry %0d still serves a target of the fence", i));
+    end
   endtask
 
   // the DUT's entries against the model, in the cycle after each change
@@ -426,6 +521,7 @@ module tb_spa;
       logic super_fill;
 
       compare_state();
+      if (fence_verify) fence_check();
 
       if (exp_vld) begin
         if (spa_hit_l2 !== exp_hit || (exp_hit && (spa_tr_l2 !== exp_tr ||
@@ -476,6 +572,8 @@ module tb_spa;
     n_drops = 0;
     n_overlaps = 0;
     n_clears = 0;
+    n_fences = 0;
+    n_kept = 0;
     for (int i = 0; i < HOT_GIGS; i++) hot_gig[i] = $urandom;
     for (int s = 0; s < SLOTS; s++) begin
       slot_epoch[s] = EPOCH_W'($urandom);
@@ -496,8 +594,11 @@ module tb_spa;
              DEDUP, HYP, n_lookups, n_hits, n_fills, n_merges, n_allocs);
     $display("  %0d dropped, %0d size overlaps), %0d address clears", n_drops, n_overlaps,
              n_clears);
-    if ((n_merges == 0 && DEDUP != 0) || n_overlaps == 0 || n_hits == 0 || n_drops == 0) begin
-      $display("ERROR stimulus missed a case (merges, overlaps, hits or drops)");
+    $display("  %0d address fences, %0d entries kept by LIVE targets through the kill",
+             n_fences, n_kept);
+    if ((n_merges == 0 && DEDUP != 0) || n_overlaps == 0 || n_hits == 0 || n_drops == 0 ||
+        n_fences == 0 || n_kept == 0) begin
+      $display("ERROR stimulus missed a case (merges, overlaps, hits, drops or fences)");
       errors++;
     end
     if (errors == 0) $display("1 passed, 0 failed");

@@ -106,6 +106,9 @@ These checks run all the time, whatever the test does. Each failure prints an
    * - hang
      - A test that runs past its cycle limit fails with the number of
        requests still outstanding.
+   * - PTE-read event
+     - At the end of the test the count of event 3 pulses equals the number
+       of AR handshakes that the memory model counted.
 
 Tests
 -----
@@ -371,6 +374,16 @@ the block still shows.
        read it, while the other port presents hits every cycle and four
        neighbour walks finish together, and an address fence of the page
        follows. The page then returns the new frame.
+   * - ``retire_ahead``
+     - 15 V=0 contexts of one table walk one page one after another, then
+       the block idles for 2,000 cycles with no fence. A sweep pass (event 7)
+       must finish after the 15th context took its slot, because the oldest
+       slot is retired ahead of time. A 16th context then walks with no
+       RETRY, and the first context misses and walks again.
+   * - ``hit_event_count``
+     - One page is walked and filled, then 16 requests for it are sent one at
+       a time on alternate ports. Each hits, event 0 rises by exactly 16 and
+       event 1 does not move.
 
 Cover points
 ------------
@@ -418,7 +431,7 @@ acknowledge latency and the scoreboard totals.
      - ``slot_exhaust``, ``rev_*``, ``random``
    * - sweep pass
      - event 7
-     - ``slot_exhaust``, ``rev_evict_walk``
+     - ``slot_exhaust``, ``rev_evict_walk``, ``retire_ahead``
    * - fence of every type and form
      - event 6, core fence count
      - ``fence_forms``

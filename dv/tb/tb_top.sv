@@ -429,6 +429,11 @@ module tb_top
     #1;
     test.run_test(test_name);
     test.finish();
+
+    // one PTE-read event per AR handshake
+    check(st.events[EV_PTE_READ] == u_mem.reads, $sformatf(
+          "%0d PTE-read events for %0d AR handshakes", st.events[EV_PTE_READ], u_mem.reads));
+
     summary();
     if (total_errors() == 0) begin
       $display("TEST %s PASSED", test_name);

@@ -241,6 +241,8 @@
         "mc_fence_storm": test_mc_fence_storm();
         "mc_busy_fence": test_mc_busy_fence();
         "mc_fill_hold": test_mc_fill_hold();
+        "retire_ahead": test_retire_ahead();
+        "hit_event_count": test_hit_event_count();
         default: begin
           fail($sformatf("unknown test %s", name));
         end

@@ -449,3 +449,48 @@
         end
       end
     endtask
+
+    // With 15 contexts LIVE only one slot is FREE, so the table must retire its
+    // least recently used slot on its own and sweep it. The first context is
+    // the oldest and must miss when it comes back.
+    task test_retire_ahead();
+      vt_table_t s1;
+      vt_context_t ctx[$];
+      bit [PPN_W-1:0] frame;
+      vt_l1_answer_t a;
+      longint unsigned sweeps;
+      longint unsigned retry_events;
+      s1 = builder.new_s1(AMODE_SV39);
+      frame = builder.alloc_host();
+      builder.map(s1, 52'h640, frame, F_URWX);
+      for (int k = 0; k < 16; k++) ctx.push_back(make_context(0, 0, 16'(k + 1), s1, bare_table()));
+      image.seal();
+      st.busy_hint = 1;
+      start_block();
+
+      // fill 15 slots one at a time
+      for (int k = 0; k < 15; k++) begin
+        if (k == 14) sweeps = st.events[EV_SWEEP];
+        access(k % 2, ctx[k], 52'h640, load_u(), a);
+        expect_ok(a, frame, SIZE_4K, $sformatf("context %0d", k + 1));
+      end
+
+      // idle, no fence
+      wait_cycles(2000);
+      check(st.events[EV_SWEEP] > sweeps, "no sweep pass after the 15th context took a slot");
+
+      // 16th context
+      retry_events = st.events[EV_RETRY_IHIT] + st.events[EV_RETRY_IWALK] +
+          st.events[EV_RETRY_DHIT] + st.events[EV_RETRY_DWALK];
+      access(PORT_D, ctx[15], 52'h640, load_u(), a);
+      expect_ok(a, frame, SIZE_4K, "context 16");
+      check(a.retries == 0, $sformatf("context 16 was answered RETRY %0d times", a.retries));
+      check(st.events[EV_RETRY_IHIT] + st.events[EV_RETRY_IWALK] + st.events[EV_RETRY_DHIT] +
+            st.events[EV_RETRY_DWALK] == retry_events, "RETRY event while context 16 took a slot");
+
+      // oldest context retired
+      wait_cycles(50);
+      access(PORT_I, ctx[0], 52'h640, load_u(), a);
+      expect_ok(a, frame, SIZE_4K, "context 1 again");
+      expect_lane(a, LANE_WALK, "context 1 after retire-ahead");
+    endtask

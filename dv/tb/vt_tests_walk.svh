@@ -379,3 +379,37 @@
         end
       end
     endtask
+
+    // Event 0 counts every hit and event 1 every miss, one pulse each
+    task test_hit_event_count();
+      vt_table_t s1;
+      vt_context_t ctx;
+      bit [PPN_W-1:0] frame;
+      vt_l1_answer_t a;
+      longint unsigned hits;
+      longint unsigned misses;
+      s1 = builder.new_s1(AMODE_SV39);
+      frame = builder.alloc_host();
+      builder.map(s1, 52'h230, frame, F_URWX);
+      ctx = make_context(0, 0, 16'd3, s1, bare_table());
+      image.seal();
+      start_block();
+
+      // warm the page
+      access(PORT_D, ctx, 52'h230, load_u(), a);
+      expect_ok(a, frame, SIZE_4K, "first access");
+      wait_cycles(50);
+
+      hits = st.events[EV_HIT];
+      misses = st.events[EV_MISS];
+      for (int k = 0; k < 16; k++) begin
+        access(k % 2, ctx, 52'h230, load_u(), a);
+        expect_ok(a, frame, SIZE_4K, $sformatf("hit %0d", k));
+        expect_lane(a, LANE_HIT, $sformatf("hit %0d", k));
+      end
+      wait_cycles(10);
+      check(st.events[EV_HIT] - hits == 16,
+            $sformatf("%0d hit events for 16 hits", st.events[EV_HIT] - hits));
+      check(st.events[EV_MISS] == misses,
+            $sformatf("%0d miss events for 16 hits", st.events[EV_MISS] - misses));
+    endtask

@@ -1,8 +1,10 @@
 // Nested page-table walker. Six walk contexts share one step pipeline: an R
 // beat is registered, and in the next cycle its PTE is checked against the
 // walk's state, which either issues the walk's next read or finishes it. A
-// nested walk runs a G-stage walk for every VS table address before reading
-// the VS entry, and ends with a G-stage walk of the final address.
+// nested walk translates every VS table address and the final guest-physical
+// address through the G-stage TLB, or through a G-stage walk that fills it.
+// The non-leaf cache and a G-stage TLB lookup of the vsatp root, both in the
+// lookup pipeline, let a walk start below the root.
 
 module vt_ptw (
     clk,
@@ -234,6 +236,10 @@ module vt_ptw (
   reg [SLOT_W-1:0] wk_slot[0:WALKS-1];
   reg [EPOCH_W-1:0] wk_epoch[0:WALKS-1];
   reg [MODE_W-1:0] wk_s2_mode[0:WALKS-1];
+  reg [VMID_W-1:0] wk_vmid[0:WALKS-1];
+  reg [1:0] wk_s1_top[0:WALKS-1];
+  reg [PPN_W-1:0] wk_s1_ppn[0:WALKS-1];
+  reg wk_cached[0:WALKS-1];
   reg [PPN_W-1:0] wk_s2_ppn[0:WALKS-1];
   reg wk_has_s1[0:WALKS-1];
   reg wk_gstep[0:WALKS-1];
@@ -246,12 +252,63 @@ module vt_ptw (
   reg [PA_W-1:0] wk_rd_addr[0:WALKS-1];
   reg [RS_W-1:0] wk_res[0:WALKS-1];
 
+  // lookup pipeline: non-leaf cache in L1, vsatp root in the G-stage TLB in L2
+  wire nlc_hit_l2;
+  wire [1:0] nlc_lvl_l2;
+  wire [PPN_W-1:0] nlc_ppn_l2;
+  reg lkp_vld_l2;
+  reg [SLOT_W-1:0] lkp_slot_l2;
+  reg [WS_W-1:0] ws_l3_q;
+
+  wire [KEY_W-1:0] lkp_key_l2 = ctx_key_all[lkp_slot_l2*KEY_W+:KEY_W];
+  wire [MODE_W-1:0] lkp_s1_mode_l2 = lkp_key_l2[KEY_S1MODE_LSB+:MODE_W];
+  wire [PPN_W-1:0] lkp_s1_ppn_l2 = lkp_key_l2[KEY_S1PPN_LSB+:PPN_W];
+  wire [MODE_W-1:0] lkp_s2_mode_l2 = (HYP != 0) ? lkp_key_l2[KEY_S2MODE_LSB+:MODE_W] : MODE_BARE;
+  wire [VMID_W-1:0] lkp_vmid_l2 = lkp_key_l2[KEY_VMID_LSB+:VMID_W];
+  wire lkp_nested_l2 = (lkp_s1_mode_l2 != MODE_BARE) && (lkp_s2_mode_l2 != MODE_BARE);
+  wire lkp_root_wide_l2 = gpa_wide(lkp_s2_mode_l2, {lkp_s1_ppn_l2, 12'h000});
+  wire gtlb_grl_hit;
+  wire [PPN_W-1:0] gtlb_grl_ppn;
+  wire [P2_WIDTH-1:0] gtlb_grl_perm;
+  wire root_hit_l2 = lkp_nested_l2 && !lkp_root_wide_l2 && gtlb_grl_hit && gtlb_grl_perm[P2_R];
+
+  reg [WS_W-1:0] ws_l2;
+  always @(*) begin
+    ws_l2 = {WS_W{1'b0}};
+    if (lkp_vld_l2 && nlc_hit_l2) begin
+      ws_l2[WS_HIT_BIT] = 1'b1;
+      ws_l2[WS_LVL_LSB+:2] = nlc_lvl_l2;
+      ws_l2[WS_PPN_LSB+:PPN_W] = nlc_ppn_l2;
+    end else if (lkp_vld_l2 && root_hit_l2) begin
+      ws_l2[WS_HIT_BIT] = 1'b1;
+      ws_l2[WS_LVL_LSB+:2] = top_level(lkp_s1_mode_l2);
+      ws_l2[WS_PPN_LSB+:PPN_W] = gtlb_grl_ppn;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lkp_vld_l2 <= 1'b0;
+      ws_l3_q <= {WS_W{1'b0}};
+    end else begin
+      lkp_vld_l2 <= fe_vld_l1;
+      ws_l3_q <= ws_l2;
+    end
+  end
+
+  always @(posedge clk) begin
+    lkp_slot_l2 <= fe_slot_l1;
+  end
+
+  assign ptw_ws_l3 = ws_l3_q;
+
   // walk start
   wire [KEY_W-1:0] start_key = ctx_key_all[fe_wst_slot*KEY_W+:KEY_W];
   wire [MODE_W-1:0] start_s1_mode = start_key[KEY_S1MODE_LSB+:MODE_W];
   wire [PPN_W-1:0] start_s1_ppn = start_key[KEY_S1PPN_LSB+:PPN_W];
   wire [MODE_W-1:0] start_s2_mode = (HYP != 0) ? start_key[KEY_S2MODE_LSB+:MODE_W] : MODE_BARE;
   wire [PPN_W-1:0] start_s2_ppn = start_key[KEY_S2PPN_LSB+:PPN_W];
+  wire [VMID_W-1:0] start_vmid = start_key[KEY_VMID_LSB+:VMID_W];
   wire start_has_s1 = (start_s1_mode != MODE_BARE);
   wire start_has_g = (start_s2_mode != MODE_BARE);
   wire [1:0] start_s1_top = top_level(start_s1_mode);
@@ -259,11 +316,18 @@ module vt_ptw (
   wire [PPN_W-1:0] start_page = {{(PPN_W - PAGE_W) {1'b0}}, fe_wst_page};
   wire [PA_W-1:0] start_vs_addr = table_addr(start_s1_ppn, start_page, start_s1_top);
   wire [PA_W-1:0] start_gpa = start_has_s1 ? start_vs_addr : {start_page, 12'h000};
-  wire start_self = start_has_s1 && start_has_g && gpa_wide(start_s2_mode, start_vs_addr);
+  wire start_cached = fe_wst_ws[WS_HIT_BIT] && start_has_s1;
+  wire [1:0] start_ws_lvl = fe_wst_ws[WS_LVL_LSB+:2];
+  wire [PA_W-1:0] start_ws_addr = table_addr(
+      fe_wst_ws[WS_PPN_LSB+:PPN_W], start_page, start_ws_lvl
+  );
+  wire start_self = !start_cached && start_has_s1 && start_has_g && gpa_wide(
+      start_s2_mode, start_vs_addr
+  );
   wire start_rd = fe_wst_vld && !start_self;
-  wire [PA_W-1:0] start_rd_addr = start_has_g ? groot_addr(
+  wire [PA_W-1:0] start_rd_addr = start_cached ? start_ws_addr : (start_has_g ? groot_addr(
       start_s2_ppn, start_s2_mode, start_gpa
-  ) : start_vs_addr;
+  ) : start_vs_addr);
 
   // check stage
   reg chk_vld;
@@ -322,7 +386,12 @@ module vt_ptw (
   wire [PPN_W-1:0] cur_gpa_ppn = cur_gpa[PA_W-1:12];
   wire cur_gor = wk_gor[chk_walk];
   wire [P1_WIDTH-1:0] cur_p1 = wk_p1[chk_walk];
-  wire cur_stale = wk_stale[chk_walk] || ctx_kill[wk_slot[chk_walk]];
+  wire [VMID_W-1:0] cur_vmid = wk_vmid[chk_walk];
+  wire [1:0] cur_s1_top = wk_s1_top[chk_walk];
+  wire [SLOT_W-1:0] cur_slot = wk_slot[chk_walk];
+  wire cur_cached = wk_cached[chk_walk];
+  wire [PA_W-1:0] cur_root_addr = table_addr(wk_s1_ppn[chk_walk], cur_page, cur_s1_top);
+  wire cur_stale = wk_stale[chk_walk] || ctx_kill[cur_slot];
 
   // PTE checks
   wire [PPN_W-1:0] pte_ppn = chk_pte[PTE_PPN_LSB+:PPN_W];
@@ -366,6 +435,22 @@ module vt_ptw (
   wire [PA_W-1:0] g_root_next = groot_addr(cur_s2_ppn, cur_s2_mode, vs_next_addr);
   wire [PA_W-1:0] g_root_final = groot_addr(cur_s2_ppn, cur_s2_mode, vs_leaf_gpa);
 
+  // G-stage TLB lookup of the address that this PTE leads to
+  wire [PA_W-1:0] glk_gpa = cur_gstep ? cur_gpa : (pte_leaf ? vs_leaf_gpa : vs_next_addr);
+  wire gtlb_glk_hit;
+  wire [PPN_W-1:0] gtlb_glk_ppn;
+  wire [P2_WIDTH-1:0] gtlb_glk_perm;
+  wire [SIZE_W-1:0] gtlb_glk_size;
+  wire [PA_W-1:0] glk_next_addr = {gtlb_glk_ppn, vs_next_addr[11:0]};
+  wire [1:0] glk_lvl = gtlb_glk_size;
+  wire [1:0] glk_comb_lvl = (cur_s1_lvl < glk_lvl) ? cur_s1_lvl : glk_lvl;
+
+  // walk again from the root
+  wire restart_wide = cur_has_g && gpa_wide(cur_s2_mode, cur_root_addr);
+  wire [PA_W-1:0] restart_addr = cur_has_g ? groot_addr(
+      cur_s2_ppn, cur_s2_mode, cur_root_addr
+  ) : cur_root_addr;
+
   // check-cycle decision
   reg c_fin;
   reg c_rd;
@@ -387,6 +472,7 @@ module vt_ptw (
   reg [PA_W-1:0] c_gpa;
   reg c_gor;
   reg [P1_WIDTH-1:0] c_leaf_p1;
+  reg c_restart;
 
   always @(*) begin
     c_fin = 1'b0;
@@ -409,6 +495,7 @@ module vt_ptw (
     c_gpa = cur_gpa;
     c_gor = cur_gor;
     c_leaf_p1 = cur_p1;
+    c_restart = 1'b0;
 
     if (cur_stale) begin
       c_fin   = 1'b1;
@@ -439,6 +526,15 @@ module vt_ptw (
           c_s1_st = WST_GPF;
           c_impl = 1'b1;
           c_res_gpa = vs_next_addr;
+        end else if (gtlb_glk_hit && !gtlb_glk_perm[P2_R]) begin
+          c_fin = 1'b1;
+          c_s1_st = WST_GPF;
+          c_impl = 1'b1;
+          c_res_gpa = vs_next_addr;
+        end else if (gtlb_glk_hit) begin
+          c_rd = 1'b1;
+          c_rd_addr = glk_next_addr;
+          c_gpa = vs_next_addr;
         end else begin
           c_rd = 1'b1;
           c_rd_addr = g_root_next;
@@ -458,6 +554,11 @@ module vt_ptw (
         end else if (vs_leaf_wide) begin
           c_fin   = 1'b1;
           c_s2_st = WST_GPF;
+        end else if (gtlb_glk_hit) begin
+          c_fin  = 1'b1;
+          c_ppn  = gtlb_glk_ppn;
+          c_size = level_size(glk_comb_lvl);
+          c_p2   = gtlb_glk_perm;
         end else begin
           c_rd = 1'b1;
           c_rd_addr = g_root_final;
@@ -495,12 +596,130 @@ module vt_ptw (
         c_gstep = 1'b0;
       end
     end
+
+    // A first-stage fault after a start from the walk caches can come from a
+    // table that changed without a fence. We walk once more from the root so
+    // that such a fault is reported only if the current tables have it too.
+    if (c_fin && c_s1_st == WST_PF && cur_cached && !restart_wide) begin
+      c_restart = 1'b1;
+      c_fin = 1'b0;
+      c_s1_st = WST_OK;
+      c_rd = 1'b1;
+      c_rd_addr = restart_addr;
+      c_gstep = cur_has_g;
+      c_gfinal = 1'b0;
+      c_s1_lvl = cur_s1_top;
+      c_g_lvl = cur_g_top;
+      c_gpa = cur_root_addr;
+      c_gor = 1'b0;
+      c_leaf_p1 = {P1_WIDTH{1'b0}};
+    end
   end
 
   wire c_ok = !c_retry && (c_s1_st == WST_OK) && (c_s2_st == WST_OK);
   wire fin = chk_vld && c_fin;
   wire fin_fill = fin && c_ok;
   wire chk_rd = chk_vld && !c_fin && c_rd;
+
+  // walk-cache fills
+  // A table reached through a non-leaf PTE with G set is not cached, because
+  // a walk that starts below it could not learn that its leaf is global.
+  wire step_ok = chk_vld && !cur_stale && !chk_self && !chk_err && !pte_bad;
+  wire vs_table_next = !cur_gstep && !pte_leaf && !(cur_gor || chk_pte[PTE_GLOBAL]);
+  wire nfill_direct = vs_table_next && !cur_has_g;
+  wire nfill_glk = vs_table_next && cur_has_g && !vs_next_wide && gtlb_glk_hit &&
+      gtlb_glk_perm[P2_R];
+  wire nfill_gwalk = cur_gstep && !cur_gfinal && pte_leaf && chk_pte[PTE_READ] && !cur_gor &&
+      cur_s1_lvl != cur_s1_top;
+  wire nfill_vld = step_ok && (nfill_direct || nfill_glk || nfill_gwalk);
+  wire [1:0] nfill_lvl = cur_gstep ? cur_s1_lvl : next_lvl;
+  wire [PPN_W-1:0] nfill_ppn = cur_gstep ? g_leaf_addr[PA_W-1:12] :
+      (cur_has_g ? gtlb_glk_ppn : pte_ppn);
+
+  wire gfill_vld = step_ok && cur_gstep && pte_leaf && !gtlb_glk_hit;
+  wire [SIZE_W-1:0] gfill_size = level_size(cur_g_lvl);
+  wire [PPN_W-1:0] gfill_ppn = g_leaf_ppn & ~level_mask(gfill_size);
+
+  vt_nlc #(
+      .DEDUP(DEDUP),
+      .HYP(HYP),
+      .SETS(SETS),
+      .WAYS(WAYS),
+      .SP_ENTRIES(SP_ENTRIES),
+      .SLOTS(SLOTS),
+      .WALKS(WALKS),
+      .GTLB_ENTRIES(GTLB_ENTRIES),
+      .NLC_ENTRIES(NLC_ENTRIES),
+      .ID_W(ID_W)
+  ) u_nlc (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fe_vld_l1(fe_vld_l1),
+      .fe_page_l1(fe_page_l1),
+      .fe_slot_l1(fe_slot_l1),
+      .nlc_hit_l2(nlc_hit_l2),
+      .nlc_lvl_l2(nlc_lvl_l2),
+      .nlc_ppn_l2(nlc_ppn_l2),
+      .ctx_kill(ctx_kill),
+      .ptw_nfill_vld(nfill_vld),
+      .ptw_nfill_slot(cur_slot),
+      .ptw_nfill_lvl(nfill_lvl),
+      .ptw_nfill_page(cur_page_short),
+      .ptw_nfill_ppn(nfill_ppn)
+  );
+
+  generate
+    if (HYP != 0) begin : g_gtlb
+      vt_gtlb #(
+          .DEDUP(DEDUP),
+          .HYP(HYP),
+          .SETS(SETS),
+          .WAYS(WAYS),
+          .SP_ENTRIES(SP_ENTRIES),
+          .SLOTS(SLOTS),
+          .WALKS(WALKS),
+          .GTLB_ENTRIES(GTLB_ENTRIES),
+          .NLC_ENTRIES(NLC_ENTRIES),
+          .ID_W(ID_W)
+      ) u_gtlb (
+          .clk(clk),
+          .rst_n(rst_n),
+          .ptw_grl_vmid(lkp_vmid_l2),
+          .ptw_grl_gpn(lkp_s1_ppn_l2[PAGE_W-1:0]),
+          .gtlb_grl_hit(gtlb_grl_hit),
+          .gtlb_grl_ppn(gtlb_grl_ppn),
+          .gtlb_grl_perm(gtlb_grl_perm),
+          .ptw_glk_vmid(cur_vmid),
+          .ptw_glk_gpn(glk_gpa[12+:PAGE_W]),
+          .gtlb_glk_hit(gtlb_glk_hit),
+          .gtlb_glk_ppn(gtlb_glk_ppn),
+          .gtlb_glk_perm(gtlb_glk_perm),
+          .gtlb_glk_size(gtlb_glk_size),
+          .ptw_gfill_vld(gfill_vld),
+          .ptw_gfill_vmid(cur_vmid),
+          .ptw_gfill_gpn(cur_gpa[12+:PAGE_W]),
+          .ptw_gfill_size(gfill_size),
+          .ptw_gfill_ppn(gfill_ppn),
+          .ptw_gfill_perm(g_leaf_p2),
+          .fnc_gfl_vld(fnc_gfl_vld),
+          .fnc_gfl_all(fnc_gfl_all),
+          .fnc_gfl_vmid(fnc_gfl_vmid)
+      );
+    end else begin : g_no_gtlb
+      assign gtlb_grl_hit  = 1'b0;
+      assign gtlb_grl_ppn  = {PPN_W{1'b0}};
+      assign gtlb_grl_perm = {P2_WIDTH{1'b0}};
+      assign gtlb_glk_hit  = 1'b0;
+      assign gtlb_glk_ppn  = {PPN_W{1'b0}};
+      assign gtlb_glk_perm = {P2_WIDTH{1'b0}};
+      assign gtlb_glk_size = SIZE_4K;
+
+      /* verilator lint_off UNUSEDSIGNAL */  // without a G stage nothing is flushed, looked up or filled
+      wire unused_gtlb = fnc_gfl_vld ^ fnc_gfl_all ^ (|fnc_gfl_vmid) ^ (|lkp_vmid_l2) ^
+          (|cur_vmid) ^ (|glk_gpa) ^ gfill_vld ^ (|gfill_ppn);
+      /* verilator lint_on UNUSEDSIGNAL */
+    end
+  endgenerate
 
   assign ptw_fin_vld = fin;
   assign ptw_fin_walk = chk_walk;
@@ -689,11 +908,15 @@ module vt_ptw (
         wk_slot[walk] <= fe_wst_slot;
         wk_epoch[walk] <= fe_wst_epoch;
         wk_s2_mode[walk] <= start_s2_mode;
+        wk_vmid[walk] <= start_vmid;
+        wk_s1_top[walk] <= start_s1_top;
+        wk_s1_ppn[walk] <= start_s1_ppn;
+        wk_cached[walk] <= start_cached;
         wk_s2_ppn[walk] <= start_s2_ppn;
         wk_has_s1[walk] <= start_has_s1;
-        wk_gstep[walk] <= start_has_g;
+        wk_gstep[walk] <= start_has_g && !start_cached;
         wk_gfinal[walk] <= !start_has_s1;
-        wk_s1_lvl[walk] <= start_has_s1 ? start_s1_top : LVL_TOP48;
+        wk_s1_lvl[walk] <= start_cached ? start_ws_lvl : (start_has_s1 ? start_s1_top : LVL_TOP48);
         wk_g_lvl[walk] <= start_g_top;
         wk_gpa[walk] <= start_gpa;
         wk_gor[walk] <= 1'b0;
@@ -709,6 +932,7 @@ module vt_ptw (
         wk_gor[walk] <= c_gor;
         wk_p1[walk] <= c_leaf_p1;
         wk_rd_addr[walk] <= c_rd_addr;
+        wk_cached[walk] <= cur_cached && !c_restart;
       end
       if (fin && chk_walk == walk[WALK_W-1:0]) begin
         wk_res[walk] <= ptw_fin_res;
@@ -723,20 +947,13 @@ module vt_ptw (
     end
   endgenerate
 
-  // The walk caches are not built yet. Every walk starts at the root.
-  assign ptw_ws_l3 = {WS_W{1'b0}};
-
-  /* verilator lint_off UNUSEDSIGNAL */  // walk-cache lookup and G-stage TLB flush wait for the caches
-  wire unused_cache = fe_vld_l1 ^ (|fe_page_l1) ^ (|fe_slot_l1) ^ (|fe_wst_ws) ^ fnc_gfl_vld ^
-      fnc_gfl_all ^ (|fnc_gfl_vmid);
-  /* verilator lint_on UNUSEDSIGNAL */
-
   /* verilator lint_off UNUSEDSIGNAL */  // a result stays until the walk next finishes, so a free needs no action
   wire unused_free = fe_wfree_vld ^ (|fe_wfree_walk);
   /* verilator lint_on UNUSEDSIGNAL */
 
-  /* verilator lint_off UNUSEDSIGNAL */  // the walk needs neither V, VMID nor ASID, and PTE bits 9:8 are free for software
-  wire unused_key = (|start_key) ^ (|chk_pte[9:8]);
+  /* verilator lint_off UNUSEDSIGNAL */  // the walk needs neither V nor ASID, PTE bits 9:8 are free for software, and a G-stage TLB tag holds GPA bits 49:12
+  wire unused_key = (|start_key) ^ (|lkp_key_l2) ^ (|chk_pte[9:8]) ^ (|glk_gpa[PA_W-1:12+PAGE_W]) ^
+      (|glk_gpa[11:0]);
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -113,8 +113,8 @@ module vt_ptw_chk (
   input fnc_gfl_all;
   input [VMID_W-1:0] fnc_gfl_vmid;
 
-  localparam MAX_READS = 24;
-  localparam CNT_W = 5;
+  localparam MAX_READS = 48;
+  localparam CNT_W = 6;
 
   // walk bookkeeping
   reg [WALKS-1:0] busy;
@@ -130,16 +130,24 @@ module vt_ptw_chk (
   wire [KEY_W-1:0] start_key = ctx_key_all[fe_wst_slot*KEY_W+:KEY_W];
   wire [MODE_W-1:0] start_s1_mode = start_key[KEY_S1MODE_LSB+:MODE_W];
   wire [MODE_W-1:0] start_s2_mode = (HYP != 0) ? start_key[KEY_S2MODE_LSB+:MODE_W] : MODE_BARE;
-  wire [CNT_W-1:0] s1_levels = (start_s1_mode == MODE_SV48) ? 5'd4 :
-      (start_s1_mode == MODE_SV39) ? 5'd3 : 5'd0;
-  wire [CNT_W-1:0] g_levels = (start_s2_mode == MODE_SV48) ? 5'd4 :
-      (start_s2_mode == MODE_SV39) ? 5'd3 : 5'd0;
-  wire [CNT_W-1:0] start_bound = (s1_levels != 0 && g_levels != 0) ?
-      (s1_levels * (g_levels + 5'd1) + g_levels) : (s1_levels + g_levels);
+  wire [CNT_W-1:0] s1_levels = (start_s1_mode == MODE_SV48) ? 6'd4 :
+      (start_s1_mode == MODE_SV39) ? 6'd3 : 6'd0;
+  wire [CNT_W-1:0] g_levels = (start_s2_mode == MODE_SV48) ? 6'd4 :
+      (start_s2_mode == MODE_SV39) ? 6'd3 : 6'd0;
+  wire [CNT_W-1:0] root_bound = (s1_levels != 0 && g_levels != 0) ?
+      (s1_levels * (g_levels + 6'd1) + g_levels) : (s1_levels + g_levels);
+
+  // A start from the walk caches reads at most the levels from the named
+  // table down, and once more everything from the root after a fault.
+  wire start_cached = fe_wst_ws[WS_HIT_BIT] && s1_levels != 0;
+  wire [CNT_W-1:0] cached_levels = {4'd0, fe_wst_ws[WS_LVL_LSB+:2]} + 6'd1;
+  wire [CNT_W-1:0] cached_bound = (g_levels != 0) ?
+      (cached_levels * (g_levels + 6'd1) + g_levels) : cached_levels;
+  wire [CNT_W-1:0] start_bound = start_cached ? cached_bound + root_bound : root_bound;
 
   // a walk's first read leaves in its start cycle
   wire rd_starting = fe_wst_vld && fe_wst_walk == ptw_rd_walk;
-  wire [CNT_W-1:0] rd_count = rd_starting ? 5'd0 : reads[ptw_rd_walk];
+  wire [CNT_W-1:0] rd_count = rd_starting ? 6'd0 : reads[ptw_rd_walk];
   wire [CNT_W-1:0] rd_bound = rd_starting ? start_bound : bound[ptw_rd_walk];
 
   integer walk;
@@ -183,7 +191,7 @@ module vt_ptw_chk (
         if (fe_wst_vld && fe_wst_walk == walk) begin
           busy[walk] <= 1'b1;
           running[walk] <= 1'b1;
-          reads[walk] <= (rd_taken && ptw_rd_walk == walk) ? 5'd1 : 5'd0;
+          reads[walk] <= (rd_taken && ptw_rd_walk == walk) ? 6'd1 : 6'd0;
           bound[walk] <= start_bound;
         end
       end
@@ -254,9 +262,72 @@ module vt_ptw_chk (
       ptw_fill_vld |-> ptw_fill_size == SIZE_4K || ptw_fill_size == SIZE_2M ||
       ptw_fill_size == SIZE_1G);
 
-  // the walk caches are not built, so every walk starts at the root
-  p_ws_root :
-  assert property (@(posedge clk) disable iff (!rst_n) !ptw_ws_l3[WS_HIT_BIT]);
+  // walk-start descriptors
+  // A slot can change its key while a lookup is in the pipeline, so the
+  // modes are taken where the caches read them: the non-leaf cache in L1
+  // and the G-stage TLB in L2.
+  reg [1:0] lkp_vld_q;
+  reg [SLOT_W-1:0] lkp_slot_q;
+  reg [MODE_W-1:0] l1_s1_mode_q[0:1];
+  reg [MODE_W-1:0] l2_s1_mode_q;
+  reg [MODE_W-1:0] l2_s2_mode_q;
+
+  wire [KEY_W-1:0] l1_key = ctx_key_all[fe_slot_l1*KEY_W+:KEY_W];
+  wire [KEY_W-1:0] l2_key = ctx_key_all[lkp_slot_q*KEY_W+:KEY_W];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lkp_vld_q <= '0;
+    end else begin
+      lkp_vld_q <= {lkp_vld_q[0], fe_vld_l1};
+    end
+  end
+
+  always @(posedge clk) begin
+    lkp_slot_q <= fe_slot_l1;
+    l1_s1_mode_q[0] <= l1_key[KEY_S1MODE_LSB+:MODE_W];
+    l1_s1_mode_q[1] <= l1_s1_mode_q[0];
+    l2_s1_mode_q <= l2_key[KEY_S1MODE_LSB+:MODE_W];
+    l2_s2_mode_q <= (HYP != 0) ? l2_key[KEY_S2MODE_LSB+:MODE_W] : MODE_BARE;
+  end
+
+  wire l3_nlc_ok = l1_s1_mode_q[1] != MODE_BARE;
+  wire l3_root_ok = l2_s1_mode_q != MODE_BARE && l2_s2_mode_q != MODE_BARE;
+  wire [1:0] l3_nlc_top = (l1_s1_mode_q[1] == MODE_SV48) ? 2'd3 : 2'd2;
+  wire [1:0] l3_root_top = (l2_s1_mode_q == MODE_SV48) ? 2'd3 : 2'd2;
+  wire [1:0] ws_lvl = ptw_ws_l3[WS_LVL_LSB+:2];
+  wire [1:0] start_top = (start_s1_mode == MODE_SV48) ? 2'd3 : 2'd2;
+  wire [1:0] start_lvl = fe_wst_ws[WS_LVL_LSB+:2];
+  wire [PPN_W-1:0] start_page = {{(PPN_W - PAGE_W) {1'b0}}, fe_wst_page};
+  wire [8:0] start_index = start_page[9*start_lvl+:9];
+
+  // A hit names a first-stage table of the lookup's own context: a table
+  // below the root from the non-leaf cache, or the root itself when the
+  // G-stage TLB translated the vsatp root of a nested context.
+  p_ws_lookup :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ptw_ws_l3[WS_HIT_BIT] |-> lkp_vld_q[1] && (l3_nlc_ok || l3_root_ok));
+  p_ws_level :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ptw_ws_l3[WS_HIT_BIT] |-> (l3_nlc_ok && ws_lvl < l3_nlc_top) ||
+      (l3_root_ok && ws_lvl == l3_root_top));
+  p_ws_start_level :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fe_wst_vld && fe_wst_ws[WS_HIT_BIT] && start_s1_mode != MODE_BARE |->
+      start_lvl < start_top || (start_lvl == start_top && start_s2_mode != MODE_BARE));
+
+  // the first read of a cached start is in the table the descriptor names
+  p_ws_first_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fe_wst_vld && fe_wst_ws[WS_HIT_BIT] && start_s1_mode != MODE_BARE |->
+      ptw_rd_vld && ptw_rd_walk == fe_wst_walk &&
+      ptw_rd_addr == {fe_wst_ws[WS_PPN_LSB+:PPN_W], start_index, 3'b000});
+
+  always @(posedge clk) begin
+    if (rst_n && ptw_ws_l3[WS_HIT_BIT]) begin
+      a_ws_lookup : assert (lkp_vld_q[1] && (l3_nlc_ok || l3_root_ok));
+    end
+  end
 
 endmodule
 

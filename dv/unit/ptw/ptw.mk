@@ -7,8 +7,12 @@ PTW_DIR := $(VT_ROOT)/dv/unit/ptw
 PTW_SEED ?= 1
 
 PTW_SRC := \
+	$(VT_ROOT)/rtl/vt_gtlb.v \
+	$(VT_ROOT)/rtl/vt_nlc.v \
 	$(VT_ROOT)/rtl/vt_ptw.v \
 	$(VT_ROOT)/rtl/vt_axi.v \
+	$(VT_ROOT)/rtl/sva/vt_gtlb_chk.sv \
+	$(VT_ROOT)/rtl/sva/vt_nlc_chk.sv \
 	$(VT_ROOT)/rtl/sva/vt_ptw_chk.sv \
 	$(VT_ROOT)/rtl/sva/vt_axi_chk.sv \
 	$(PTW_DIR)/ptw_ref_pkg.sv \

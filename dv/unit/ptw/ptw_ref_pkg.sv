@@ -15,6 +15,19 @@ package ptw_ref_pkg;
   typedef bit [55:0] addr_t;
   typedef bit [43:0] ppn_t;
 
+  // One G-stage translation or one VS-stage read of a walk. The walk caches
+  // can remove a whole G-stage segment, or every segment before a VS read.
+  typedef struct {
+    bit g;
+    int first;
+    int count;
+    bit [63:0] gpa;
+    bit leaf_ok;
+    int leaf_size;
+    int vs_level;
+    bit gpath;
+  } segment_t;
+
   typedef struct {
     bit retry;
     int s1_status;
@@ -29,6 +42,8 @@ package ptw_ref_pkg;
     int s1_level;
     int g_level;
     addr_t reads[$];
+    int read_seg[$];
+    segment_t segs[$];
   } walk_result_t;
 
   // Sparse memory that makes up page-table entries the first time the
@@ -190,8 +205,8 @@ package ptw_ref_pkg;
   // G-stage translation of one guest-physical address. Every access counts as
   // a U-mode access, and an implicit access for a VS table needs R.
   function automatic int gstage(pt_memory mem, int mode, ppn_t root, bit [63:0] gpa, bit implicit,
-                                ref walk_result_t res, output ppn_t hppn, output int level,
-                                output bit [3:0] perm);
+                                int vs_level, ref walk_result_t res, output ppn_t hppn,
+                                output int level, output bit [3:0] perm);
     int levels = (mode == MODE_SV48) ? 4 : 3;
     int width = (mode == MODE_SV48) ? 50 : 41;
     addr_t a = addr_t'(root) << 12;
@@ -200,14 +215,28 @@ package ptw_ref_pkg;
     bit error;
     bit [10:0] index;
     ppn_t ppn;
+    int seg;
+    segment_t s;
 
     hppn  = '0;
     level = 0;
     perm  = '0;
     if ((gpa >> width) != 0) return ST_GPF;
+    s.g = 1;
+    s.first = res.reads.size();
+    s.count = 0;
+    s.gpa = gpa;
+    s.leaf_ok = 0;
+    s.leaf_size = 0;
+    s.vs_level = vs_level;
+    s.gpath = 0;
+    seg = res.segs.size();
+    res.segs.push_back(s);
     forever begin
       index = (i == levels - 1) ? 11'(gpa >> (12 + 9 * i)) : 11'((gpa >> (12 + 9 * i)) & 9'h1FF);
       res.reads.push_back(a + addr_t'(index) * 8);
+      res.read_seg.push_back(seg);
+      res.segs[seg].count++;
       pte = mem.read(a + addr_t'(index) * 8, 1'b1, i, error);
       if (error) return ST_AF;
       if (!pte[0] || (!pte[1] && pte[2]) || pte[63:54] != 0) return ST_GPF;
@@ -220,6 +249,8 @@ package ptw_ref_pkg;
     end
     if (i > 0 && (ppn & ((ppn_t'(1) << (9 * i)) - 1)) != 0) return ST_GPF;
     if (!pte[4] || !pte[6]) return ST_GPF;
+    res.segs[seg].leaf_ok   = 1;
+    res.segs[seg].leaf_size = size_of(i);
     if (implicit && !pte[1]) return ST_GPF;
     hppn = (ppn & ~((ppn_t'(1) << (9 * i)) - 1)) | (ppn_t'(gpa >> 12) & ((ppn_t'(1) << (9 * i)) - 1));
     level = i;
@@ -247,6 +278,7 @@ package ptw_ref_pkg;
     int glevel;
     bit [3:0] gperm;
     int status;
+    segment_t vs_seg;
 
     res.retry = 0;
     res.s1_status = ST_OK;
@@ -264,7 +296,7 @@ package ptw_ref_pkg;
     // G stage only: the address is the guest-physical address
     if (s1_mode == MODE_BARE) begin
       res.gpa = {14'b0, page, 12'b0};
-      res.s2_status = gstage(mem, s2_mode, s2_root, res.gpa, 0, res, hppn, glevel, gperm);
+      res.s2_status = gstage(mem, s2_mode, s2_root, res.gpa, 0, -1, res, hppn, glevel, gperm);
       if (res.s2_status == ST_OK) begin
         res.ppn = hppn;
         res.size = size_of(glevel);
@@ -281,7 +313,7 @@ package ptw_ref_pkg;
     forever begin
       pte_gpa = 64'(a) + 64'((page >> (9 * i)) & 38'h1FF) * 8;
       if (has_g) begin
-        status = gstage(mem, s2_mode, s2_root, pte_gpa, 1, res, hppn, glevel, gperm);
+        status = gstage(mem, s2_mode, s2_root, pte_gpa, 1, i, res, hppn, glevel, gperm);
         if (status != ST_OK) begin
           res.s1_status = status;
           res.implicit = (status == ST_GPF);
@@ -292,6 +324,16 @@ package ptw_ref_pkg;
       end else begin
         pte_addr = addr_t'(pte_gpa);
       end
+      vs_seg.g = 0;
+      vs_seg.first = res.reads.size();
+      vs_seg.count = 1;
+      vs_seg.gpa = pte_gpa;
+      vs_seg.leaf_ok = 0;
+      vs_seg.leaf_size = 0;
+      vs_seg.vs_level = i;
+      vs_seg.gpath = global_path;
+      res.read_seg.push_back(res.segs.size());
+      res.segs.push_back(vs_seg);
       res.reads.push_back(pte_addr);
       pte = mem.read(pte_addr, 1'b0, i, error);
       if (error) begin
@@ -333,7 +375,7 @@ package ptw_ref_pkg;
 
     // final guest-physical address
     res.gpa = {8'b0, gppn, 12'b0};
-    res.s2_status = gstage(mem, s2_mode, s2_root, res.gpa, 0, res, hppn, glevel, gperm);
+    res.s2_status = gstage(mem, s2_mode, s2_root, res.gpa, 0, -1, res, hppn, glevel, gperm);
     if (res.s2_status == ST_OK) begin
       res.ppn = hppn;
       res.size = size_of(glevel < i ? glevel : i);

@@ -1,4 +1,4 @@
-// Unit testbench for the nested walker and the AXI4 read master
+// Unit testbench for the nested walker, its walk caches and the AXI4 read master
 
 module tb_ptw;
 
@@ -31,6 +31,14 @@ module tb_ptw;
 
   // walker ports
   logic [WS_W-1:0] ptw_ws_l3;
+  logic fe_vld_l1;
+  logic [PAGE_W-1:0] fe_page_l1;
+  logic [SLOT_W-1:0] fe_slot_l1;
+  logic start_from_l3;
+  logic [WS_W-1:0] fe_wst_ws;
+  logic fnc_gfl_vld;
+  logic fnc_gfl_all;
+  logic [13:0] fnc_gfl_vmid;
   logic [KEY_W*SLOTS-1:0] ctx_key_all;
   logic [SLOTS-1:0] ctx_kill;
   logic fe_wst_vld;
@@ -92,9 +100,9 @@ module tb_ptw;
   ) u_ptw (
       .clk(clk),
       .rst_n(rst_n),
-      .fe_vld_l1(1'b0),
-      .fe_page_l1('0),
-      .fe_slot_l1('0),
+      .fe_vld_l1(fe_vld_l1),
+      .fe_page_l1(fe_page_l1),
+      .fe_slot_l1(fe_slot_l1),
       .ptw_ws_l3(ptw_ws_l3),
       .ctx_key_all(ctx_key_all),
       .ctx_kill(ctx_kill),
@@ -103,7 +111,7 @@ module tb_ptw;
       .fe_wst_page(fe_wst_page),
       .fe_wst_slot(fe_wst_slot),
       .fe_wst_epoch(fe_wst_epoch),
-      .fe_wst_ws('0),
+      .fe_wst_ws(fe_wst_ws),
       .ptw_rd_vld(ptw_rd_vld),
       .ptw_rd_walk(ptw_rd_walk),
       .ptw_rd_addr(ptw_rd_addr),
@@ -133,10 +141,13 @@ module tb_ptw;
       .arr_fill_done_walk(arr_fill_done_walk),
       .spa_fill_done(spa_fill_done),
       .spa_fill_done_walk(spa_fill_done_walk),
-      .fnc_gfl_vld(1'b0),
-      .fnc_gfl_all(1'b0),
-      .fnc_gfl_vmid('0)
+      .fnc_gfl_vld(fnc_gfl_vld),
+      .fnc_gfl_all(fnc_gfl_all),
+      .fnc_gfl_vmid(fnc_gfl_vmid)
   );
+
+  // a walk started from L3 takes the descriptor of that cycle, as the front end does
+  assign fe_wst_ws = start_from_l3 ? ptw_ws_l3 : '0;
 
   vt_axi #(
       .HYP(HYP)
@@ -288,6 +299,163 @@ module tb_ptw;
   int walks_done;
   int walks_killed;
 
+  // Walk-cache legality. The page tables never change here, so whatever the
+  // caches hold is right, and the question is only whether an entry could be
+  // there. A G-stage leaf or a non-leaf table becomes known in the check
+  // cycle of the read that brought it, if its walk was not killed by then. It
+  // can be used by a lookup in a later cycle, unless a flush of its VMID or a
+  // kill of its slot came in between (the lookup cycle included).
+  longint g_learned[longint];
+  longint n_learned[longint];
+  longint flush_at[$];
+  bit flush_all[$];
+  int flush_vmid[$];
+  longint kill_at[SLOTS][$];
+  int pos[WALKS];
+  bit cached_start[WALKS];
+  longint ar_wait[WALKS];
+  int contended_walks;
+  int worst_contended;
+  bit restarted[WALKS];
+  int ref_of_read[WALKS][$];
+  longint last_check[WALKS];
+  bit beat_seen;
+  int beat_walk;
+  int skips_g;
+  int skips_start[4];
+  int gfl_rate;
+  int lookup_pct;
+  int cold_reads[string];
+  int warm_reads[string];
+  int warm_walks[string];
+
+  function automatic int vmid_of(int slot);
+    return (HYP != 0 && key_s2_mode[slot] != MODE_BARE) ? slot : 0;
+  endfunction
+
+  function automatic longint g_key(int vmid, int size, bit [63:0] gpa);
+    return {8'(size), 14'(vmid), 42'(gpa >> (12 + 9 * size))};
+  endfunction
+
+  function automatic longint n_key(int slot, int level, bit [37:0] page);
+    return {4'(slot), 4'(level), 56'(page >> (9 * (level + 1)))};
+  endfunction
+
+  function automatic bit flushed_between(int vmid, longint from, longint to);
+    foreach (flush_at[n]) begin
+      if (flush_at[n] >= from && flush_at[n] <= to && (flush_all[n] || flush_vmid[n] == vmid))
+        return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic bit killed_between(int slot, longint from, longint to);
+    foreach (kill_at[slot][n]) if (kill_at[slot][n] >= from && kill_at[slot][n] <= to) return 1;
+    return 0;
+  endfunction
+
+  function automatic bit g_known(int vmid, bit [63:0] gpa, longint at);
+    for (int size = 0; size < 3; size++) begin
+      automatic longint key = g_key(vmid, size, gpa);
+      automatic longint learned;
+      if (!g_learned.exists(key)) continue;
+      learned = g_learned[key];
+      if (learned < at && !flushed_between(vmid, learned, at)) return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic bit n_known(int slot, int level, bit [37:0] page, longint at);
+    automatic longint key = n_key(slot, level, page);
+    automatic longint learned;
+    if (!n_learned.exists(key)) return 0;
+    learned = n_learned[key];
+    return learned < at && !killed_between(slot, learned, at);
+  endfunction
+
+  function automatic void g_learn(int vmid, int size, bit [63:0] gpa);
+    automatic longint key = g_key(vmid, size, gpa);
+    if (!g_learned.exists(key) || flushed_between(vmid, g_learned[key], cycle))
+      g_learned[key] = cycle;
+  endfunction
+
+  function automatic void n_learn(int slot, int level, bit [37:0] page);
+    automatic longint key = n_key(slot, level, page);
+    if (!n_learned.exists(key) || killed_between(slot, n_learned[key], cycle))
+      n_learned[key] = cycle;
+  endfunction
+
+  function automatic int s1_top(int slot);
+    return key_s1_mode[slot] == MODE_SV48 ? 3 : 2;
+  endfunction
+
+  function automatic int vs_segment(walk_result_t e, int level);
+    foreach (e.segs[n]) if (!e.segs[n].g && e.segs[n].vs_level == level) return n;
+    return -1;
+  endfunction
+
+  // Move the walk's reference position over G-stage segments that the walk
+  // skipped, each only if its leaf was known when the walk decided.
+  function automatic bit skip_g(int w, longint decided);
+    automatic walk_result_t e = expect_res[w];
+    automatic int seg;
+    if (pos[w] >= e.reads.size()) return 0;
+    seg = e.read_seg[pos[w]];
+    if (!e.segs[seg].g || e.segs[seg].first != pos[w] || !e.segs[seg].leaf_ok) return 0;
+    if (!g_known(vmid_of(walk_slot[w]), e.segs[seg].gpa, decided)) return 0;
+    pos[w] = e.segs[seg].first + e.segs[seg].count;
+    skips_g++;
+    covered[e.segs[seg].vs_level<0?"g-stage tlb final" : "g-stage tlb table"]++;
+    return 1;
+  endfunction
+
+  // A first-stage fault after a start from the caches makes the walker walk
+  // once more from the root, without a descriptor.
+  function automatic string match_read(int w, addr_t addr, longint decided, bit may_skip);
+    automatic walk_result_t e = expect_res[w];
+    if (pos[w] >= e.reads.size() && cached_start[w] && !restarted[w] && e.s1_status == ST_PF) begin
+      restarted[w] = 1;
+      pos[w] = 0;
+      may_skip = 0;
+      covered["restart from the root"]++;
+    end
+    for (int tries = 0; tries < 2; tries++) begin
+      if (pos[w] < e.reads.size() && e.reads[pos[w]] == addr) begin
+        ref_of_read[w].push_back(pos[w]);
+        pos[w]++;
+        return "";
+      end
+      if (!may_skip || !skip_g(w, decided)) break;
+    end
+    if (pos[w] >= e.reads.size()) return $sformatf("read at %h beyond the reference walk", addr);
+    return $sformatf("read at %h, expected %h (reference read %0d)", addr, e.reads[pos[w]], pos[w]);
+  endfunction
+
+  // learning in the check cycle of a read
+  function automatic void learn(int w, int k);
+    automatic walk_result_t e = expect_res[w];
+    automatic int slot = walk_slot[w];
+    automatic int seg = e.read_seg[k];
+    automatic segment_t sg = e.segs[seg];
+    automatic int next;
+    if (mem.resp.exists(e.reads[k])) return;
+    if (sg.g) begin
+      if (k != sg.first + sg.count - 1 || !sg.leaf_ok) return;
+      g_learn(vmid_of(slot), sg.leaf_size, sg.gpa);
+      if (sg.vs_level >= 0 && sg.vs_level < s1_top(
+              slot
+          ) && seg + 1 < e.segs.size() && !e.segs[seg+1].gpath)
+        n_learn(slot, sg.vs_level, walk_page[w]);
+      return;
+    end
+    next = vs_segment(e, sg.vs_level - 1);
+    if (sg.vs_level == 0 || next < 0 || e.segs[next].gpath) return;
+    if (key_s2_mode[slot] == MODE_BARE || HYP == 0 || g_known(
+            vmid_of(slot), e.segs[next-1].gpa, cycle
+        ))
+      n_learn(slot, sg.vs_level - 1, walk_page[w]);
+  endfunction
+
   // overhead measurement
   longint overhead_sum;
   longint overhead_reads;
@@ -429,9 +597,27 @@ module tb_ptw;
 
   int max_running;
 
+  // walks that start from L3 after a lookup in L1
+  typedef struct {
+    int walk;
+    int slot;
+    bit [37:0] page;
+    longint l1;
+    bit dead;
+  } lookup_t;
+  lookup_t lookups[$];
+  bit forget_req;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fe_wst_vld <= 1'b0;
+      start_from_l3 <= 1'b0;
+      fe_vld_l1 <= 1'b0;
+      fnc_gfl_vld <= 1'b0;
+      lookups.delete();
+      beat_seen = 0;
+      g_learned.delete();
+      n_learned.delete();
       fe_wfree_vld <= 1'b0;
       ctx_kill <= '0;
       fill_rdy <= 1'b0;
@@ -447,35 +633,87 @@ module tb_ptw;
       int running;
       string msg;
       bit freeing;
+      bit start_busy;
+      bit forgetting;
+      bit [SLOTS-1:0] kill_next;
 
       // starts seen this cycle
       if (fe_wst_vld) begin
-        phase[fe_wst_walk] = W_RUN;
-        start_cycle[fe_wst_walk] = cycle;
-        read_count[fe_wst_walk] = 0;
-        round_trips[fe_wst_walk] = 0;
-        killed[fe_wst_walk] = 0;
+        automatic int w = fe_wst_walk;
+        phase[w] = W_RUN;
+        start_cycle[w] = cycle;
+        read_count[w] = 0;
+        round_trips[w] = 0;
+        killed[w] = 0;
+        pos[w] = 0;
+        cached_start[w] = fe_wst_ws[WS_W-1];
+        ar_wait[w] = 0;
+        restarted[w] = 0;
+        ref_of_read[w].delete();
+        if (fe_wst_ws[WS_W-1]) begin
+          automatic int slot = walk_slot[w];
+          automatic int level = int'(fe_wst_ws[WS_W-2-:2]);
+          automatic int seg = vs_segment(expect_res[w], level);
+          automatic bit legal;
+          if (!start_from_l3) fail("descriptor hit on a start from the queue");
+          if (level < s1_top(slot)) legal = n_known(slot, level, walk_page[w], cycle - 2);
+          else
+            legal = level == s1_top(
+              slot
+            ) && key_s2_mode[slot] != MODE_BARE && g_known(
+              vmid_of(slot), 64'(key_s1_root[slot]) << 12, cycle - 1
+            );
+          if (!legal)
+            fail($sformatf(
+                 "walk %0d slot %0d page %h: descriptor level %0d was not cached",
+                 w,
+                 slot,
+                 walk_page[w],
+                 level
+                 ));
+          if (seg < 0) fail($sformatf("walk %0d: descriptor level %0d is off the walk", w, level));
+          else pos[w] = expect_res[w].segs[seg].first;
+          skips_start[level]++;
+          covered[level==s1_top(
+              slot
+          )?"start at root from g-stage tlb" : $sformatf(
+              "start at level %0d", level
+          )]++;
+        end
       end
 
-      // kills
+      // kills and flushes
+      foreach (ctx_kill[slot]) if (ctx_kill[slot]) kill_at[slot].push_back(cycle);
       foreach (phase[w]) begin
         if (phase[w] != W_IDLE && ctx_kill[walk_slot[w]]) killed[w] = 1;
       end
+      if (fnc_gfl_vld) begin
+        flush_at.push_back(cycle);
+        flush_all.push_back(fnc_gfl_all);
+        flush_vmid.push_back(int'(fnc_gfl_vmid));
+      end
+
+      // check cycle of last cycle's R beat
+      if (beat_seen) begin
+        automatic int w = beat_walk;
+        last_check[w] = cycle;
+        if (!killed[w] && phase[w] == W_RUN && read_count[w] > 0 &&
+            ref_of_read[w].size() == read_count[w])
+          learn(w, ref_of_read[w][read_count[w]-1]);
+      end
+      beat_seen = axi_rsp_vld;
+      beat_walk = axi_rsp_walk;
 
       // reads issued, checked against the reference order
       if (ptw_rd_vld && axi_rd_rdy) begin
         automatic int w = ptw_rd_walk;
         if (phase[w] != W_RUN) fail($sformatf("read for walk %0d that is not running", w));
-        else if (read_count[w] >= expect_res[w].reads.size())
-          fail($sformatf("walk %0d: read %0d beyond the reference walk", w, read_count[w]));
-        else if (ptw_rd_addr != expect_res[w].reads[read_count[w]])
-          fail($sformatf(
-               "walk %0d read %0d at %h, expected %h",
-               w,
-               read_count[w],
-               ptw_rd_addr,
-               expect_res[w].reads[read_count[w]]
-               ));
+        else begin
+          automatic longint ready = read_count[w] == 0 ? start_cycle[w] : last_check[w];
+          ar_wait[w] += cycle - ready;
+          msg = match_read(w, ptw_rd_addr, ready, read_count[w] > 0);
+          if (msg != "") fail($sformatf("walk %0d read %0d: %s", w, read_count[w], msg));
+        end
         read_count[w]++;
       end
 
@@ -487,9 +725,18 @@ module tb_ptw;
         if (killed[w]) begin
           e.retry = 1;
           walks_killed++;
-        end else if (read_count[w] != e.reads.size()) begin
-          fail($sformatf("walk %0d made %0d reads, expected %0d", w, read_count[w], e.reads.size()
-               ));
+        end else begin
+          void'(skip_g(w, cycle));
+          if (cached_start[w] && !restarted[w] && e.s1_status == ST_PF)
+            fail($sformatf("walk %0d: cached start faulted without a new walk", w));
+          if (pos[w] != e.reads.size())
+            fail($sformatf(
+                 "walk %0d finished after %0d reads at reference read %0d of %0d",
+                 w,
+                 read_count[w],
+                 pos[w],
+                 e.reads.size()
+                 ));
         end
         msg = compare(e, ptw_fin_res);
         if (msg != "")
@@ -513,21 +760,40 @@ module tb_ptw;
           phase[w] = W_DONE;
           filled_due[w] = cycle + 1;
         end
-        if (measure && !killed[w] && e.reads.size() > 0) begin
+        if (measure && !killed[w] && ok(e)) begin
+          automatic string kind = kind_name(walk_slot[w]);
+          cold_reads[kind] += e.reads.size();
+          warm_reads[kind] += read_count[w];
+          warm_walks[kind]++;
+        end
+        if (measure && !killed[w] && read_count[w] > 0) begin
+          automatic int reads = read_count[w];
           automatic longint over = cycle - start_cycle[w] - round_trips[w];
-          automatic int per_read_x100 = int'(over * 100 / e.reads.size());
-          if (over > worst_by_reads[e.reads.size()]) worst_by_reads[e.reads.size()] = int'(over);
+          automatic int per_read_x100 = int'(over * 100 / reads);
+          if (over > worst_by_reads[reads]) worst_by_reads[reads] = int'(over);
           overhead_sum += over;
-          overhead_reads += e.reads.size();
+          overhead_reads += reads;
           if (per_read_x100 > overhead_max_per_read_x100) begin
             overhead_max_per_read_x100 = per_read_x100;
             overhead_worst = int'(over);
-            overhead_worst_reads = e.reads.size();
+            overhead_worst_reads = reads;
           end
-          // the response unit registers the walk lane, which takes one more
-          // cycle of the 3-per-read target
-          if (over > 3 * e.reads.size() - 1)
-            fail($sformatf("walk %0d overhead %0d cycles over %0d reads", w, over, e.reads.size()));
+          // The response unit registers the walk lane, which takes one more
+          // cycle of the 3-per-read target. The AR channel takes one read a
+          // cycle, so a read that was ready while another walk's read took
+          // the channel waits. Under this load that wait is counted apart.
+          if (ar_wait[w] > 0) begin
+            contended_walks++;
+            if (over > worst_contended) worst_contended = int'(over);
+          end
+          if (over - ar_wait[w] > 3 * reads - 1)
+            fail($sformatf(
+                 "walk %0d overhead %0d cycles over %0d reads, %0d of them waiting for AR",
+                 w,
+                 over,
+                 reads,
+                 ar_wait[w]
+                 ));
         end
       end
 
@@ -603,7 +869,6 @@ module tb_ptw;
       fe_wfree_vld <= 1'b0;
       arr_fill_done <= 1'b0;
       spa_fill_done <= 1'b0;
-      ctx_kill <= '0;
       fill_rdy <= ($urandom_range(99) >= fill_stall_pct);
 
       if (fe_wfree_vld) phase[fe_wfree_walk] = W_IDLE;
@@ -629,13 +894,51 @@ module tb_ptw;
         end
       end
 
-      if (kill_rate > 0 && $urandom_range(999) < kill_rate) begin
-        automatic int slot = $urandom_range(SLOTS - 1);
-        ctx_kill[slot] <= 1'b1;
-        epoch[slot] = epoch[slot] + 1;
+      fe_vld_l1 <= 1'b0;
+      start_from_l3 <= 1'b0;
+      fnc_gfl_vld <= 1'b0;
+      start_busy = 0;
+
+      // kills, and a kill of every slot with a full flush when the keys change
+      kill_next  = '0;
+      forgetting = forget_req;
+      if (forget_req) begin
+        kill_next  = '1;
+        forget_req = 0;
+        fnc_gfl_vld <= 1'b1;
+        fnc_gfl_all <= 1'b1;
+      end else if (kill_rate > 0 && $urandom_range(999) < kill_rate) begin
+        kill_next[$urandom_range(SLOTS-1)] = 1'b1;
       end else if (kill_rate > 0 && ptw_fill_vld && $urandom_range(99) < 10) begin
-        ctx_kill[ptw_fill_slot] <= 1'b1;
-        epoch[ptw_fill_slot] = epoch[ptw_fill_slot] + 1;
+        kill_next[ptw_fill_slot] = 1'b1;
+      end
+
+      // G-stage TLB flushes, of one VMID or of all
+      if (!forgetting && gfl_rate > 0 && $urandom_range(999) < gfl_rate) begin
+        fnc_gfl_vld  <= 1'b1;
+        fnc_gfl_all  <= ($urandom_range(3) == 0);
+        fnc_gfl_vmid <= 14'($urandom_range(SLOTS - 1));
+        covered["g-stage flush"]++;
+      end
+
+      // A kill of the slot between L1 and the start cycle turns the start
+      // into RETRY in the front end, so the walk does not start.
+      foreach (lookups[n]) if (ctx_kill[lookups[n].slot]) lookups[n].dead = 1;
+      if (lookups.size() > 0 && lookups[0].l1 + 1 == cycle) begin
+        automatic lookup_t lk = lookups.pop_front();
+        if (kill_next[lk.slot]) lk.dead = 1;
+        if (lk.dead) begin
+          phase[lk.walk] = W_IDLE;
+          covered["lookup retried"]++;
+        end else begin
+          start_busy = 1;
+          start_from_l3 <= 1'b1;
+          fe_wst_vld <= 1'b1;
+          fe_wst_walk <= 3'(lk.walk);
+          fe_wst_page <= lk.page;
+          fe_wst_slot <= 4'(lk.slot);
+          fe_wst_epoch <= epoch[lk.slot];
+        end
       end
 
       if (traffic_on && $urandom_range(99) < start_pct) begin
@@ -645,25 +948,42 @@ module tb_ptw;
           automatic int w = candidates[$urandom_range(candidates.size()-1)];
           automatic int slot = $urandom_range(SLOTS - 1);
           automatic bit [37:0] page = pages[slot][$urandom_range(pages[slot].size()-1)];
-          expect_res[w] = walk(mem, key_s1_mode[slot], key_s1_root[slot], key_s2_mode[slot],
-                               key_s2_root[slot], page);
-          walk_slot[w] = slot;
-          walk_page[w] = page;
-          walk_epoch[w] = epoch[slot];
-          phase[w] = W_RUN;
-          fe_wst_vld   <= 1'b1;
-          fe_wst_walk  <= 3'(w);
-          fe_wst_page  <= page;
-          fe_wst_slot  <= 4'(slot);
-          fe_wst_epoch <= epoch[slot];
+          automatic bit via_l1 = $urandom_range(99) < lookup_pct;
+          if (via_l1 || !start_busy) begin
+            expect_res[w] = walk(mem, key_s1_mode[slot], key_s1_root[slot], key_s2_mode[slot],
+                                 key_s2_root[slot], page);
+            walk_slot[w] = slot;
+            walk_page[w] = page;
+            walk_epoch[w] = epoch[slot];
+            phase[w] = W_RUN;
+          end
+          if (via_l1) begin
+            automatic lookup_t lk;
+            lk.walk = w;
+            lk.slot = slot;
+            lk.page = page;
+            lk.l1   = cycle + 1;
+            lk.dead = kill_next[slot];
+            lookups.push_back(lk);
+            fe_vld_l1  <= 1'b1;
+            fe_page_l1 <= page;
+            fe_slot_l1 <= 4'(slot);
+          end else if (!start_busy) begin
+            fe_wst_vld   <= 1'b1;
+            fe_wst_walk  <= 3'(w);
+            fe_wst_page  <= page;
+            fe_wst_slot  <= 4'(slot);
+            fe_wst_epoch <= epoch[slot];
 
-          // now and then the slot dies in the start cycle itself
-          if (kill_rate > 0 && $urandom_range(99) < 5) begin
-            ctx_kill[slot] <= 1'b1;
-            epoch[slot] = epoch[slot] + 1;
+            // now and then the slot dies in the start cycle itself
+            if (kill_rate > 0 && $urandom_range(99) < 5) kill_next[slot] = 1'b1;
           end
         end
       end
+
+      // epochs follow the kills
+      foreach (kill_next[slot]) if (kill_next[slot]) epoch[slot] = epoch[slot] + 1;
+      ctx_kill <= kill_next;
 
       running = 0;
       foreach (phase[w]) if (phase[w] == W_RUN) running++;
@@ -697,6 +1017,14 @@ module tb_ptw;
     end
   endtask
 
+  // New keys reuse the VMIDs and slots, so the caches must forget the old
+  // ones, as a fence would make them.
+  task automatic new_keys();
+    build_keys();
+    forget_req = 1;
+    repeat (3) @(posedge clk);
+  endtask
+
   task automatic reset_block(int cycles);
     @(negedge clk);
     rst_n = 0;
@@ -716,12 +1044,14 @@ module tb_ptw;
     ar_stall_pct = 30;
     fill_stall_pct = 40;
     kill_rate = 0;
+    gfl_rate = 0;
+    lookup_pct = 60;
     reset_block(3);
 
     // random walks of every kind with backpressure and errors
     first_error = errors;
     repeat (6) begin
-      build_keys();
+      new_keys();
       run_walks(500, 100000);
     end
     $display("random: %0d walks, at most %0d running at once", walks_done, max_running);
@@ -732,23 +1062,37 @@ module tb_ptw;
     first_error = errors;
     kill_rate   = 20;
     repeat (3) begin
-      build_keys();
+      new_keys();
       run_walks(1000, 200000);
     end
     kill_rate = 0;
     $display("kills: %0d walks killed", walks_killed);
     finish_test("kills in flight", first_error);
 
+    // G-stage TLB flushes among walks, lookups and kills
+    first_error = errors;
+    kill_rate = 4;
+    gfl_rate = 15;
+    repeat (2) begin
+      new_keys();
+      run_walks(1000, 200000);
+    end
+    kill_rate = 0;
+    gfl_rate  = 0;
+    finish_test("walk-cache flushes and kills", first_error);
+
     // reset in mid-traffic, then a start in the first cycle after it
     first_error = errors;
     traffic_on  = 1;
     repeat (300) @(posedge clk);
-    start_pct = 100;
+    start_pct  = 100;
+    lookup_pct = 0;
     reset_block(4);
     @(posedge clk);
     #1;
     if (!fe_wst_vld) fail("no start in the first cycle after reset");
-    start_pct = 50;
+    start_pct  = 50;
+    lookup_pct = 60;
     run_walks(500, 100000);
     finish_test("reset in traffic", first_error);
 
@@ -757,12 +1101,25 @@ module tb_ptw;
     ar_stall_pct = 0;
     mem.error_rate = 0;
     start_pct = 100;
+    lookup_pct = 80;
+    new_keys();
     measure = 1;
     run_walks(3000, 400000);
     measure = 0;
+    $display("reads per walk with warm caches (OK walks):");
+    foreach (warm_walks[kind]) begin
+      $display("  %-14s %5d walks, %5.2f reads cold, %5.2f reads warm", kind, warm_walks[kind],
+               real'(cold_reads[kind]) / real'(warm_walks[kind]),
+               real'(warm_reads[kind]) / real'(warm_walks[kind]));
+    end
+    $display(
+        "starts below the root: %0d, %0d, %0d, %0d at levels 0 to 3; G-stage segments skipped: %0d",
+        skips_start[0], skips_start[1], skips_start[2], skips_start[3], skips_g);
     $display("overhead: %0d cycles over %0d reads, %0.2f per read, worst %0d cycles over %0d reads",
              overhead_sum, overhead_reads, real'(overhead_sum) / real'(overhead_reads),
              overhead_worst, overhead_worst_reads);
+    $display("  %0d walks waited for the AR channel, worst overhead among them %0d cycles",
+             contended_walks, worst_contended);
     foreach (worst_by_reads[n]) begin
       if (worst_by_reads[n] > 0)
         $display("  %2d reads: worst overhead %0d cycles", n, worst_by_reads[n]);
@@ -785,7 +1142,12 @@ module tb_ptw;
           "s1 leaf level 3",
           "fill 4k",
           "fill super",
-          "fill cancelled"
+          "fill cancelled",
+          "start at level 0",
+          "start at level 1",
+          "start at level 2",
+          "lookup retried",
+          "restart from the root"
       };
       if (HYP != 0)
         need = {
@@ -807,7 +1169,11 @@ module tb_ptw;
               "g leaf level 3",
               "splinter",
               "global",
-              "15 reads"
+              "15 reads",
+              "start at root from g-stage tlb",
+              "g-stage tlb table",
+              "g-stage tlb final",
+              "g-stage flush"
           }
         };
       foreach (need[n]) if (!covered.exists(need[n])) fail({"not covered: ", need[n]});

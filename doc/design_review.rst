@@ -26,9 +26,9 @@ First review
      - While a request is presented, at most one SRAM cycle in any three goes
        to an array operation. Round robin between the ports then bounds every
        hit at 5 cycles.
-     - the latency check on every hit of every top-level test, and
-       ``hit_latency`` (both ports every cycle during sweeps, fills and
-       fences)
+     - the latency check on every hit of every top-level test,
+       ``hit_latency`` and ``hit_latency_busy`` (both ports every cycle
+       during sweeps, fills and address fences)
    * - 2
      - Each finishing walk took a fill read, a fill write and one port skip
        per waiter, so hits fell to about 0.79 a cycle with six short walks.
@@ -43,8 +43,7 @@ First review
      - The first read issues the cycle after L3, the walk caches are looked
        up in the lookup pipeline, and a walk answers two cycles after its
        last R beat.
-     - ``walk_overhead`` (walks of 3, 4, 15 and 24 reads; a one-read walk
-       needs the walk caches, not built yet)
+     - ``walk_overhead`` (walks of 1, 3, 4, 15 and 24 reads)
    * - 4
      - A store from one VM hit a shared entry whose page was read-only in the
        G stage and needed a guest-page fault with its own guest-physical
@@ -60,8 +59,8 @@ First review
      - Lookups carry the epoch sampled in L0. A stale miss at L3 or at walk
        start answers RETRY, walks keep their epoch, and every retirement
        kills the slot's waiting requests and walks at once.
-     - ``rev_evict_walk`` (eviction with a walk in flight and the slot
-       reused), ``fence_forms`` and ``random``
+     - ``retire_walk_in_flight``, ``fence_around_miss``, ``rev_evict_walk``
+       and ``mc_evict_reuse``
    * - 6
      - A global fill set the sharer bit of a context of the same VMID whose
        first stage was Bare, which then got a guest-virtual translation for a
@@ -70,29 +69,29 @@ First review
      - A global fill adds only LIVE slots of the same V and VMID whose first
        stage is not Bare. In the tag build a global entry matches only
        contexts with a first stage.
-     - ``rev_tag_bare`` (global pages in a VM with a Bare-first-stage
-       context)
+     - ``global_bare_context`` and ``rev_tag_bare``
    * - 7
      - A global splinter fill set the splinter flag of the walking slot only,
        so an address fence left another sharer's piece in place.
      - high
      - A splinter fill sets the flag of every slot in its sharer set.
-     - ``splinter_fence`` (passes because every fence retires its slots
-       today; exact address fences are not built yet)
+     - ``afence_splinter`` and ``splinter_fence``
    * - 8
      - In the tag build, sfence.vma of all ASIDs retired every V=0 slot, but a
        global entry stayed until the sweep reached it and a new ASID hit it.
      - high
      - Tag-build entries keep the filling slot's index and match only while
        that slot is LIVE. The sweep clears them by that index.
-     - ``fence_forms`` and ``random`` on the ``DEDUP=0`` build
+     - ``fence_global_tag``, ``fence_forms`` and ``random`` on the
+       ``DEDUP=0`` build
    * - 9
      - With no FREE slot, every request of a new context retired another
        slot, and the context ended up LIVE in three slots.
      - high
      - The first request reserves the retired slot for its key, later
        requests join the reservation, and the slot goes LIVE for that key.
-     - ``slot_exhaust`` (20 contexts, back-to-back requests)
+     - ``slot_exhaust`` and ``slot_exhaustion`` (20 contexts, back-to-back
+       requests)
    * - 10
      - A miss matched a walk in the cycle the walk finished and freed its
        entry, so it was never answered.
@@ -100,27 +99,27 @@ First review
      - A finished walk stays matchable with its result until three cycles
        after its fill is written, and such a miss is answered from the
        result.
-     - ``walk_finish_race``
+     - ``walk_finish_race`` and ``miss_around_finish``
    * - 11
      - The retire-ahead rule counted only FREE slots and retired seven slots
        in a row during one sweep. V=0 keys took one slot per VM.
      - medium
      - Retire ahead only while FREE, RETIRED and SWEEPING slots number fewer
        than two. V=0 keys zero VMID and the G-stage root.
-     - ``slot_exhaust`` and the slot-table checker
+     - ``slot_exhaustion``, ``retire_ahead`` and the slot-table checker
    * - 12
      - The full-size design would exceed the 40,000-cell layout budget with
        no way to shrink it.
      - medium
      - Every table size is a parameter, with the required sizes as defaults.
-     - ``make synth`` at full size (107,171 cells); no reduced size has been
-       synthesized yet
+     - ``make synth`` at full size, and a synthesis at reduced sizes (see
+       the README)
    * - 13
      - Two superpage fills for different 4 KiB pages of one 2 MiB page used
        different main-array sets, so the set lock did not order them.
      - low
      - The superpage array compares and writes in one cycle.
-     - ``super_fill_pair``
+     - ``super_fill_pair`` and ``superpage_back_to_back``
 
 Second review
 -------------
@@ -142,8 +141,8 @@ Second review
      - Every retirement, whatever its cause, marks the slot's walks stale in
        the cycle it happens, and a stale walk fills neither array nor walk
        cache.
-     - ``rev_evict_walk`` and the Murphi message model (the walk caches are
-       not built yet)
+     - ``evict_walk_in_flight``, ``rev_evict_walk``, ``mc_evict_reuse``,
+       the walker unit test's kill phase and the Murphi message model
    * - 15
      - With every slot RETIRED or SWEEPING and none LIVE, a new context found
        nothing to retire, got no reservation, and was never restarted.
@@ -151,14 +150,15 @@ Second review
      - A new context first reserves an unreserved RETIRED or SWEEPING slot. If
        every such slot is reserved and none is LIVE, the request is answered
        RETRY.
-     - ``rev_no_live`` and the Murphi message model
+     - ``rev_no_live``, ``mc_no_slot`` and the Murphi message model
    * - 16
      - hfence.gvma did not reach a request that waited on a reserved slot
        with a G-stage result taken earlier, which then walked an old table.
      - high
      - Fences match reserved keys too, and the requests waiting on a matching
        reservation get RETRY.
-     - ``rev_gvma_reserved`` and the Murphi message model
+     - ``rev_gvma_reserved``, ``mc_gvma_sweep_end`` and the Murphi message
+       model
    * - 17
      - A non-canonical address aliased a cached page, because entries hold
        only 38 page-number bits, and hit instead of faulting.

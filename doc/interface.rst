@@ -153,7 +153,10 @@ The core presents only the MODE values listed. With V=0 the block ignores
 ``vmid``, ``s2_mode``, ``s2_ppn`` and ``vmxr``. The fields describe the context
 as it is when the request is presented, and a change of any of them (a new
 ``satp``, for example) needs no fence to take effect for later requests. A
-change of the page tables themselves does need one.
+change of the page tables themselves does need one. As the privileged
+specification requires, a new G-stage root for a VMID that is already in use
+needs an hfence.gvma of that VMID, because cached G-stage translations are
+found by VMID.
 
 Response ports
 --------------

@@ -308,6 +308,26 @@ register for a cycle. A first-stage root whose guest-physical address is out
 of range needs no read, and the walk finishes with an implicit guest-page
 fault in the next cycle that has no R beat.
 
+Two walk caches sit under the walker. The VS-stage non-leaf cache
+(``vt_nlc``, 32 entries in flops) is keyed by slot, table level and the page
+bits above that level, and holds the host PPN of the next table. It is looked
+up in L1 and the deepest level that hits gives the walk start descriptor in
+L3. It never holds the root level, nor a table reached through a non-leaf PTE
+with G set. The G-stage TLB (``vt_gtlb``, 64 entries in flops, absent when
+``HYP=0``) is keyed by VMID and guest page at the leaf's size and holds the
+host PPN, the G-stage permissions and the size. It has two compare ports: the
+first-stage root's guest-physical address in L2, which gives a nested walk's
+start descriptor, and the check cycle, where every VS-stage table address and
+the final guest-physical address are looked up, so a hit costs no read. Both
+caches replace by a rotating pointer, are filled only by walks that are not
+stale, and lose a killed slot's entries (``vt_nlc``) or a flushed VMID's
+entries (``vt_gtlb``) at the end of the kill or flush cycle, with lookups in
+that cycle already missing.
+
+A walk that started from a cached table and ends in a first-stage page fault
+walks again from the root. The page tables may have changed under the cached
+pointer without a fence, and the fault must come from the tables in memory.
+
 A walker fill that is waiting for ``fill_rdy`` can be replaced by the next one
 in the cycle after its slot is killed. Otherwise the fill's fields are stable
 until it is accepted. If the kill comes in the cycle the fill is accepted, the
@@ -323,7 +343,8 @@ one cycle, the clear wins. The epoch is four bits wide. It must be at least
 two, because a lookup can see two retirements of its slot before L3 and would
 otherwise come back to its own epoch. The G-stage TLB flush of an hfence.gvma
 must take effect no later than two cycles after the retirement, so
-``fnc_gfl_vld`` is raised in the same cycle as ``fnc_retire_vld``.
+``fnc_gfl_vld`` is raised in the same cycle as ``fnc_retire_vld`` and the
+G-stage TLB drops the VMID's entries at the end of that cycle.
 
 Fences
 ~~~~~~

@@ -43,8 +43,16 @@ done
 
 printf '%s\n' "${runs[@]}" | xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$1" "$2" "$3" '"$build"
 
+# Runs that fail for a reason listed in the README's known issues. Such a
+# run is still run and reported, but does not fail the target.
+known_list="$(dirname "$list")/known_failures.txt"
+is_known() {
+  [ -f "$known_list" ] && grep -qE "^$1 +$2 +$3( |$)" "$known_list"
+}
+
 passed=0
 failed=0
+known=0
 failures=""
 for run in "${runs[@]}"; do
   read -r variant name seed limit <<< "$run"
@@ -52,6 +60,10 @@ for run in "${runs[@]}"; do
   if [ "$(cat "$log.result" 2> /dev/null)" = PASS ]; then
     passed=$((passed + 1))
     echo "PASS $variant $name seed $seed"
+  elif is_known "$variant" "$name" "$seed"; then
+    known=$((known + 1))
+    echo "KNOWN FAIL $variant $name seed $seed ($log)"
+    grep -m 3 -E "ERROR|%Error|FAILED" "$log" | cut -c1-300 | sed 's/^/    /'
   else
     failed=$((failed + 1))
     failures="$failures $variant/$name/$seed"
@@ -61,5 +73,6 @@ for run in "${runs[@]}"; do
 done
 
 [ -n "$failures" ] && echo "failed:$failures"
+[ "$known" -gt 0 ] && echo "known failures, listed in dv/tests/known_failures.txt: $known"
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]

@@ -100,15 +100,17 @@ The bare-metal programs are built with Debian's `gcc-riscv64-unknown-elf`.
 | hit throughput with six walks in flight | one a cycle | 200 accepted in 200 cycles | `make test` (`hit_latency`) |
 | walks saved by deduplication, 8-context workload | at least 40% fewer | 52% fewer | `make test` (`dedup-compare`) |
 | RTL line and branch coverage (Verilator's points) | 90% | 99.6% of lines, 98.7% of branches | `make coverage` |
-| slow-corner slack at 320 MHz, before placement | 0 ps or more | SYNTH_SLACK | `make synth` |
-| cells, full size | layout limit 40,000 | SYNTH_CELLS | `make synth` |
+| slow-corner slack at 320 MHz, before placement | 0 ps or more | +836 ps | `make synth` |
+| cells, full size | layout limit 40,000 | 179,349 (35,343 um2) | `make synth` |
 
 The synthesis figures are for the full-size default build at the ASAP7 slow
 corner (SS, 0.63 V, 100 C) before placement, with wire loads ignored. At
 reduced sizes (`SETS` 64, `SP_ENTRIES` 8, `SLOTS` 8, `GTLB_ENTRIES` 16,
 `NLC_ENTRIES` 8, `ID_W` 2, set by `VT_SIZE=reduced` in `syn/config.mk`) the
 design before the walk caches synthesized to 58,485 cells, still over the
-layout limit, so layout will have to go unit by unit.
+layout limit, so layout will have to go unit by unit. The walk caches, kept in
+flops with two compare ports on the G-stage TLB, added about 72,000 cells to
+the full-size design (107,171 before them).
 
 ## Known issues
 
@@ -118,8 +120,10 @@ layout limit, so layout will have to go unit by unit.
   or more) never finishes. The tests keep such fences at least 300 cycles
   apart. An address fence should cancel only the walks that can read the
   fenced page's leaf.
-- The full-size design is over the 40,000-cell layout limit, and so are the
-  reduced sizes tried. `make pnr` does not exist yet.
+- The full-size design is 4.5 times the 40,000-cell layout limit, and the
+  reduced sizes tried are over it too. The walk caches are the largest single
+  cost (about 72,000 cells in flops and compare logic). `make pnr` does not
+  exist yet.
 - `rtl/vt_ptw.v` holds about 830 lines of logic, more than the 600 at which a
   module should be split.
 - The formal proofs cover the slot table, the fence engine, the main array (at

@@ -1,10 +1,10 @@
 # Synthesis and slow-corner static timing on ASAP7
 SYN_WORK := $(abspath $(BUILD))/syn
-FLOW_HOME ?= /opt/orfs/flow
+# FLOW_HOME comes from the environment of the machine that has the flow
 
 .PHONY: synth
 synth:
-	@test -f $(FLOW_HOME)/Makefile || { echo "synth: OpenROAD flow not found at FLOW_HOME" >&2; exit 1; }
+	@test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" || { echo "synth: FLOW_HOME does not point at the OpenROAD flow scripts" >&2; exit 1; }
 	@mkdir -p $(SYN_WORK)
 	$(MAKE) -C $(SYN_WORK) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(VT_ROOT)/syn/config.mk \
 	  WORK_HOME=$(SYN_WORK) NUM_CORES=$$(nproc) TMPDIR=/tmp synth

@@ -21,6 +21,7 @@ include dv/formal/formal.mk
 include dv/spike/spike.mk
 include dv/murphi/model.mk
 include syn/syn.mk
+include dv/gl/gl.mk
 
 .PHONY: help lint test elab mutants mutants-draw
 
@@ -34,6 +35,8 @@ help:
 	@echo "make formal        SymbiYosys proofs of the units at small sizes"
 	@echo "make model         Murphi models of the fence, fill and sweep protocol (not in CI)"
 	@echo "make synth         ASAP7 synthesis and slow-corner timing (not in CI)"
+	@echo "make gl-test       one top-level test (GL_TEST, default smoke) on the synthesized netlist, Verilator (not in CI)"
+	@echo "make gl-reset      netlist from unknown state in Icarus: control outputs known after reset (not in CI)"
 
 lint:
 	@bash scripts/lint.sh

@@ -35,7 +35,7 @@ help:
 	@echo "make formal        SymbiYosys proofs of the units at small sizes"
 	@echo "make model         Murphi models of the fence, fill and sweep protocol (not in CI)"
 	@echo "make synth         ASAP7 synthesis and slow-corner timing (not in CI)"
-	@echo "make gl-test       one top-level test (GL_TEST, default smoke) on the synthesized netlist, Verilator (not in CI)"
+	@echo "make gl-test       one top-level test on the synthesized netlist (GL_TEST, GL_SEED; default random 21), Verilator (not in CI)"
 	@echo "make gl-reset      netlist from unknown state in Icarus: control outputs known after reset (not in CI)"
 
 lint:

@@ -5,20 +5,24 @@ GL_NETLIST ?= $(SYN_WORK)/results/asap7/vt_tlb/base/1_2_yosys.v
 GL_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GL_CELLS = $(sort $(wildcard $(GL_CELL_DIR)/*RVT*.v)) $(GL_CELL_DIR)/empty.v
 GL_MODELS := $(VT_ROOT)/dv/gl/vt_fakeram.v
-GL_TEST ?= smoke
-GL_SEED ?= 1
-GL_MAXCYCLES ?= 200000
+# Verilator takes the flops from dv/gl instead of the platform's SEQ models
+GL_VL_CELLS = $(filter-out $(wildcard $(GL_CELL_DIR)/*_SEQ_RVT*.v),$(GL_CELLS)) $(VT_ROOT)/dv/gl/vt_seq_cells.v
+GL_TEST ?= random
+GL_SEED ?= 21
+GL_MAXCYCLES ?= 6000000
 GL_JOBS ?= 3
 IVERILOG ?= iverilog
 VVP ?= vvp
 
 # The netlist has its parameters folded in, so the testbench's DEDUP and HYP
 # overrides find no parameter (PINNOTFOUND). The bound checkers are left out,
-# because the internals they bind to are gone.
-GL_FLAGS := --binary --timing -Wno-fatal -Wno-lint -Wno-style -Wno-PINNOTFOUND -Wno-SPECIFYIGN \
+# because the internals they bind to are gone. The C++ is compiled after
+# Verilator has exited, because the two together ran out of memory on a
+# 23 GB machine.
+GL_FLAGS := --cc --exe --main --timing -Wno-fatal -Wno-lint -Wno-style -Wno-PINNOTFOUND -Wno-SPECIFYIGN \
   --x-initial unique --x-assign unique --timescale 1ns/1ps \
   -CFLAGS -O1 --output-split 20000 --output-split-cfuncs 2000 \
-  --build-jobs $(GL_JOBS) --top-module tb_top \
+  --top-module tb_top \
   +incdir+$(VT_ROOT)/rtl +incdir+$(VT_ROOT)/dv/tb
 
 .PHONY: gl-check-flow gl-test gl-reset
@@ -32,12 +36,16 @@ $(GL_NETLIST): $(wildcard $(VT_ROOT)/rtl/*.v) $(wildcard $(VT_ROOT)/rtl/*.vh) \
 	$(MAKE) synth
 	@test -f $@ && touch $@
 
-$(GL_WORK)/top/Vtb_top: $(GL_NETLIST) $(GL_MODELS) $(TOP_SOURCES) $(wildcard $(VT_ROOT)/dv/tb/*.svh) | gl-check-flow
+$(GL_WORK)/top/Vtb_top: $(GL_NETLIST) $(GL_MODELS) $(VT_ROOT)/dv/gl/vt_seq_cells.v $(TOP_SOURCES) \
+  $(wildcard $(VT_ROOT)/dv/tb/*.svh) | gl-check-flow
+	@rm -rf $(GL_WORK)/top
 	@mkdir -p $(GL_WORK)/top
 	@start=$$(date +%s); \
 	VT_ROOT=$(VT_ROOT) $(VERILATOR) $(GL_FLAGS) --Mdir $(GL_WORK)/top \
-	  $(GL_CELLS) $(GL_MODELS) $(GL_NETLIST) $(TOP_SOURCES) \
+	  $(GL_VL_CELLS) $(GL_MODELS) $(GL_NETLIST) $(TOP_SOURCES) \
 	  > $(GL_WORK)/top/build.log 2>&1 || { tail -n 40 $(GL_WORK)/top/build.log; exit 1; }; \
+	$(MAKE) -C $(GL_WORK)/top -f Vtb_top.mk -j $(GL_JOBS) >> $(GL_WORK)/top/build.log 2>&1 \
+	  || { tail -n 40 $(GL_WORK)/top/build.log; exit 1; }; \
 	echo "gl-test: Verilator build $$(( $$(date +%s) - start )) s"
 
 gl-test: $(GL_WORK)/top/Vtb_top

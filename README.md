@@ -128,9 +128,9 @@ checks every answer.
 
 | target | run | result | wall time |
 |---|---|---|---|
-| `make gl-test` | `random`, seed 21, 1,392,689 cycles | passed | 15 min build, 218 s run |
+| `make gl-test` | `random`, seed 21, 1,392,689 cycles | passed | 15 to 17 min build, 218 to 368 s run (shared machine) |
 | `make gl-test GL_TEST=...` | `smoke` (640 cycles), `walk_v0` (2,478), `super_mix` (1,394), `walk_nested` seed 1 (24,274), `fence_forms` (49,578) | passed | 1 to 9 s each |
-| `make gl-reset` | 2 cycles with `rst_n` and every input unknown, 8 in reset, 1,000 idle | every control output known from the first reset cycle on | 30 s build, 101 s run |
+| `make gl-reset` | 2 cycles with `rst_n` and every input unknown, 8 in reset, 1,000 idle | every control output known from the first reset cycle on | 18 to 30 s build, 88 to 101 s run |
 
 In `make gl-reset` every flop and RAM word starts at X, and so do the inputs
 and `rst_n` for the first two cycles. While `rst_n` is unknown, every control

@@ -7,6 +7,8 @@ ${VT_ROOT}/rtl/vt_arr.v
 ${VT_ROOT}/rtl/vt_spa.v
 ${VT_ROOT}/rtl/vt_gtlb.v
 ${VT_ROOT}/rtl/vt_nlc.v
+${VT_ROOT}/rtl/vt_ptw_cache.v
+${VT_ROOT}/rtl/vt_ptw_step.v
 ${VT_ROOT}/rtl/vt_ptw.v
 ${VT_ROOT}/rtl/vt_axi.v
 ${VT_ROOT}/rtl/vt_perm.v

@@ -9,6 +9,8 @@ PTW_SEED ?= 1
 PTW_SRC := \
 	$(VT_ROOT)/rtl/vt_gtlb.v \
 	$(VT_ROOT)/rtl/vt_nlc.v \
+	$(VT_ROOT)/rtl/vt_ptw_cache.v \
+	$(VT_ROOT)/rtl/vt_ptw_step.v \
 	$(VT_ROOT)/rtl/vt_ptw.v \
 	$(VT_ROOT)/rtl/vt_axi.v \
 	$(VT_ROOT)/rtl/sva/vt_gtlb_chk.sv \
@@ -22,7 +24,7 @@ PTW_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	--x-initial unique --x-assign unique -O2 \
 	-I$(VT_ROOT)/rtl --top-module tb_ptw
 
-$(PTW_BUILD)/hyp%/Vtb_ptw: $(PTW_SRC)
+$(PTW_BUILD)/hyp%/Vtb_ptw: $(PTW_SRC) $(wildcard $(VT_ROOT)/rtl/*.vh)
 	@mkdir -p $(PTW_BUILD)/hyp$*
 	verilator $(PTW_VFLAGS) -GHYP=$* --Mdir $(PTW_BUILD)/hyp$* \
 		$(PTW_SRC) > $(PTW_BUILD)/hyp$*/build.log 2>&1 || (cat $(PTW_BUILD)/hyp$*/build.log; exit 1)

@@ -608,6 +608,19 @@ module tb_ptw;
   lookup_t lookups[$];
   bit forget_req;
 
+  // directed starts: one walk now, and one more in the check cycle of the
+  // first R beat of meet_walk
+  bit direct_req;
+  int direct_walk;
+  int direct_slot;
+  bit [37:0] direct_page;
+  int meet_walk = -1;
+  int meet_start_walk;
+  int meet_slot;
+  bit [37:0] meet_page;
+  longint meet_beat;
+  longint second_read_at[WALKS];
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fe_wst_vld <= 1'b0;
@@ -625,6 +638,8 @@ module tb_ptw;
       spa_fill_done <= 1'b0;
       fill_delay_walk.delete();
       fill_delay_due.delete();
+      direct_req = 0;
+      meet_walk  = -1;
       foreach (phase[w]) begin
         phase[w] = W_IDLE;
         filled_due[w] = -1;
@@ -713,6 +728,7 @@ module tb_ptw;
           ar_wait[w] += cycle - ready;
           msg = match_read(w, ptw_rd_addr, ready, read_count[w] > 0);
           if (msg != "") fail($sformatf("walk %0d read %0d: %s", w, read_count[w], msg));
+          if (read_count[w] == 1) second_read_at[w] = cycle;
         end
         read_count[w]++;
       end
@@ -941,6 +957,39 @@ module tb_ptw;
         end
       end
 
+      // directed starts
+      if (meet_walk >= 0 && axi_rsp_vld && axi_rsp_walk == 3'(meet_walk)) begin
+        direct_req  = 1;
+        direct_walk = meet_start_walk;
+        direct_slot = meet_slot;
+        direct_page = meet_page;
+        meet_beat   = cycle;
+        meet_walk   = -1;
+      end
+      if (direct_req && !start_busy) begin
+        automatic int w = direct_walk;
+        automatic int slot = direct_slot;
+        expect_res[w] = walk(
+          mem,
+          key_s1_mode[slot],
+          key_s1_root[slot],
+          key_s2_mode[slot],
+          key_s2_root[slot],
+          direct_page
+        );
+        walk_slot[w] = slot;
+        walk_page[w] = direct_page;
+        walk_epoch[w] = epoch[slot];
+        phase[w] = W_RUN;
+        start_busy = 1;
+        direct_req = 0;
+        fe_wst_vld   <= 1'b1;
+        fe_wst_walk  <= 3'(w);
+        fe_wst_page  <= direct_page;
+        fe_wst_slot  <= 4'(slot);
+        fe_wst_epoch <= epoch[slot];
+      end
+
       if (traffic_on && $urandom_range(99) < start_pct) begin
         automatic int candidates[$];
         foreach (phase[w]) if (phase[w] == W_IDLE) candidates.push_back(w);
@@ -1047,6 +1096,60 @@ module tb_ptw;
     gfl_rate = 0;
     lookup_pct = 60;
     reset_block(3);
+
+    // A check-cycle read that meets a start waits in its walk's register and
+    // leaves in the next cycle. Walk 5's second read is made to meet walk 0's
+    // start, as the first read to wait after reset, so the round-robin
+    // pointer of waiting reads is at its reset value when it picks walk 5.
+    first_error = errors;
+    begin
+      automatic int slot = 0;
+      automatic int done_before = walks_done;
+      automatic int pick = -1;
+      automatic longint stop;
+      automatic walk_result_t probe;
+      foreach (pages[slot][n]) begin
+        probe = walk(
+            mem,
+            key_s1_mode[slot],
+            key_s1_root[slot],
+            key_s2_mode[slot],
+            key_s2_root[slot],
+            pages[slot][n]
+        );
+        if (pick < 0 && probe.reads.size() >= 2) pick = n;
+      end
+      if (pick < 0) begin
+        fail("no page of slot 0 with two reads");
+      end else begin
+        meet_walk = 5;
+        meet_start_walk = 0;
+        meet_slot = slot;
+        meet_page = pages[slot][(pick+1)%pages[slot].size()];
+        direct_walk = 5;
+        direct_slot = slot;
+        direct_page = pages[slot][pick];
+        direct_req = 1;
+        stop = cycle + 2000;
+        while (cycle < stop && walks_done < done_before + 2) @(posedge clk);
+        while (cycle < stop && free_walks() < WALKS) @(posedge clk);
+        if (cycle >= stop) fail("timeout");
+        else if (start_cycle[0] != meet_beat + 1)
+          fail($sformatf(
+               "walk 0 started at %0d, not in walk 5's check cycle %0d",
+               start_cycle[0],
+               meet_beat + 1
+               ));
+        else if (second_read_at[5] != start_cycle[0] + 1)
+          fail($sformatf(
+               "walk 5's second read left at %0d, expected %0d",
+               second_read_at[5],
+               start_cycle[0] + 1
+               ));
+      end
+    end
+    reset_block(3);
+    finish_test("a waiting read is the first after reset", first_error);
 
     // random walks of every kind with backpressure and errors
     first_error = errors;

@@ -135,6 +135,15 @@ module vt_arr_chk (
   input [OPS*SET_W-1:0] op_set_q;
   input [WAYS-1:0] way_hit_l1;
 
+  // Checks start at the first clock edge seen in reset, because before it
+  // every flop, the reset synchronizer included, holds a random value.
+  logic reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+  wire check_on = rst_n && reset_seen;
+
   // One entry at most may match any (page, slot). For sharer entries two
   // valid ways with one tag must not share a sharer bit, for tag entries they
   // must not match one context.
@@ -169,15 +178,6 @@ module vt_arr_chk (
     return vm_eq && a[EN_S1_BIT] == b[EN_S1_BIT] &&
         (a[EN_ASID_LSB+:ASID_W] == b[EN_ASID_LSB+:ASID_W] || a[EN_G_BIT] || b[EN_G_BIT]);
   endfunction
-
-  // Checks start once a reset has been seen, because before it the
-  // synchronized reset and every flop hold random values.
-  logic armed;
-  initial armed = 1'b0;
-  always @(posedge clk) begin
-    if (!rst_n) armed <= 1'b1;
-  end
-  wire check_on = rst_n && armed;
 
   // set lock
   logic [OPS-1:0] rd_locked;

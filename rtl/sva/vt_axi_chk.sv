@@ -69,6 +69,15 @@ module vt_axi_chk (
   // events
   input axi_ev_read;
 
+  // Checks start at the first clock edge seen in reset, because before it
+  // every flop, the reset synchronizer included, holds a random value.
+  logic reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+  wire check_on = rst_n && reset_seen;
+
   reg [WALKS-1:0] outstanding;
   integer walk;
 
@@ -91,7 +100,7 @@ module vt_axi_chk (
 
   // AR stability
   p_ar_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(
       m_axi_arid
   ) && $stable(
@@ -110,25 +119,25 @@ module vt_axi_chk (
       m_axi_arprot
   ));
   p_ar_fields :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       m_axi_arvalid |-> m_axi_arlen == 8'd0 && m_axi_arsize == 3'd3 && m_axi_arburst == 2'b01 &&
       m_axi_araddr[2:0] == 3'b000 && m_axi_arid < WALKS);
 
   // one read per ID, at most WALKS in flight
   p_one_per_id :
-  assert property (@(posedge clk) disable iff (!rst_n) ar_hs |-> !outstanding[m_axi_arid]);
+  assert property (@(posedge clk) disable iff (!check_on) ar_hs |-> !outstanding[m_axi_arid]);
   p_r_owed :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       m_axi_rvalid |-> m_axi_rid < WALKS && outstanding[m_axi_rid]);
   p_r_last :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_rvalid |-> m_axi_rlast);
+  assert property (@(posedge clk) disable iff (!check_on) m_axi_rvalid |-> m_axi_rlast);
   p_r_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_rready);
+  assert property (@(posedge clk) disable iff (!check_on) m_axi_rready);
   p_walker_room :
-  assert property (@(posedge clk) disable iff (!rst_n) axi_rd_rdy);
+  assert property (@(posedge clk) disable iff (!check_on) axi_rd_rdy);
 
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (check_on) begin
       a_in_flight : assert ($countones(outstanding) <= WALKS);
     end
   end

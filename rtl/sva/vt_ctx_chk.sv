@@ -62,6 +62,15 @@ module vt_ctx_chk (
   input [SLOTS-1:0] ctx_ahead_slot;
   input [SLOTS-1:0] ctx_evict_slot;
 
+  // Checks start at the first clock edge seen in reset, because before it
+  // every flop, the reset synchronizer included, holds a random value.
+  logic reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+  wire check_on = rst_n && reset_seen;
+
   wire [1:0] lkp_state = ctx_state_all[2*ctx_slot_l0+:2];
   wire [KEY_W-1:0] lkp_key = ctx_key_all[KEY_W*ctx_slot_l0+:KEY_W];
   wire [EPOCH_W-1:0] lkp_epoch = ctx_epoch_all[EPOCH_W*ctx_slot_l0+:EPOCH_W];
@@ -135,16 +144,16 @@ module vt_ctx_chk (
 
   // lookup answers
   a_hit_live :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       fe_vld_l0 && ctx_lst_l0 == LST_HIT |-> lkp_state == SLOT_LIVE && lkp_key == fe_key_l0 &&
       ctx_epoch_l0 == lkp_epoch);
 
   a_new_from_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       fe_vld_l0 && ctx_lst_l0 == LST_NEW |-> lkp_state == SLOT_FREE);
 
   a_new_goes_live :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       prev_lkp && prev_lst == LST_NEW |->
       prev_slot_state == SLOT_LIVE && prev_slot_key == prev_key);
 
@@ -152,37 +161,37 @@ module vt_ctx_chk (
       fe_key_l0[KEY_S2MODE_LSB+:MODE_W] == MODE_BARE;
 
   a_identity_no_slot :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       fe_vld_l0 && lkp_identity |-> ctx_lst_l0 == LST_NONE);
 
   a_none_only_when_full :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       fe_vld_l0 && !lkp_identity && ctx_lst_l0 == LST_NONE |->
       ctx_rsv == ~live && live == {SLOTS{1'b0}});
 
   a_wait_reserved :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       prev_lkp && prev_lst == LST_WAIT |->
       (ctx_rsv[prev_slot] || prev_slot_state == SLOT_LIVE) && prev_slot_key == prev_key);
 
   // reservations sit only on retired slots
   a_rsv_retired :
-  assert property (@(posedge clk) disable iff (!rst_n) (ctx_rsv & (live | free)) == {SLOTS{1'b0}});
+  assert property (@(posedge clk) disable iff (!check_on) (ctx_rsv & (live | free)) == {SLOTS{1'b0}});
 
   a_fmatch_targets :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       (ctx_fmatch & ~(live | ctx_rsv)) == {SLOTS{1'b0}});
 
   // kill pulses follow epoch changes, one step at a time
   a_kill_epoch :
-  assert property (@(posedge clk) disable iff (!rst_n) prev_vld |-> ctx_kill == epoch_moved);
+  assert property (@(posedge clk) disable iff (!check_on) prev_vld |-> ctx_kill == epoch_moved);
 
   a_epoch_step :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       prev_vld |-> (epoch_moved & ~epoch_stepped) == {SLOTS{1'b0}});
 
   a_sweep_pulses :
-  assert property (@(posedge clk) disable iff (!rst_n) !(fnc_sweep_start && fnc_sweep_end));
+  assert property (@(posedge clk) disable iff (!check_on) !(fnc_sweep_start && fnc_sweep_end));
 
   genvar s;
   genvar t;
@@ -196,29 +205,29 @@ module vt_ctx_chk (
 
       // no slot is reused before its sweep ends
       a_retired_hold :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!check_on)
           retired[s] && !fnc_sweep_start |=> retired[s]);
 
       a_retired_start :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!check_on)
           retired[s] && fnc_sweep_start |=> sweeping[s]);
 
       a_sweeping_hold :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!check_on)
           sweeping[s] && !fnc_sweep_end |=> sweeping[s]);
 
       a_sweeping_end :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!check_on)
           sweeping[s] && fnc_sweep_end |=> free[s] || live[s]);
 
       a_free_exit :
-      assert property (@(posedge clk) disable iff (!rst_n) free[s] |=> free[s] || live[s]);
+      assert property (@(posedge clk) disable iff (!check_on) free[s] |=> free[s] || live[s]);
 
       a_live_exit :
-      assert property (@(posedge clk) disable iff (!rst_n) live[s] |=> live[s] || retired[s]);
+      assert property (@(posedge clk) disable iff (!check_on) live[s] |=> live[s] || retired[s]);
 
       always @(posedge clk) begin
-        if (rst_n && prev_vld) begin
+        if (check_on && prev_vld) begin
           a_no_reuse_imm :
           assert (!(state_before == SLOT_RETIRED || state_before == SLOT_SWEEPING) ||
                   state == state_before ||
@@ -233,36 +242,36 @@ module vt_ctx_chk (
 
       // every fence target advances its epoch, and a kept target stays LIVE
       a_target_advance :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!check_on)
           fnc_retire_vld && fnc_retire_mask[s] && (live[s] || ctx_rsv[s]) |=> ctx_kill[s]);
 
       a_keep_live :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!check_on)
           fnc_retire_vld && fnc_retire_keep && fnc_retire_mask[s] && live[s] &&
           !ctx_evict_slot[s] && !ctx_ahead_slot[s] |=> live[s]);
 
       a_retire_live :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!check_on)
           fnc_retire_vld && !fnc_retire_keep && fnc_retire_mask[s] && live[s] |=> retired[s]);
 
       a_advance_cause :
-      assert property (@(posedge clk) disable iff (!rst_n) prev_vld && ctx_kill[s] |-> $past(
+      assert property (@(posedge clk) disable iff (!check_on) prev_vld && ctx_kill[s] |-> $past(
           (fnc_retire_vld && fnc_retire_mask[s] && (live[s] || ctx_rsv[s])) ||
               ctx_evict_slot[s] || ctx_ahead_slot[s]
       ));
 
       a_gmask_live :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!check_on)
           (ctx_gmask_all[s*SLOTS+:SLOTS] & ~live) == {SLOTS{1'b0}});
 
       // at most one LIVE slot per key
       for (t = s + 1; t < SLOTS; t = t + 1) begin : g_pair
         a_one_live_per_key :
-        assert property (@(posedge clk) disable iff (!rst_n)
+        assert property (@(posedge clk) disable iff (!check_on)
             !(live[s] && live[t] && slot_key[s] == slot_key[t]));
 
         always @(posedge clk) begin
-          if (rst_n) begin
+          if (check_on) begin
             a_one_live_per_key_imm : assert (!(live[s] && live[t] && slot_key[s] == slot_key[t]));
           end
         end
@@ -291,10 +300,10 @@ module vt_ctx_chk (
   end
 
   a_ahead_one_hot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ctx_ahead_slot));
+  assert property (@(posedge clk) disable iff (!check_on) $onehot0(ctx_ahead_slot));
 
   a_ahead_in_pass :
-  assert property (@(posedge clk) disable iff (!rst_n) ahead_in_pass <= 2'd1);
+  assert property (@(posedge clk) disable iff (!check_on) ahead_in_pass <= 2'd1);
 
 endmodule
 

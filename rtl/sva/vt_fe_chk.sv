@@ -211,6 +211,15 @@ module vt_fe_chk (
   input fe_start_l3;
   input [WALKS-1:0] fe_walk_busy;
 
+  // Checks start at the first clock edge seen in reset, because before it
+  // every flop, the reset synchronizer included, holds a random value.
+  logic reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+  wire check_on = rst_n && reset_seen;
+
   localparam IDS = 1 << ID_W;
 
   wire i_accept = ireq_valid & ireq_ready;
@@ -219,28 +228,28 @@ module vt_fe_chk (
   wire [PEND_W-1:0] accept_entry = d_accept ? {1'b1, dreq_id} : {1'b0, ireq_id};
 
   // request handshake
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       ireq_valid && !ireq_ready |=> ireq_valid && $stable(
       {ireq_id, ireq_vpn, ireq_acc, ireq_hlvx,
       ireq_priv, ireq_sum, ireq_mxr, ireq_vmxr, ireq_v, ireq_vmid, ireq_asid, ireq_s1_mode,
       ireq_s1_ppn, ireq_s2_mode, ireq_s2_ppn}
   ));
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       dreq_valid && !dreq_ready |=> dreq_valid && $stable(
       {dreq_id, dreq_vpn, dreq_acc, dreq_hlvx,
       dreq_priv, dreq_sum, dreq_mxr, dreq_vmxr, dreq_v, dreq_vmid, dreq_asid, dreq_s1_mode,
       dreq_s1_ppn, dreq_s2_mode, dreq_s2_ppn}
   ));
 
-  assert property (@(posedge clk) disable iff (!rst_n) !(i_accept && d_accept));
+  assert property (@(posedge clk) disable iff (!check_on) !(i_accept && d_accept));
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       (ireq_ready || dreq_ready) |-> arr_init_done && arr_lkp_rdy);
 
-  assert property (@(posedge clk) disable iff (!rst_n) fe_vld_l0 == accept);
+  assert property (@(posedge clk) disable iff (!check_on) fe_vld_l0 == accept);
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       fe_req_present == (ireq_valid || dreq_valid));
 
   // the port served last waits when both present
@@ -254,7 +263,7 @@ module vt_fe_chk (
     end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       accept && ireq_valid && dreq_valid |-> d_accept != last_data);
 
   // shadow of the lookup pipeline
@@ -297,11 +306,11 @@ module vt_fe_chk (
     entry_l3 <= {fe_port_l2, fe_id_l2};
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) fe_vld_l1 == vld_l1);
-  assert property (@(posedge clk) disable iff (!rst_n) fe_vld_l2 == vld_l2);
-  assert property (@(posedge clk) disable iff (!rst_n) fe_vld_l1 |-> fe_live_l1 == (lst_l1 == LST_HIT));
-  assert property (@(posedge clk) disable iff (!rst_n) rsp_miss_l3 |-> vld_l3);
-  assert property (@(posedge clk) disable iff (!rst_n) rsp_miss_l3 |-> lst_l3 != LST_NONE);
+  assert property (@(posedge clk) disable iff (!check_on) fe_vld_l1 == vld_l1);
+  assert property (@(posedge clk) disable iff (!check_on) fe_vld_l2 == vld_l2);
+  assert property (@(posedge clk) disable iff (!check_on) fe_vld_l1 |-> fe_live_l1 == (lst_l1 == LST_HIT));
+  assert property (@(posedge clk) disable iff (!check_on) rsp_miss_l3 |-> vld_l3);
+  assert property (@(posedge clk) disable iff (!check_on) rsp_miss_l3 |-> lst_l3 != LST_NONE);
 
   // shadow of the walk table
   reg [WALKS-1:0] walk_busy;
@@ -384,18 +393,18 @@ module vt_fe_chk (
       // every walk-lane answer goes to a pending request
       assign answer_pending[p] = !fe_ans_vld[p] || pending[entry];
 
-      assert property (@(posedge clk) disable iff (!rst_n) fe_ans_vld[p] |-> pending[entry]);
+      assert property (@(posedge clk) disable iff (!check_on) fe_ans_vld[p] |-> pending[entry]);
 
       // a request of a slot killed in this cycle gets RETRY
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!check_on)
           fe_ans_vld[p] && ctx_kill[pending_slot[entry]] |-> fe_ans_retry[p]);
 
       // an answer from a finishing walk names that walk
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!check_on)
           fe_ans_vld[p] && fe_ans_fin[p] |-> ptw_fin_vld && walk == ptw_fin_walk);
 
       // an answer from a held result needs a finished walk
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!check_on)
           fe_ans_vld[p] && !fe_ans_fin[p] && !fe_ans_retry[p] |-> walk < WALKS && walk_busy[walk]
           && walk_done[walk]);
     end
@@ -431,17 +440,17 @@ module vt_fe_chk (
   end
 
   // request IDs are unique among outstanding requests of a port
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       accept |-> !outstanding[accept_entry] || (vld_l3 && !rsp_miss_l3 && entry_l3 == accept_entry));
 
   // the pending table takes a miss only into a free entry
-  assert property (@(posedge clk) disable iff (!rst_n) vld_l3 && rsp_miss_l3 |-> !pending[entry_l3]);
+  assert property (@(posedge clk) disable iff (!check_on) vld_l3 && rsp_miss_l3 |-> !pending[entry_l3]);
 
   // no two matchable walks for one (page, slot, epoch)
   generate
     for (genvar i = 0; i < WALKS; i = i + 1) begin : g_pair_row
       for (genvar j = i + 1; j < WALKS; j = j + 1) begin : g_pair_col
-        assert property (@(posedge clk) disable iff (!rst_n)
+        assert property (@(posedge clk) disable iff (!check_on)
             !(walk_match[i] && walk_match[j] && walk_page[i] == walk_page[j]
             && walk_slot[i] == walk_slot[j] && walk_epoch[i] == walk_epoch[j]));
       end
@@ -450,27 +459,27 @@ module vt_fe_chk (
 
   // a walk started from L3 carries the lookup and its descriptor, and one
   // started from the queue begins at the root
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       fe_start_l3 |-> fe_wst_vld && fe_wst_page == page_l3 && fe_wst_slot == slot_l3
       && fe_wst_epoch == epoch_l3 && fe_wst_ws == ptw_ws_l3);
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       fe_wst_vld && !fe_start_l3 |-> !fe_wst_ws[WS_HIT_BIT]);
 
   // walk start and free
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       fe_wst_vld |-> fe_wst_walk < WALKS && !walk_busy[fe_wst_walk]);
 
-  assert property (@(posedge clk) disable iff (!rst_n) fe_wst_vld |-> walk_same == '0);
+  assert property (@(posedge clk) disable iff (!check_on) fe_wst_vld |-> walk_same == '0);
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       fe_wfree_vld |-> fe_wfree_walk < WALKS && walk_busy[fe_wfree_walk] && walk_done[fe_wfree_walk]
       && walk_filled[fe_wfree_walk] && walk_age[fe_wfree_walk] == 2'd3);
 
-  assert property (@(posedge clk) disable iff (!rst_n) fe_ev_walk == fe_wst_vld);
-  assert property (@(posedge clk) disable iff (!rst_n) fe_walk_busy == walk_busy);
+  assert property (@(posedge clk) disable iff (!check_on) fe_ev_walk == fe_wst_vld);
+  assert property (@(posedge clk) disable iff (!check_on) fe_walk_busy == walk_busy);
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       ptw_fin_vld |-> ptw_fin_walk < WALKS && walk_busy[ptw_fin_walk] && !walk_done[ptw_fin_walk]);
 
   // pending-entry states are exclusive, and a follower's leader is queued
@@ -479,31 +488,31 @@ module vt_fe_chk (
       wire [ WALKS-1:0] wait_on = fe_pend_wait[e*WALKS+:WALKS];
       wire [PEND_W-1:0] leader = fe_pend_leader[e*PEND_W+:PEND_W];
 
-      assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      assert property (@(posedge clk) disable iff (!check_on) $onehot0(
           {fe_pend_lead[e], fe_pend_follow[e], fe_pend_stale[e], wait_on}
       ));
 
-      assert property (@(posedge clk) disable iff (!rst_n) (wait_on & ~fe_walk_busy) == '0);
+      assert property (@(posedge clk) disable iff (!check_on) (wait_on & ~fe_walk_busy) == '0);
 
-      assert property (@(posedge clk) disable iff (!rst_n) fe_pend_follow[e] |-> fe_pend_lead[leader]);
+      assert property (@(posedge clk) disable iff (!check_on) fe_pend_follow[e] |-> fe_pend_lead[leader]);
 
       // a kill turns every request of the slot that is not answered now stale
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!check_on)
           pending[e] && ctx_kill[pending_slot[e]] && !answered[e] |=> fe_pend_stale[e]);
 
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!check_on)
           pending[e] == (fe_pend_lead[e] || fe_pend_follow[e] || fe_pend_stale[e] || wait_on != '0));
     end
   endgenerate
 
   // the queue takes misses only into idle entries, and starts its oldest
   // ready leader whenever a walk is free
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       (fe_pend_write & (fe_pend_lead | fe_pend_follow | fe_pend_stale)) == '0);
 
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(fe_queue_pick));
+  assert property (@(posedge clk) disable iff (!check_on) $onehot0(fe_queue_pick));
 
-  assert property (@(posedge clk) disable iff (!rst_n) fe_queue_any |-> !fe_start_l3);
+  assert property (@(posedge clk) disable iff (!check_on) fe_queue_any |-> !fe_start_l3);
 
   // the leader that starts is the oldest one that can
   reg [31:0] now;
@@ -540,14 +549,14 @@ module vt_fe_chk (
     end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) fe_queue_any |-> picked == oldest_ready);
+  assert property (@(posedge clk) disable iff (!check_on) fe_queue_any |-> picked == oldest_ready);
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       fe_queue_any && walk_busy != {WALKS{1'b1}} |-> fe_wst_vld);
 
   // single-cycle forms for formal
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (check_on) begin
       a_one_accept_imm : assert (!(i_accept && d_accept));
       a_pend_free_imm : assert (!(vld_l3 && rsp_miss_l3 && pending[entry_l3]));
       a_start_free_imm : assert (!(fe_wst_vld && fe_walk_busy[fe_wst_walk]));

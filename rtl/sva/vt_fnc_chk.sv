@@ -96,6 +96,15 @@ module vt_fnc_chk (
   input fnc_ev_fence;
   input fnc_ev_sweep;
 
+  // Checks start at the first clock edge seen in reset, because before it
+  // every flop, the reset synchronizer included, holds a random value.
+  logic reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+  wire check_on = rst_n && reset_seen;
+
   wire accept = fence_valid && fence_ready;
   wire sop_go = fnc_sop_vld && arr_sop_rdy;
   wire fop_go = fnc_fop_vld && arr_fop_rdy;
@@ -218,95 +227,95 @@ module vt_fnc_chk (
 
   // fence handshake
   a_fence_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       fence_stalled |-> fence_valid && fence_fields == stalled_fields);
 
   a_ready_after_init :
-  assert property (@(posedge clk) disable iff (!rst_n) fence_ready |-> arr_init_done);
+  assert property (@(posedge clk) disable iff (!check_on) fence_ready |-> arr_init_done);
 
   a_one_fence :
-  assert property (@(posedge clk) disable iff (!rst_n) accept |-> !busy);
+  assert property (@(posedge clk) disable iff (!check_on) accept |-> !busy);
 
   a_ack_for_fence :
-  assert property (@(posedge clk) disable iff (!rst_n) fence_ack |-> busy);
+  assert property (@(posedge clk) disable iff (!check_on) fence_ack |-> busy);
 
   a_fence_event :
-  assert property (@(posedge clk) disable iff (!rst_n) fnc_ev_fence == $past(accept));
+  assert property (@(posedge clk) disable iff (!check_on) fnc_ev_fence == $past(accept));
 
   // every target advances its epoch in the cycle after the accept
   a_retire_after_accept :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       step1 |-> fnc_retire_vld && fnc_retire_mask == ctx_fmatch && fnc_retire_keep == exact);
 
   a_retire_steps :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       fnc_retire_vld |-> step1 || (step2 && exact));
 
   a_keep_first_step :
-  assert property (@(posedge clk) disable iff (!rst_n) fnc_retire_keep |-> step1 && exact);
+  assert property (@(posedge clk) disable iff (!check_on) fnc_retire_keep |-> step1 && exact);
 
   // an address fence retires splintered targets only
   a_exact_retires_splinters :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       fnc_retire_vld && !fnc_retire_keep && exact |->
       (fnc_retire_mask & ~(ctx_splinter & live)) == {SLOTS{1'b0}});
 
   a_exact_splinters_all :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       step2 && exact |-> fnc_retire_mask == (ctx_fmatch & ctx_splinter & live));
 
   // exactly one set operation per address fence, none for other fences
   a_fop_in_fence :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       fnc_fop_vld |-> (accept && exact_in) || (busy && exact));
 
   a_fop_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       fop_stalled |-> fnc_fop_vld && {fnc_fop_page, fnc_fop_mask} == stalled_fop);
 
   a_fop_page :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       accept && fnc_fop_vld |-> fnc_fop_page == fence_addr[PAGE_W-1:0] &&
       fnc_fop_mask == ctx_fmatch);
 
   a_fop_one :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       fence_ack |-> fop_takes == {1'b0, exact} && fop_writes == {1'b0, exact});
 
   a_fop_done_once :
-  assert property (@(posedge clk) disable iff (!rst_n) arr_fop_done |-> fop_open);
+  assert property (@(posedge clk) disable iff (!check_on) arr_fop_done |-> fop_open);
 
   // superpage clear and G-stage flush with the epoch advance
   a_spc_exact :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       fnc_spc_vld |-> step1 && exact && fnc_spc_mask == accept_mask);
 
   a_spc_for_exact :
-  assert property (@(posedge clk) disable iff (!rst_n) step1 && exact |-> fnc_spc_vld);
+  assert property (@(posedge clk) disable iff (!check_on) step1 && exact |-> fnc_spc_vld);
 
   a_gfl_with_retire :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       fnc_gfl_vld |-> fnc_retire_vld && !fnc_retire_keep && step1 && gvma);
 
   a_gfl_for_gvma :
-  assert property (@(posedge clk) disable iff (!rst_n) step1 && gvma |-> fnc_gfl_vld);
+  assert property (@(posedge clk) disable iff (!check_on) step1 && gvma |-> fnc_gfl_vld);
 
   // Acknowledge once lookups from before the last change have left L3. No
   // lookup is accepted in the cycle of the set write, so two cycles after it
   // are enough there.
   a_ack_after_pipeline :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       fence_ack |-> change_history == 3'b000 && fop_history == 2'b00 && !slot_change &&
       !arr_fop_done && !fop_open && !step1 && !step2);
 
   a_ack_in_time :
-  assert property (@(posedge clk) disable iff (!rst_n) busy |-> busy_age <= ACK_LIMIT);
+  assert property (@(posedge clk) disable iff (!check_on) busy |-> busy_age <= ACK_LIMIT);
 
   a_wait_in_time :
-  assert property (@(posedge clk) disable iff (!rst_n) presented |-> wait_age < ACK_LIMIT);
+  assert property (@(posedge clk) disable iff (!check_on) presented |-> wait_age < ACK_LIMIT);
 
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (check_on) begin
       a_one_fence_imm : assert (!(accept && busy));
       a_ack_in_time_imm : assert (!busy || busy_age <= ACK_LIMIT);
       a_fop_one_imm : assert (!fence_ack || fop_takes == {1'b0, exact});
@@ -346,34 +355,34 @@ module vt_fnc_chk (
   end
 
   a_start_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) fnc_sweep_start |-> !in_pass);
+  assert property (@(posedge clk) disable iff (!check_on) fnc_sweep_start |-> !in_pass);
 
   a_sop_in_pass :
-  assert property (@(posedge clk) disable iff (!rst_n) fnc_sop_vld |-> in_pass && !fnc_sweep_end);
+  assert property (@(posedge clk) disable iff (!check_on) fnc_sop_vld |-> in_pass && !fnc_sweep_end);
 
   a_sop_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       sop_stalled |-> fnc_sop_vld && {fnc_sop_set, fnc_sop_mask} == stalled_sop);
 
   a_sop_set_once :
-  assert property (@(posedge clk) disable iff (!rst_n) sop_go |-> !issued[fnc_sop_set]);
+  assert property (@(posedge clk) disable iff (!check_on) sop_go |-> !issued[fnc_sop_set]);
 
   a_sop_mask_nonzero :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       fnc_sop_vld |-> fnc_sop_mask != {SLOTS{1'b0}});
 
   a_done_after_issue :
-  assert property (@(posedge clk) disable iff (!rst_n) arr_sop_done |-> done_count < issue_count);
+  assert property (@(posedge clk) disable iff (!check_on) arr_sop_done |-> done_count < issue_count);
 
   a_end_all_sets :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       fnc_sweep_end |-> in_pass && issued == {SETS{1'b1}} && done_count == SETS);
 
   a_sweep_event :
-  assert property (@(posedge clk) disable iff (!rst_n) fnc_ev_sweep == fnc_sweep_end);
+  assert property (@(posedge clk) disable iff (!check_on) fnc_ev_sweep == fnc_sweep_end);
 
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (check_on) begin
       a_end_all_sets_imm : assert (!fnc_sweep_end || (in_pass && done_count == SETS));
     end
   end

@@ -59,6 +59,15 @@ module vt_gtlb_chk (
   input fnc_gfl_all;
   input [VMID_W-1:0] fnc_gfl_vmid;
 
+  // Checks start at the first clock edge seen in reset, because before it
+  // every flop, the reset synchronizer included, holds a random value.
+  logic reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+  wire check_on = rst_n && reset_seen;
+
   wire grl_flushed = fnc_gfl_vld && (fnc_gfl_all || fnc_gfl_vmid == ptw_grl_vmid);
   wire glk_flushed = fnc_gfl_vld && (fnc_gfl_all || fnc_gfl_vmid == ptw_glk_vmid);
 
@@ -81,45 +90,45 @@ module vt_gtlb_chk (
 
   // a flush hides its VMID from the flush cycle on
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (check_on) begin
       a_flush_glk : assert (!(glk_flushed && gtlb_glk_hit));
       a_flush_grl : assert (!(grl_flushed && gtlb_grl_hit));
     end
   end
 
   p_flush_glk :
-  assert property (@(posedge clk) disable iff (!rst_n) glk_flushed |-> !gtlb_glk_hit);
+  assert property (@(posedge clk) disable iff (!check_on) glk_flushed |-> !gtlb_glk_hit);
   p_flush_grl :
-  assert property (@(posedge clk) disable iff (!rst_n) grl_flushed |-> !gtlb_grl_hit);
+  assert property (@(posedge clk) disable iff (!check_on) grl_flushed |-> !gtlb_grl_hit);
   p_flushed_after :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       gfl_q && (gfl_all_q || gfl_vmid_q == ptw_glk_vmid) |-> !gtlb_glk_hit);
 
   // The walker fills only after a miss on the same key, so no two entries
   // ever hold one leaf.
   p_fill_after_miss :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       ptw_gfill_vld |-> !gtlb_glk_hit && ptw_glk_vmid == ptw_gfill_vmid &&
       ptw_glk_gpn == ptw_gfill_gpn);
 
   // sizes and alignment
   p_fill_size :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       ptw_gfill_vld |-> ptw_gfill_size == SIZE_4K || ptw_gfill_size == SIZE_2M ||
       ptw_gfill_size == SIZE_1G);
   p_fill_aligned :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       ptw_gfill_vld && ptw_gfill_size != SIZE_4K |-> ptw_gfill_ppn[8:0] == 9'd0 &&
       (ptw_gfill_size != SIZE_1G || ptw_gfill_ppn[17:9] == 9'd0));
   p_hit_size :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       gtlb_glk_hit |-> gtlb_glk_size == SIZE_4K || gtlb_glk_size == SIZE_2M ||
       gtlb_glk_size == SIZE_1G);
   p_hit_offset_2m :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       gtlb_glk_hit && gtlb_glk_size == SIZE_2M |-> gtlb_glk_ppn[8:0] == ptw_glk_gpn[8:0]);
   p_hit_offset_1g :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       gtlb_glk_hit && gtlb_glk_size == SIZE_1G |-> gtlb_glk_ppn[17:0] == ptw_glk_gpn[17:0]);
 
   /* verilator lint_off UNUSEDSIGNAL */  // the root answer and the fill permissions are only passed on

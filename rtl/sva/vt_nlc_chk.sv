@@ -41,6 +41,15 @@ module vt_nlc_chk (
   input [PAGE_W-1:0] ptw_nfill_page;
   input [PPN_W-1:0] ptw_nfill_ppn;
 
+  // Checks start at the first clock edge seen in reset, because before it
+  // every flop, the reset synchronizer included, holds a random value.
+  logic reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+  wire check_on = rst_n && reset_seen;
+
   reg [SLOTS-1:0] kill_q;
   reg lkp_vld_q;
 
@@ -59,18 +68,18 @@ module vt_nlc_chk (
   wire lkp_killed = fe_vld_l1 && (ctx_kill[fe_slot_l1] || kill_q[fe_slot_l1]);
 
   p_kill_miss :
-  assert property (@(posedge clk) disable iff (!rst_n) lkp_killed |=> !nlc_hit_l2);
+  assert property (@(posedge clk) disable iff (!check_on) lkp_killed |=> !nlc_hit_l2);
 
   // hits and fills name a table below any root
   p_hit_lookup :
-  assert property (@(posedge clk) disable iff (!rst_n) nlc_hit_l2 |-> lkp_vld_q);
+  assert property (@(posedge clk) disable iff (!check_on) nlc_hit_l2 |-> lkp_vld_q);
   p_hit_level :
-  assert property (@(posedge clk) disable iff (!rst_n) nlc_hit_l2 |-> nlc_lvl_l2 != 2'd3);
+  assert property (@(posedge clk) disable iff (!check_on) nlc_hit_l2 |-> nlc_lvl_l2 != 2'd3);
   p_fill_level :
-  assert property (@(posedge clk) disable iff (!rst_n) ptw_nfill_vld |-> ptw_nfill_lvl != 2'd3);
+  assert property (@(posedge clk) disable iff (!check_on) ptw_nfill_vld |-> ptw_nfill_lvl != 2'd3);
 
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (check_on) begin
       a_fill_level : assert (!(ptw_nfill_vld && ptw_nfill_lvl == 2'd3));
     end
   end

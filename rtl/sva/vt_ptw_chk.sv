@@ -113,6 +113,15 @@ module vt_ptw_chk (
   input fnc_gfl_all;
   input [VMID_W-1:0] fnc_gfl_vmid;
 
+  // Checks start at the first clock edge seen in reset, because before it
+  // every flop, the reset synchronizer included, holds a random value.
+  logic reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+  wire check_on = rst_n && reset_seen;
+
   localparam MAX_READS = 48;
   localparam CNT_W = 6;
 
@@ -200,7 +209,7 @@ module vt_ptw_chk (
 
   // read bound, also as one expression for the formal flow
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (check_on) begin
       for (walk = 0; walk < WALKS; walk = walk + 1) begin
         a_read_bound : assert (reads[walk] <= bound[walk] && bound[walk] <= MAX_READS);
       end
@@ -209,36 +218,36 @@ module vt_ptw_chk (
 
   // every walk finishes or faults within its bound
   p_walk_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_taken |-> rd_count < rd_bound);
+  assert property (@(posedge clk) disable iff (!check_on) rd_taken |-> rd_count < rd_bound);
 
   // one read in flight per walk, only for a running walk
   p_one_read :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       rd_taken |-> !outstanding[ptw_rd_walk] && (running[ptw_rd_walk] || rd_starting));
   p_rsp_owed :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       axi_rsp_vld |-> outstanding[axi_rsp_walk] && running[axi_rsp_walk]);
 
   // start, finish and free
   p_start_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       fe_wst_vld |-> !busy[fe_wst_walk] || (fe_wfree_vld && fe_wfree_walk == fe_wst_walk));
   p_fin_running :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       ptw_fin_vld |-> running[ptw_fin_walk] && !outstanding[ptw_fin_walk]);
   p_free_filled :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       fe_wfree_vld |-> busy[fe_wfree_walk] && !running[fe_wfree_walk] && !wait_filled[fe_wfree_walk]);
 
   // one filled pulse per finished walk
   p_filled_once :
-  assert property (@(posedge clk) disable iff (!rst_n) (ptw_filled & ~wait_filled) == '0);
+  assert property (@(posedge clk) disable iff (!check_on) (ptw_filled & ~wait_filled) == '0);
 
   // fill handshake
   p_fill_owed :
-  assert property (@(posedge clk) disable iff (!rst_n) ptw_fill_vld |-> fill_owed[ptw_fill_walk]);
+  assert property (@(posedge clk) disable iff (!check_on) ptw_fill_vld |-> fill_owed[ptw_fill_walk]);
   p_fill_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       ptw_fill_vld && !fill_rdy && !ctx_kill[ptw_fill_slot] |=> ptw_fill_vld &&
       $stable(
       ptw_fill_walk
@@ -258,7 +267,7 @@ module vt_ptw_chk (
       ptw_fill_splinter
   ));
   p_fill_size :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       ptw_fill_vld |-> ptw_fill_size == SIZE_4K || ptw_fill_size == SIZE_2M ||
       ptw_fill_size == SIZE_1G);
 
@@ -305,26 +314,26 @@ module vt_ptw_chk (
   // below the root from the non-leaf cache, or the root itself when the
   // G-stage TLB translated the vsatp root of a nested context.
   p_ws_lookup :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       ptw_ws_l3[WS_HIT_BIT] |-> lkp_vld_q[1] && (l3_nlc_ok || l3_root_ok));
   p_ws_level :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       ptw_ws_l3[WS_HIT_BIT] |-> (l3_nlc_ok && ws_lvl < l3_nlc_top) ||
       (l3_root_ok && ws_lvl == l3_root_top));
   p_ws_start_level :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       fe_wst_vld && fe_wst_ws[WS_HIT_BIT] && start_s1_mode != MODE_BARE |->
       start_lvl < start_top || (start_lvl == start_top && start_s2_mode != MODE_BARE));
 
   // the first read of a cached start is in the table the descriptor names
   p_ws_first_read :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       fe_wst_vld && fe_wst_ws[WS_HIT_BIT] && start_s1_mode != MODE_BARE |->
       ptw_rd_vld && ptw_rd_walk == fe_wst_walk &&
       ptw_rd_addr == {fe_wst_ws[WS_PPN_LSB+:PPN_W], start_index, 3'b000});
 
   always @(posedge clk) begin
-    if (rst_n && ptw_ws_l3[WS_HIT_BIT]) begin
+    if (check_on && ptw_ws_l3[WS_HIT_BIT]) begin
       a_ws_lookup : assert (lkp_vld_q[1] && (l3_nlc_ok || l3_root_ok));
     end
   end

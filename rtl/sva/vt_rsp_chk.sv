@@ -144,22 +144,16 @@ module vt_rsp_chk (
   input rsp_ev_miss;
   input [4-1:0] rsp_ev_retry;
 
-  localparam LANES = 4;
-
-  // The checks start at the first reset because every flop, the reset
-  // synchronizer included, starts from a random value in simulation.
-  reg  reset_seen;
-  wire active;
-
+  // Checks start at the first clock edge seen in reset, because before it
+  // every flop, the reset synchronizer included, holds a random value.
+  logic reset_seen;
   initial reset_seen = 1'b0;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      reset_seen <= 1'b1;
-    end
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
   end
+  wire check_on = rst_n && reset_seen;
 
-  assign active = rst_n && reset_seen;
+  localparam LANES = 4;
 
   // lanes in event order {D walk, D hit, I walk, I hit}
   wire [LANES-1:0] valid;
@@ -186,7 +180,7 @@ module vt_rsp_chk (
 
   // control outputs never unknown
   a_known :
-  assert property (@(posedge clk) disable iff (!active) !$isunknown(
+  assert property (@(posedge clk) disable iff (!check_on) !$isunknown(
       {valid, rsp_miss_l3, rsp_ev_hit, rsp_ev_miss, rsp_ev_retry}
   ));
 
@@ -203,74 +197,74 @@ module vt_rsp_chk (
       assign gpf = st == ST_GPF;
 
       a_status_known :
-      assert property (@(posedge clk) disable iff (!active) valid[l] |-> !$isunknown(
+      assert property (@(posedge clk) disable iff (!check_on) valid[l] |-> !$isunknown(
           {id[l*ID_W+:ID_W], st}
       ) && st <= ST_RETRY);
 
       a_ok_size :
-      assert property (@(posedge clk) disable iff (!active)
+      assert property (@(posedge clk) disable iff (!check_on)
           valid[l] && ok |-> size[l*SIZE_W+:SIZE_W] <= SIZE_1G);
 
       a_fault_fields :
-      assert property (@(posedge clk) disable iff (!active)
+      assert property (@(posedge clk) disable iff (!check_on)
           valid[l] && !ok |-> ppn[l*PPN_W+:PPN_W] == '0 && size[l*SIZE_W+:SIZE_W] == '0
           && s1_perm[l*P1_WIDTH+:P1_WIDTH] == '0 && s2_perm[l*P2_WIDTH+:P2_WIDTH] == '0
           && stages[l*SF_W+:SF_W] == '0);
 
       a_gpa_fields :
-      assert property (@(posedge clk) disable iff (!active)
+      assert property (@(posedge clk) disable iff (!check_on)
           valid[l] && !gpf |-> gpa[l*GPA_W+:GPA_W] == '0 && !implicit[l]);
 
       a_retry_event :
-      assert property (@(posedge clk) disable iff (!active)
+      assert property (@(posedge clk) disable iff (!check_on)
           rsp_ev_retry[l] == (valid[l] && st == ST_RETRY));
     end
   endgenerate
 
   // one hit-lane answer or miss per lookup, on its own port
   a_one_answer :
-  assert property (@(posedge clk) disable iff (!active) fe_vld_l2 |=> $countones(
+  assert property (@(posedge clk) disable iff (!check_on) fe_vld_l2 |=> $countones(
       {drsp_hit_valid, irsp_hit_valid, rsp_miss_l3}
   ) == 1);
 
   a_no_answer :
-  assert property (@(posedge clk) disable iff (!active)
+  assert property (@(posedge clk) disable iff (!check_on)
       !fe_vld_l2 |=> !drsp_hit_valid && !irsp_hit_valid && !rsp_miss_l3);
 
   a_hit_iport :
-  assert property (@(posedge clk) disable iff (!active)
+  assert property (@(posedge clk) disable iff (!check_on)
       fe_vld_l2 && !fe_port_l2 |=> !drsp_hit_valid);
 
   a_hit_dport :
-  assert property (@(posedge clk) disable iff (!active) fe_vld_l2 && fe_port_l2 |=> !irsp_hit_valid);
+  assert property (@(posedge clk) disable iff (!check_on) fe_vld_l2 && fe_port_l2 |=> !irsp_hit_valid);
 
   a_hit_iid :
-  assert property (@(posedge clk) disable iff (!active)
+  assert property (@(posedge clk) disable iff (!check_on)
       fe_vld_l2 && !fe_port_l2 |=> !irsp_hit_valid || irsp_hit_id == $past(
       fe_id_l2
   ));
 
   a_hit_did :
-  assert property (@(posedge clk) disable iff (!active)
+  assert property (@(posedge clk) disable iff (!check_on)
       fe_vld_l2 && fe_port_l2 |=> !drsp_hit_valid || drsp_hit_id == $past(
       fe_id_l2
   ));
 
   a_hit_implicit :
-  assert property (@(posedge clk) disable iff (!active)
+  assert property (@(posedge clk) disable iff (!check_on)
       !(irsp_hit_valid && irsp_hit_implicit) && !(drsp_hit_valid && drsp_hit_implicit));
 
   a_hit_event :
-  assert property (@(posedge clk) disable iff (!active)
+  assert property (@(posedge clk) disable iff (!check_on)
       rsp_ev_hit |-> (irsp_hit_valid || drsp_hit_valid)
       && (irsp_hit_valid ? irsp_hit_status : drsp_hit_status) inside {ST_OK, ST_PF});
 
   a_miss_event :
-  assert property (@(posedge clk) disable iff (!active) rsp_ev_miss == rsp_miss_l3);
+  assert property (@(posedge clk) disable iff (!check_on) rsp_ev_miss == rsp_miss_l3);
 
   // no hit without a live slot
   a_hit_needs_slot :
-  assert property (@(posedge clk) disable iff (!active)
+  assert property (@(posedge clk) disable iff (!check_on)
       fe_vld_l2 && fe_lst_l2 != LST_HIT |=> !rsp_ev_hit);
 
   // walk lanes follow the front end's answers one cycle later
@@ -286,35 +280,35 @@ module vt_rsp_chk (
       assign walk_status = status[(2*p+1)*ST_W+:ST_W];
 
       a_walk_valid :
-      assert property (@(posedge clk) disable iff (!active) walk_valid == $past(fe_ans_vld[p]));
+      assert property (@(posedge clk) disable iff (!check_on) walk_valid == $past(fe_ans_vld[p]));
 
       a_walk_id :
-      assert property (@(posedge clk) disable iff (!active) fe_ans_vld[p] |=> walk_id == $past(
+      assert property (@(posedge clk) disable iff (!check_on) fe_ans_vld[p] |=> walk_id == $past(
           fe_ans_id[p*ID_W+:ID_W]
       ));
 
       a_walk_retry :
-      assert property (@(posedge clk) disable iff (!active)
+      assert property (@(posedge clk) disable iff (!check_on)
           fe_ans_vld[p] && fe_ans_retry[p] |=> walk_status == ST_RETRY);
 
       a_fin_walk :
-      assert property (@(posedge clk) disable iff (!active)
+      assert property (@(posedge clk) disable iff (!check_on)
           fe_ans_vld[p] && !fe_ans_retry[p] && fe_ans_fin[p]
           |-> ptw_fin_vld && ptw_fin_walk == fe_ans_walk[p*WALK_W+:WALK_W]);
 
       a_held_walk :
-      assert property (@(posedge clk) disable iff (!active)
+      assert property (@(posedge clk) disable iff (!check_on)
           fe_ans_vld[p] && !fe_ans_retry[p] && !fe_ans_fin[p]
           |-> fe_ans_walk[p*WALK_W+:WALK_W] < WALKS);
 
       a_attr_acc :
-      assert property (@(posedge clk) disable iff (!active)
+      assert property (@(posedge clk) disable iff (!check_on)
           fe_ans_vld[p] |-> fe_ans_attr[p*ATTR_W+ATTR_ACC_LSB+:2] <= ACC_STORE);
     end
   endgenerate
 
   a_lookup_acc :
-  assert property (@(posedge clk) disable iff (!active)
+  assert property (@(posedge clk) disable iff (!check_on)
       fe_vld_l2 |-> fe_attr_l2[ATTR_ACC_LSB+:2] <= ACC_STORE);
 
   // single-cycle forms for formal
@@ -329,7 +323,7 @@ module vt_rsp_chk (
   end
 
   always @(posedge clk) begin
-    if (active) begin
+    if (check_on) begin
       a_one_answer_imm : assert (lookup_l3 == (irsp_hit_valid | drsp_hit_valid | rsp_miss_l3));
       a_hit_lanes_imm : assert (!(irsp_hit_valid & drsp_hit_valid));
       a_answer_or_miss_imm : assert (!(rsp_miss_l3 & (irsp_hit_valid | drsp_hit_valid)));

@@ -97,14 +97,14 @@ module vt_spa_chk (
   input [SP_ENTRIES-1:0] hit_l1;
   input [SP_ENTRIES-1:0] ent_write;
 
-  // Checks start once a reset has been seen, because before it the
-  // synchronized reset and every flop hold random values.
-  logic armed;
-  initial armed = 1'b0;
+  // Checks start at the first clock edge seen in reset, because before it
+  // every flop, the reset synchronizer included, holds a random value.
+  logic reset_seen;
+  initial reset_seen = 1'b0;
   always @(posedge clk) begin
-    if (!rst_n) armed <= 1'b1;
+    if (!rst_n) reset_seen <= 1'b1;
   end
-  wire check_on = rst_n && armed;
+  wire check_on = rst_n && reset_seen;
 
   // A kill clears a column only for a slot that is no longer LIVE, because
   // an address fence kills its targets and leaves them LIVE.
@@ -195,10 +195,16 @@ module vt_spa_chk (
     ) & ent_valid) == '0);
   end
 
+  // at most one entry matches any (page, slot), so a lookup finds one
+  a_one_match :
+  assert property (@(posedge clk) disable iff (!check_on) entries_ok);
+  a_one_hit :
+  assert property (@(posedge clk) disable iff (!check_on) fe_vld_l1 && fe_live_l1 |-> $onehot0(
+      hit_l1
+  ));
+
   always @(posedge clk) begin
     if (check_on) begin
-      a_entries_ok_imm : assert (entries_ok);
-      a_one_hit_imm : assert (!(fe_vld_l1 && fe_live_l1) || $onehot0(hit_l1));
       a_fill_current_imm : assert (!fill_write || fill_current);
     end
   end

@@ -135,6 +135,3 @@ the full-size design (107,171 before them).
 - The Spike cross-check covers loads only, in S-mode, VS-mode and through
   HLV.D; stores, fetches, HLVX, SUM and MXR are checked only against the
   reference model.
-- The bound checkers can fire at the first clock edge if `rst_n` is low from
-  time zero with no falling edge, because the flops start from random values
-  before the first reset edge. The testbench drops `rst_n` at 1 ns.

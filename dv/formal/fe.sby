@@ -12,7 +12,7 @@ timeout 120
 
 [engines]
 alloc: abc pdr
-answer: smtbmc bitwuzla
+answer: abc bmc3
 
 [script]
 alloc: read_slang -G WALKS=2 -G ID_W=1 -G SLOTS=4 --top vt_fe_formal vt_fe_formal.sv vt_fe.v

@@ -3,27 +3,38 @@
 BUILD ?= build
 FORMAL_DIR := dv/formal
 FORMAL_OUT := $(abspath $(BUILD)/formal)
+FORMAL_JOBS ?= 3
 
-# sby file, and task where the file has several
-FORMAL_RUNS := ctx fnc arr:dedup arr:tag fe:alloc fe:answer axi
+# sby file, and task where the file has several, longest first
+FORMAL_RUNS := fe:answer arr:tag arr:dedup axi fe:alloc spa:dedup spa:tag spa:nested rsp ctx fnc
+FORMAL_NAMES := $(subst :,_,$(FORMAL_RUNS))
 
 .PHONY: formal
 formal:
 	@mkdir -p $(FORMAL_OUT)
+	@rm -f $(FORMAL_NAMES:%=$(FORMAL_OUT)/%.result)
+	@$(MAKE) --no-print-directory -k -j $(FORMAL_JOBS) $(FORMAL_NAMES:%=$(FORMAL_OUT)/%.result) || true
 	@printf '%-12s %-8s %6s\n' run result time
 	@failed=0; \
-	for run in $(FORMAL_RUNS); do \
-	  file=$${run%%:*}; task=$${run#*:}; \
-	  if [ "$$task" = "$$run" ]; then task=; name=$$file; else name=$${file}_$$task; fi; \
-	  start=$$(date +%s); \
-	  ( cd $(FORMAL_DIR) && sby -f $$file.sby --prefix $(FORMAL_OUT)/$$file $$task ) \
-	    > $(FORMAL_OUT)/$$name.log 2>&1; \
-	  result=$$(cut -d' ' -f1 $(FORMAL_OUT)/$$name/status 2>/dev/null); \
-	  [ -n "$$result" ] || result=ERROR; \
-	  printf '%-12s %-8s %5ss\n' $$name $$result $$(( $$(date +%s) - start )); \
-	  if [ "$$result" != PASS ]; then \
+	for name in $(FORMAL_NAMES); do \
+	  line=$$(cat $(FORMAL_OUT)/$$name.result 2>/dev/null); \
+	  [ -n "$$line" ] || line="ERROR ?"; \
+	  set -- $$line; \
+	  printf '%-12s %-8s %5ss\n' $$name $$1 $$2; \
+	  if [ "$$1" != PASS ]; then \
 	    failed=1; \
-	    grep -E 'failed assertion|counterexample trace' $(FORMAL_OUT)/$$name.log | sed 's/^/    /'; \
+	    grep -E 'failed assertion|counterexample trace|cover statement' $(FORMAL_OUT)/$$name.log | sed 's/^/    /'; \
 	  fi; \
 	done; \
 	exit $$failed
+
+# One run, with a work folder of its own so that runs of one file do not
+# share a status database. The result line holds the status and seconds.
+$(FORMAL_OUT)/%.result:
+	@name=$*; file=$${name%%_*}; task=$${name#*_}; \
+	[ "$$task" != "$$name" ] || task=; \
+	start=$$(date +%s); \
+	( cd $(FORMAL_DIR) && sby -f $$file.sby -d $(FORMAL_OUT)/$$name $$task ) \
+	  > $(FORMAL_OUT)/$$name.log 2>&1; \
+	result=$$(cut -d' ' -f1 $(FORMAL_OUT)/$$name/status 2>/dev/null); \
+	echo "$${result:-ERROR} $$(( $$(date +%s) - start ))" > $@

@@ -10,7 +10,7 @@ depth 4
 timeout 120
 
 [engines]
-smtbmc bitwuzla
+smtbmc --stbv bitwuzla
 
 [script]
 dedup: read_slang -G SETS=4 -G SLOTS=4 -G WAYS=4 -G DEDUP=1 --top vt_arr_formal vt_arr_formal.sv vt_arr.v vt_ram_1rw.v

@@ -6,7 +6,7 @@ FORMAL_OUT := $(abspath $(BUILD)/formal)
 FORMAL_JOBS ?= 3
 
 # sby file, and task where the file has several, longest first
-FORMAL_RUNS := fe:answer arr:tag arr:dedup axi fe:alloc spa:dedup spa:tag spa:nested rsp ctx fnc
+FORMAL_RUNS := arr:tag fe:answer arr:dedup axi ptw:fill ptw:walk fe:alloc ctx fnc spa:dedup spa:tag spa:nested rsp
 FORMAL_NAMES := $(subst :,_,$(FORMAL_RUNS))
 
 .PHONY: formal
@@ -30,11 +30,14 @@ formal:
 
 # One run, with a work folder of its own so that runs of one file do not
 # share a status database. The result line holds the status and seconds.
+# Each run is a session of its own, because Linux with autogroup scheduling
+# splits the processor between sessions first, and a proof that shares one
+# session with a busy build gets a small part of its share.
 $(FORMAL_OUT)/%.result:
 	@name=$*; file=$${name%%_*}; task=$${name#*_}; \
 	[ "$$task" != "$$name" ] || task=; \
 	start=$$(date +%s); \
-	( cd $(FORMAL_DIR) && sby -f $$file.sby -d $(FORMAL_OUT)/$$name $$task ) \
+	( cd $(FORMAL_DIR) && setsid -w sby -f $$file.sby -d $(FORMAL_OUT)/$$name $$task ) \
 	  > $(FORMAL_OUT)/$$name.log 2>&1; \
 	result=$$(cut -d' ' -f1 $(FORMAL_OUT)/$$name/status 2>/dev/null); \
 	echo "$${result:-ERROR} $$(( $$(date +%s) - start ))" > $@

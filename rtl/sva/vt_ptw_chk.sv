@@ -243,6 +243,51 @@ module vt_ptw_chk (
   p_filled_once :
   assert property (@(posedge clk) disable iff (!check_on) (ptw_filled & ~wait_filled) == '0);
 
+  // A running walk is in exactly one place: its read in flight, a read
+  // waiting for issue, a check without a read, or the check stage.
+  logic [WALKS-1:0] placed_once;
+  always_comb begin
+    for (int w = 0; w < WALKS; w++) begin
+      placed_once[w] = 3'(outstanding[w]) + 3'(vt_ptw.wk_rd_pend[w]) + 3'(vt_ptw.wk_self[w]) +
+          3'(vt_ptw.chk_vld && vt_ptw.chk_walk == w) == 3'(running[w]);
+    end
+  end
+
+  p_placed :
+  assert property (@(posedge clk) disable iff (!check_on) &placed_once);
+
+  // A walk whose slot was killed after its start, or in its start cycle,
+  // presents no fill. A fill carries the slot and epoch of its start, so
+  // the arrays drop a fill presented in the kill cycle itself.
+  logic [  WALKS-1:0] killed;
+  logic [ SLOT_W-1:0] start_slot [WALKS];
+  logic [EPOCH_W-1:0] start_epoch[WALKS];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      killed <= '0;
+    end else begin
+      for (int w = 0; w < WALKS; w++) begin
+        if (ctx_kill[start_slot[w]]) killed[w] <= 1'b1;
+        if (fe_wst_vld && fe_wst_walk == w) killed[w] <= ctx_kill[fe_wst_slot];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (int w = 0; w < WALKS; w++) begin
+      if (fe_wst_vld && fe_wst_walk == w) begin
+        start_slot[w]  <= fe_wst_slot;
+        start_epoch[w] <= fe_wst_epoch;
+      end
+    end
+  end
+
+  p_fill_live :
+  assert property (@(posedge clk) disable iff (!check_on)
+      ptw_fill_vld |-> !killed[ptw_fill_walk] && ptw_fill_slot == start_slot[ptw_fill_walk] &&
+      ptw_fill_epoch == start_epoch[ptw_fill_walk]);
+
   // fill handshake
   p_fill_owed :
   assert property (@(posedge clk) disable iff (!check_on) ptw_fill_vld |-> fill_owed[ptw_fill_walk]);

@@ -1,0 +1,29 @@
+# Nested walker at two walks, two slots and two entries in each walk cache
+
+[tasks]
+walk
+fill
+
+[options]
+walk: mode prove
+walk: depth 4
+fill: mode cover
+fill: depth 10
+timeout 120
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -G WALKS=2 -G SLOTS=2 -G GTLB_ENTRIES=2 -G NLC_ENTRIES=2 --top vt_ptw_formal vt_ptw_formal.sv vt_ptw.v vt_ptw_step.v vt_ptw_cache.v vt_gtlb.v vt_nlc.v
+prep -top vt_ptw_formal
+
+[files]
+vt_ptw_formal.sv
+../../rtl/vt_ptw.v
+../../rtl/vt_ptw_step.v
+../../rtl/vt_ptw_cache.v
+../../rtl/vt_gtlb.v
+../../rtl/vt_nlc.v
+../../rtl/vt_defs.vh
+../../rtl/vt_ptw_defs.vh

@@ -1,0 +1,411 @@
+// Formal top for the nested walker
+
+module vt_ptw_formal (
+    clk,
+    rst_n,
+    fe_vld_l1,
+    fe_page_l1,
+    fe_slot_l1,
+    ctx_key_all,
+    ctx_kill,
+    fe_wst_vld,
+    fe_wst_walk,
+    fe_wst_page,
+    fe_wst_slot,
+    fe_wst_epoch,
+    fe_wst_ws,
+    axi_rd_rdy,
+    axi_rsp_vld,
+    axi_rsp_walk,
+    axi_rsp_data,
+    axi_rsp_err,
+    fe_wfree_vld,
+    fe_wfree_walk,
+    fill_rdy,
+    arr_fill_done,
+    arr_fill_done_walk,
+    spa_fill_done,
+    spa_fill_done_walk,
+    fnc_gfl_vld,
+    fnc_gfl_all,
+    fnc_gfl_vmid
+);
+
+  `include "vt_defs.vh"
+
+
+  input clk;
+  input rst_n;
+  input fe_vld_l1;
+  input [PAGE_W-1:0] fe_page_l1;
+  input [SLOT_W-1:0] fe_slot_l1;
+  input [KEY_W*SLOTS-1:0] ctx_key_all;
+  input [SLOTS-1:0] ctx_kill;
+  input fe_wst_vld;
+  input [WALK_W-1:0] fe_wst_walk;
+  input [PAGE_W-1:0] fe_wst_page;
+  input [SLOT_W-1:0] fe_wst_slot;
+  input [EPOCH_W-1:0] fe_wst_epoch;
+  input [WS_W-1:0] fe_wst_ws;
+  input axi_rd_rdy;
+  input axi_rsp_vld;
+  input [WALK_W-1:0] axi_rsp_walk;
+  input [PTE_W-1:0] axi_rsp_data;
+  input axi_rsp_err;
+  input fe_wfree_vld;
+  input [WALK_W-1:0] fe_wfree_walk;
+  input fill_rdy;
+  input arr_fill_done;
+  input [WALK_W-1:0] arr_fill_done_walk;
+  input spa_fill_done;
+  input [WALK_W-1:0] spa_fill_done_walk;
+  input fnc_gfl_vld;
+  input fnc_gfl_all;
+  input [VMID_W-1:0] fnc_gfl_vmid;
+
+  wire [WS_W-1:0] ptw_ws_l3;
+  wire ptw_rd_vld;
+  wire [WALK_W-1:0] ptw_rd_walk;
+  wire [PA_W-1:0] ptw_rd_addr;
+  wire ptw_fin_vld;
+  wire [WALK_W-1:0] ptw_fin_walk;
+  wire [RS_W-1:0] ptw_fin_res;
+  wire [RS_W*WALKS-1:0] ptw_res_all;
+  wire [WALKS-1:0] ptw_filled;
+  wire ptw_fill_vld;
+  wire [WALK_W-1:0] ptw_fill_walk;
+  wire [PAGE_W-1:0] ptw_fill_page;
+  wire [SIZE_W-1:0] ptw_fill_size;
+  wire [TR_W-1:0] ptw_fill_tr;
+  wire [SLOT_W-1:0] ptw_fill_slot;
+  wire [EPOCH_W-1:0] ptw_fill_epoch;
+  wire ptw_fill_glob;
+  wire ptw_fill_splinter;
+
+  vt_ptw #(
+      .DEDUP(DEDUP),
+      .HYP(HYP),
+      .SETS(SETS),
+      .WAYS(WAYS),
+      .SP_ENTRIES(SP_ENTRIES),
+      .SLOTS(SLOTS),
+      .WALKS(WALKS),
+      .GTLB_ENTRIES(GTLB_ENTRIES),
+      .NLC_ENTRIES(NLC_ENTRIES),
+      .ID_W(ID_W)
+  ) u_ptw (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fe_vld_l1(fe_vld_l1),
+      .fe_page_l1(fe_page_l1),
+      .fe_slot_l1(fe_slot_l1),
+      .ptw_ws_l3(ptw_ws_l3),
+      .ctx_key_all(ctx_key_all),
+      .ctx_kill(ctx_kill),
+      .fe_wst_vld(fe_wst_vld),
+      .fe_wst_walk(fe_wst_walk),
+      .fe_wst_page(fe_wst_page),
+      .fe_wst_slot(fe_wst_slot),
+      .fe_wst_epoch(fe_wst_epoch),
+      .fe_wst_ws(fe_wst_ws),
+      .ptw_rd_vld(ptw_rd_vld),
+      .ptw_rd_walk(ptw_rd_walk),
+      .ptw_rd_addr(ptw_rd_addr),
+      .axi_rd_rdy(axi_rd_rdy),
+      .axi_rsp_vld(axi_rsp_vld),
+      .axi_rsp_walk(axi_rsp_walk),
+      .axi_rsp_data(axi_rsp_data),
+      .axi_rsp_err(axi_rsp_err),
+      .ptw_fin_vld(ptw_fin_vld),
+      .ptw_fin_walk(ptw_fin_walk),
+      .ptw_fin_res(ptw_fin_res),
+      .ptw_res_all(ptw_res_all),
+      .ptw_filled(ptw_filled),
+      .fe_wfree_vld(fe_wfree_vld),
+      .fe_wfree_walk(fe_wfree_walk),
+      .ptw_fill_vld(ptw_fill_vld),
+      .fill_rdy(fill_rdy),
+      .ptw_fill_walk(ptw_fill_walk),
+      .ptw_fill_page(ptw_fill_page),
+      .ptw_fill_size(ptw_fill_size),
+      .ptw_fill_tr(ptw_fill_tr),
+      .ptw_fill_slot(ptw_fill_slot),
+      .ptw_fill_epoch(ptw_fill_epoch),
+      .ptw_fill_glob(ptw_fill_glob),
+      .ptw_fill_splinter(ptw_fill_splinter),
+      .arr_fill_done(arr_fill_done),
+      .arr_fill_done_walk(arr_fill_done_walk),
+      .spa_fill_done(spa_fill_done),
+      .spa_fill_done_walk(spa_fill_done_walk),
+      .fnc_gfl_vld(fnc_gfl_vld),
+      .fnc_gfl_all(fnc_gfl_all),
+      .fnc_gfl_vmid(fnc_gfl_vmid)
+  );
+
+  localparam CNT_W = 6;
+
+  // reset in the first cycle
+  reg first_q = 1'b1;
+
+  always @(posedge clk) first_q <= 1'b0;
+
+  always @* begin
+    if (first_q) assume (!rst_n);
+  end
+
+  integer w;
+  integer s;
+
+  // handshakes
+  wire rd_taken = ptw_rd_vld && axi_rd_rdy;
+  wire fill_take = ptw_fill_vld && fill_rdy;
+  wire fin_fill = ptw_fin_res[RS_S1ST_LSB+:WST_W] == WST_OK &&
+      ptw_fin_res[RS_S2ST_LSB+:WST_W] == WST_OK && !ptw_fin_res[RS_RETRY_BIT];
+
+  // Read bound of a walk from its start: the levels of both stages for a
+  // walk from the root, and for a start from the walk caches the levels
+  // from the named table down plus a walk from the root after a fault.
+  wire [KEY_W-1:0] start_key = ctx_key_all[fe_wst_slot*KEY_W+:KEY_W];
+  wire [MODE_W-1:0] start_s1_mode = start_key[KEY_S1MODE_LSB+:MODE_W];
+  wire [MODE_W-1:0] start_s2_mode = (HYP != 0) ? start_key[KEY_S2MODE_LSB+:MODE_W] : MODE_BARE;
+  wire [CNT_W-1:0] s1_levels = (start_s1_mode == MODE_SV48) ? 6'd4 :
+      (start_s1_mode == MODE_SV39) ? 6'd3 : 6'd0;
+  wire [CNT_W-1:0] g_levels = (start_s2_mode == MODE_SV48) ? 6'd4 :
+      (start_s2_mode == MODE_SV39) ? 6'd3 : 6'd0;
+  wire [CNT_W-1:0] root_bound = (s1_levels != 0 && g_levels != 0) ?
+      (s1_levels * (g_levels + 6'd1) + g_levels) : (s1_levels + g_levels);
+  wire start_cached = fe_wst_ws[WS_HIT_BIT] && s1_levels != 0;
+  wire [1:0] start_lvl = fe_wst_ws[WS_LVL_LSB+:2];
+  wire [1:0] start_top = (start_s1_mode == MODE_SV48) ? 2'd3 : 2'd2;
+  wire [CNT_W-1:0] cached_levels = {4'd0, start_lvl} + 6'd1;
+  wire [CNT_W-1:0] cached_bound = (g_levels != 0) ?
+      (cached_levels * (g_levels + 6'd1) + g_levels) : cached_levels;
+  wire [CNT_W-1:0] start_bound = start_cached ? cached_bound + root_bound : root_bound;
+
+  // walk bookkeeping
+  reg [WALKS-1:0] busy_q;
+  reg [WALKS-1:0] running_q;
+  reg [WALKS-1:0] wait_filled_q;
+  reg [WALKS-1:0] fill_owed_q;
+  reg [WALKS-1:0] fill_taken_q;
+  reg [WALKS-1:0] outstanding_q;
+  reg [WALKS-1:0] killed_q;
+  reg [WALKS*SLOT_W-1:0] slot_q;
+  reg [WALKS*EPOCH_W-1:0] epoch_q;
+  reg [WALKS*CNT_W-1:0] reads_q;
+  reg [WALKS*CNT_W-1:0] bound_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_q <= {WALKS{1'b0}};
+      running_q <= {WALKS{1'b0}};
+      wait_filled_q <= {WALKS{1'b0}};
+      fill_owed_q <= {WALKS{1'b0}};
+      fill_taken_q <= {WALKS{1'b0}};
+      outstanding_q <= {WALKS{1'b0}};
+      killed_q <= {WALKS{1'b0}};
+      reads_q <= {(WALKS * CNT_W) {1'b0}};
+      bound_q <= {(WALKS * CNT_W) {1'b0}};
+    end else begin
+      for (w = 0; w < WALKS; w = w + 1) begin
+        if (rd_taken && ptw_rd_walk == w) begin
+          outstanding_q[w] <= 1'b1;
+          reads_q[w*CNT_W+:CNT_W] <= reads_q[w*CNT_W+:CNT_W] + 1'b1;
+        end
+        if (axi_rsp_vld && axi_rsp_walk == w) outstanding_q[w] <= 1'b0;
+        if (ptw_fin_vld && ptw_fin_walk == w) begin
+          running_q[w] <= 1'b0;
+          wait_filled_q[w] <= 1'b1;
+          fill_owed_q[w] <= fin_fill;
+        end
+        if (fill_take && ptw_fill_walk == w) begin
+          fill_owed_q[w]  <= 1'b0;
+          fill_taken_q[w] <= 1'b1;
+        end
+        if ((arr_fill_done && arr_fill_done_walk == w) ||
+            (spa_fill_done && spa_fill_done_walk == w)) begin
+          fill_taken_q[w] <= 1'b0;
+        end
+        if (ptw_filled[w]) begin
+          wait_filled_q[w] <= 1'b0;
+          fill_owed_q[w]   <= 1'b0;
+        end
+        if (ctx_kill[slot_q[w*SLOT_W+:SLOT_W]]) killed_q[w] <= 1'b1;
+        if (fe_wfree_vld && fe_wfree_walk == w) busy_q[w] <= 1'b0;
+        if (fe_wst_vld && fe_wst_walk == w) begin
+          busy_q[w] <= 1'b1;
+          running_q[w] <= 1'b1;
+          killed_q[w] <= ctx_kill[fe_wst_slot];
+          reads_q[w*CNT_W+:CNT_W] <= (rd_taken && ptw_rd_walk == w) ? 6'd1 : 6'd0;
+          bound_q[w*CNT_W+:CNT_W] <= start_bound;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (w = 0; w < WALKS; w = w + 1) begin
+      if (fe_wst_vld && fe_wst_walk == w) begin
+        slot_q[w*SLOT_W+:SLOT_W] <= fe_wst_slot;
+        epoch_q[w*EPOCH_W+:EPOCH_W] <= fe_wst_epoch;
+      end
+    end
+  end
+
+  // Front end: a walk starts only once freed, at the earliest in the cycle
+  // of its free, and is freed only after its end and its filled pulse. It
+  // starts only for a context with a translation stage, since the response
+  // unit answers the others. A start from the walk caches names a table
+  // below the root, or the root itself for a nested context.
+  always @* begin
+    if (fe_wst_vld) begin
+      assume (fe_wst_walk < WALKS);
+      assume (start_s1_mode != MODE_BARE || start_s2_mode != MODE_BARE);
+      assume (!busy_q[fe_wst_walk] || (fe_wfree_vld && fe_wfree_walk == fe_wst_walk));
+      if (fe_wst_ws[WS_HIT_BIT] && start_s1_mode != MODE_BARE) begin
+        assume (start_lvl < start_top || (start_lvl == start_top && start_s2_mode != MODE_BARE));
+      end
+    end
+    if (fe_wfree_vld) begin
+      assume (fe_wfree_walk < WALKS);
+      assume (busy_q[fe_wfree_walk] && !running_q[fe_wfree_walk] && !wait_filled_q[fe_wfree_walk]);
+    end
+  end
+
+  // slot table: translation modes take their defined values
+  always @* begin
+    for (s = 0; s < SLOTS; s = s + 1) begin
+      assume (ctx_key_all[s*KEY_W+KEY_S1MODE_LSB+:MODE_W] != 2'd3);
+      assume (ctx_key_all[s*KEY_W+KEY_S2MODE_LSB+:MODE_W] != 2'd3);
+    end
+  end
+
+  // AXI master: one beat for every read taken, at the earliest in the next
+  // cycle
+  always @* begin
+    if (axi_rsp_vld) assume (axi_rsp_walk < WALKS && outstanding_q[axi_rsp_walk]);
+  end
+
+  // Arrays: a fill is done once, after it was taken, and the superpage array
+  // reports it in the cycle it takes it.
+  always @* begin
+    if (arr_fill_done) assume (arr_fill_done_walk < WALKS && fill_taken_q[arr_fill_done_walk]);
+    if (spa_fill_done) begin
+      assume (spa_fill_done_walk < WALKS);
+      assume (fill_taken_q[spa_fill_done_walk] ||
+              (fill_take && ptw_fill_walk == spa_fill_done_walk));
+    end
+    if (arr_fill_done && spa_fill_done) assume (arr_fill_done_walk != spa_fill_done_walk);
+  end
+
+  // read bound at issue, the walk's first read leaving in its start cycle
+  wire rd_starting = fe_wst_vld && fe_wst_walk == ptw_rd_walk;
+  wire [CNT_W-1:0] rd_count = rd_starting ? 6'd0 : reads_q[ptw_rd_walk*CNT_W+:CNT_W];
+  wire [CNT_W-1:0] rd_bound = rd_starting ? start_bound : bound_q[ptw_rd_walk*CNT_W+:CNT_W];
+
+  // A running walk is in exactly one place: its read in flight, a read
+  // waiting for issue, a check without a read, or the check stage.
+  reg [WALKS-1:0] placed_once;
+  reg [2:0] places;
+
+  always @* begin
+    for (w = 0; w < WALKS; w = w + 1) begin
+      places = {2'b00, outstanding_q[w]} + u_ptw.wk_rd_pend[w] + u_ptw.wk_self[w] +
+          (u_ptw.chk_vld && u_ptw.chk_walk == w);
+      placed_once[w] = places == {2'b00, running_q[w]};
+    end
+  end
+
+  wire [WALK_W-1:0] fill_walk = ptw_fill_walk;
+
+  // Induction strengthening for the read bound: the reads a running walk
+  // has issued plus the most it can still issue from its state stay within
+  // its bound. From a VS-stage read at level L of a walk whose G stage has
+  // G levels, at most 1 + L * (G + 1) + G reads remain, and a G-stage read
+  // at level K adds K + 1 to what follows it. A start from the walk caches
+  // may walk once more from the root.
+  function automatic [CNT_W-1:0] stage_levels(input [MODE_W-1:0] mode);
+    stage_levels = (mode == MODE_SV48) ? 6'd4 : (mode == MODE_SV39) ? 6'd3 : 6'd0;
+  endfunction
+
+  reg [WALKS-1:0] within_budget;
+  reg [WALKS-1:0] well_formed;
+  reg [WALKS-1:0] same_walk;
+  reg [1:0] g_top;
+  reg [CNT_W-1:0] g_count;
+  reg [CNT_W-1:0] s1_count;
+  reg [CNT_W-1:0] vs_rest;
+  reg [CNT_W-1:0] rest;
+  reg [CNT_W-1:0] root_rest;
+  reg [CNT_W-1:0] spent;
+
+  always @* begin
+    for (w = 0; w < WALKS; w = w + 1) begin
+      g_count  = stage_levels(u_ptw.wk_s2_mode[w]);
+      s1_count = u_ptw.wk_has_s1[w] ? {4'd0, u_ptw.wk_s1_top[w]} + 6'd1 : 6'd0;
+      vs_rest  = 6'd1 + {4'd0, u_ptw.wk_s1_lvl[w]} * (g_count + 6'd1) + g_count;
+      if (!u_ptw.wk_gstep[w]) rest = vs_rest;
+      else if (u_ptw.wk_gfinal[w]) rest = {4'd0, u_ptw.wk_g_lvl[w]} + 6'd1;
+      else rest = {4'd0, u_ptw.wk_g_lvl[w]} + 6'd1 + vs_rest;
+      root_rest = (s1_count != 0 && g_count != 0) ? s1_count * (g_count + 6'd1) + g_count :
+          s1_count + g_count;
+      if (u_ptw.wk_cached[w]) rest = rest + root_rest;
+      spent = reads_q[w*CNT_W+:CNT_W] - ((outstanding_q[w] ||
+          (u_ptw.chk_vld && !u_ptw.chk_self && u_ptw.chk_walk == w)) ? 6'd1 : 6'd0);
+      g_top = (u_ptw.wk_s2_mode[w] == MODE_SV48) ? 2'd3 : 2'd2;
+      well_formed[w] = !running_q[w] || (u_ptw.wk_s2_mode[w] != 2'd3 &&
+          (!u_ptw.wk_gstep[w] || u_ptw.wk_s2_mode[w] != MODE_BARE) &&
+          (!u_ptw.wk_gfinal[w] || u_ptw.wk_gstep[w]) && (u_ptw.wk_has_s1[w] || u_ptw.wk_gfinal[w]) &&
+          u_ptw.wk_s1_top[w] >= 2'd2 && (!u_ptw.wk_has_s1[w] || u_ptw.wk_s1_lvl[w] <= u_ptw.wk_s1_top[w]) &&
+          (!u_ptw.wk_gstep[w] || u_ptw.wk_g_lvl[w] <= g_top));
+      same_walk[w] = !busy_q[w] || (killed_q[w] == u_ptw.wk_stale[w] &&
+          slot_q[w*SLOT_W+:SLOT_W] == u_ptw.wk_slot[w] &&
+          epoch_q[w*EPOCH_W+:EPOCH_W] == u_ptw.wk_epoch[w]);
+      within_budget[w] = !running_q[w] || u_ptw.wk_self[w] ||
+          (u_ptw.chk_vld && u_ptw.chk_self && u_ptw.chk_walk == w) ||
+          ({1'b0, spent} + {1'b0, rest} <= {1'b0, bound_q[w*CNT_W+:CNT_W]});
+    end
+  end
+
+  // The bookkeeping agrees with itself and with the walker's own pending
+  // fills.
+  wire [WALKS-1:0] lock_hot = {{(WALKS - 1) {1'b0}}, u_ptw.fill_lock} << u_ptw.fill_lock_walk;
+  wire books_ok = (running_q & ~busy_q) == '0 && (wait_filled_q & (running_q | ~busy_q)) == '0 &&
+      (fill_owed_q & ~wait_filled_q) == '0 && (fill_taken_q & (~wait_filled_q | fill_owed_q)) == '0 &&
+      (outstanding_q & ~running_q) == '0 && (u_ptw.wk_fill_pend & ~fill_owed_q) == '0 &&
+      (lock_hot & ~u_ptw.wk_fill_pend) == '0 && (u_ptw.wk_fill_pend & u_ptw.wk_stale) == '0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      a_read_budget : assert (&within_budget);
+      a_well_formed : assert (&well_formed);
+      a_same_walk : assert (&same_walk);
+      a_books : assert (books_ok);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      a_end_once :
+      assert (!ptw_fin_vld || (running_q[ptw_fin_walk] && !outstanding_q[ptw_fin_walk]));
+      a_placed : assert (&placed_once);
+      a_one_read :
+      assert (!rd_taken || (!outstanding_q[ptw_rd_walk] && (running_q[ptw_rd_walk] || rd_starting)));
+      a_read_bound : assert (!rd_taken || rd_count < rd_bound);
+      a_fill_owed : assert (!ptw_fill_vld || fill_owed_q[fill_walk]);
+      a_fill_live :
+      assert (!ptw_fill_vld || (!killed_q[fill_walk] &&
+                                ptw_fill_slot == slot_q[fill_walk*SLOT_W+:SLOT_W] &&
+                                ptw_fill_epoch == epoch_q[fill_walk*EPOCH_W+:EPOCH_W]));
+      a_filled_once : assert ((ptw_filled & ~wait_filled_q) == '0);
+    end
+  end
+
+  // a walk of three reads or more can end with a fill that the array takes
+  always @(posedge clk) begin
+    if (rst_n) begin
+      c_fill : cover (fill_take && reads_q[ptw_fill_walk*CNT_W+:CNT_W] >= 6'd3);
+    end
+  end
+
+endmodule

@@ -316,14 +316,31 @@ module vt_ptw_formal (
     end
   end
 
-  wire [WALK_W-1:0] fill_walk = ptw_fill_walk;
+  // properties
+  always @(posedge clk) begin
+    if (rst_n) begin
+      a_end_once :
+      assert (!ptw_fin_vld || (running_q[ptw_fin_walk] && !outstanding_q[ptw_fin_walk]));
+      a_placed : assert (&placed_once);
+      a_one_read :
+      assert (!rd_taken || (!outstanding_q[ptw_rd_walk] && (running_q[ptw_rd_walk] || rd_starting)));
+      a_read_bound : assert (!rd_taken || rd_count < rd_bound);
+      a_fill_owed : assert (!ptw_fill_vld || fill_owed_q[ptw_fill_walk]);
+      a_fill_live :
+      assert (!ptw_fill_vld || (!killed_q[ptw_fill_walk] &&
+                                ptw_fill_slot == slot_q[ptw_fill_walk*SLOT_W+:SLOT_W] &&
+                                ptw_fill_epoch == epoch_q[ptw_fill_walk*EPOCH_W+:EPOCH_W]));
+      a_filled_once : assert ((ptw_filled & ~wait_filled_q) == '0);
+    end
+  end
 
-  // Induction strengthening for the read bound: the reads a running walk
-  // has issued plus the most it can still issue from its state stay within
-  // its bound. From a VS-stage read at level L of a walk whose G stage has
-  // G levels, at most 1 + L * (G + 1) + G reads remain, and a G-stage read
-  // at level K adds K + 1 to what follows it. A start from the walk caches
-  // may walk once more from the root.
+  // Induction strengthening. The state of a running walk is well formed,
+  // the bookkeeping here agrees with the walker's own, and the reads a
+  // running walk has issued plus the most it can still issue from its state
+  // stay within its bound. From a VS-stage read at level L of a walk whose
+  // G stage has G levels, at most 1 + L * (G + 1) + G reads remain, and a
+  // G-stage read at level K adds K + 1 to what follows it. A start from the
+  // walk caches may walk once more from the root.
   function automatic [CNT_W-1:0] stage_levels(input [MODE_W-1:0] mode);
     stage_levels = (mode == MODE_SV48) ? 6'd4 : (mode == MODE_SV39) ? 6'd3 : 6'd0;
   endfunction
@@ -367,8 +384,6 @@ module vt_ptw_formal (
     end
   end
 
-  // The bookkeeping agrees with itself and with the walker's own pending
-  // fills.
   wire [WALKS-1:0] lock_hot = {{(WALKS - 1) {1'b0}}, u_ptw.fill_lock} << u_ptw.fill_lock_walk;
   wire books_ok = (running_q & ~busy_q) == '0 && (wait_filled_q & (running_q | ~busy_q)) == '0 &&
       (fill_owed_q & ~wait_filled_q) == '0 && (fill_taken_q & (~wait_filled_q | fill_owed_q)) == '0 &&
@@ -381,23 +396,6 @@ module vt_ptw_formal (
       a_well_formed : assert (&well_formed);
       a_same_walk : assert (&same_walk);
       a_books : assert (books_ok);
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rst_n) begin
-      a_end_once :
-      assert (!ptw_fin_vld || (running_q[ptw_fin_walk] && !outstanding_q[ptw_fin_walk]));
-      a_placed : assert (&placed_once);
-      a_one_read :
-      assert (!rd_taken || (!outstanding_q[ptw_rd_walk] && (running_q[ptw_rd_walk] || rd_starting)));
-      a_read_bound : assert (!rd_taken || rd_count < rd_bound);
-      a_fill_owed : assert (!ptw_fill_vld || fill_owed_q[fill_walk]);
-      a_fill_live :
-      assert (!ptw_fill_vld || (!killed_q[fill_walk] &&
-                                ptw_fill_slot == slot_q[fill_walk*SLOT_W+:SLOT_W] &&
-                                ptw_fill_epoch == epoch_q[fill_walk*EPOCH_W+:EPOCH_W]));
-      a_filled_once : assert ((ptw_filled & ~wait_filled_q) == '0);
     end
   end
 

@@ -126,10 +126,10 @@ the full-size design (107,171 before them).
   exist yet.
 - `rtl/vt_ptw.v` holds about 830 lines of logic, more than the 600 at which a
   module should be split.
-- The formal proofs cover the slot table, the fence engine, the main array (at
-  4 ways), the front end and the AXI master. The walker, the superpage array
-  and the response unit have no proof, and the front end's answer bound is a
-  bounded check of depth 24.
+- The front end's answer bound is a bounded check of depth 24 from reset, the
+  main array is proved at 4 ways and the superpage array at 4 entries. The
+  walker proof shows that a running walk always has its next step in hand and
+  stays within its read bound, but it gives no bound in cycles.
 - Two mutants (m11, m15) are waived as equivalent by a written argument; no
   equivalence checker was run on them.
 - The Spike cross-check covers loads only, in S-mode, VS-mode and through

@@ -214,11 +214,12 @@ offset zero, and the core adds the offset. For a fault on an implicit access,
 The core shifts ``gpa`` right by two for ``htval``.
 
 RETRY carries no translation. The L1 TLB must present the request again. It is
-given when the request's context was retired by a fence or by the slot table
-while the request waited, and when no slot could be had for the context. A
-reissued request can get RETRY again only if its context is retired again, or
-still finds no slot, before it is answered. With no fence and at most 16
-contexts in use, the reissued request is translated.
+given on the walk lane only in the cases listed under `RETRY after a fence`_
+(a fence or the slot table took the request's context slot while the request
+waited, or an address fence met the walk it waited on), and on the hit lane
+when no slot could be had for the context. A reissued request can get RETRY
+again only in the same cases. With no fence and at most 16 contexts in use,
+the reissued request is translated.
 
 The hit lane answers three cycles after the request is accepted. It carries
 hits (OK, or a first-stage permission fault), identity answers, address-range
@@ -410,8 +411,7 @@ ends counts as presented in the first cycle after it.
      - 1
      - the fence is complete
 
-A fence covers the contexts below, and with an address it covers only the
-translations of that page.
+A fence covers the contexts below.
 
 .. list-table::
    :header-rows: 1
@@ -427,10 +427,27 @@ translations of that page.
      - V=1, with ``fence_vmid`` if one is named
 
 The guarantee is the one the privileged specification gives the core: after
-``fence_ack``, no answer for a covered context and page reflects a page-table
-entry that was changed before the fence was presented. An answer given before
-``fence_ack`` may reflect either the old or the new entry. A fence may remove
-more than it covers.
+``fence_ack``, no answer for a covered context reflects a page-table entry that
+the fence orders and that was changed before the fence was presented. An
+answer given before ``fence_ack`` may reflect either the old or the new entry.
+A fence may remove more than it covers.
+
+What a fence orders follows the privileged specification (Supervisor-Level
+ISA, section on SFENCE.VMA, and Hypervisor Extension, section on the hypervisor
+memory-management fences):
+
+- sfence.vma and hfence.vvma without an address order every first-stage PTE
+  of the covered contexts, at every level.
+- sfence.vma and hfence.vvma with an address order only the first-stage leaf
+  PTEs that map the fenced address. A change of a non-leaf PTE needs a fence
+  without an address, and until then a first-stage table that the block
+  cached for a covered context may still be used.
+- hfence.gvma, with or without an address, orders every G-stage PTE of the
+  covered contexts.
+- A fence that names an ASID does not order global mappings. A global
+  translation that another context of the same V and VMID read before the
+  fence can still be returned to the named context after the acknowledge,
+  as `Global mappings`_ allows.
 
 A fence without an address, and every hfence.gvma, drops all cached
 translations of the covered contexts. An sfence.vma or hfence.vvma with an
@@ -441,10 +458,73 @@ or a 512 GiB page kept as 1 GiB pieces): such a context loses all of its
 cached translations, because the other pieces of the page cannot be found by
 address.
 
-Every fence answers RETRY to each request of a covered context that is waiting
-for a walk when the fence arrives, whatever its page, and that walk fills
-nothing. The same holds for a request whose context is waiting for a slot.
-Lookups go on while a fence runs.
+Lookups go on while a fence runs. A walk that a fence cancels fills nothing,
+and the requests that wait on it are answered RETRY.
+
+RETRY after a fence
+~~~~~~~~~~~~~~~~~~~
+
+A fence accepted in cycle P can make the block answer RETRY, on the walk lane,
+only to requests that are exposed to it: requests accepted no later than P+2
+and not answered before P. Of those, the table gives the ones that may get
+RETRY. A RETRY that neither this table nor the slot-table rule below allows
+is an error. A context answered by identity holds no slot and never gets
+RETRY.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 42 58
+
+   * - fence
+     - exposed requests that may be answered RETRY
+   * - sfence.vma or hfence.vvma without an address, with or without an ASID
+     - every request of a covered context
+   * - hfence.gvma with or without an address, with or without a VMID
+     - every request of a covered context
+   * - sfence.vma or hfence.vvma with an address, with or without an ASID
+     - a request of a covered context that has a first stage, whose page is
+       in the fence's region; and every request of a covered context that
+       may hold a split page
+   * - hfence.vvma and hfence.gvma in the ``HYP=0`` build
+     - none
+
+The forms and rules are the same in the ``DEDUP=0`` build.
+
+The region of an address fence, for a covered context, is the naturally
+aligned block of the largest first-stage page of the context's mode that
+holds the fenced address: 1 GiB for Sv39 and 512 GiB for Sv48. A request's
+page is in it when bits 37 down to 18 (Sv39) or 37 down to 27 (Sv48) of its
+VPN equal those of ``fence_addr``, that is VA[49:30] or VA[49:39]. Higher bits
+are not compared, which for canonical addresses makes no difference. For
+example, in an Sv39 context a fence of VA 0x4020_1000 may answer RETRY to a
+waiting request for VA 0x7fff_f000, but not to one for VA 0x8000_0000 or for
+VA 0x3fff_f000. A context without a first stage (V=1 with ``vsatp`` Bare) has
+no region, since hfence.vvma has nothing to order there, and an address fence
+never answers RETRY to it.
+
+A covered context may hold a split page from the first walk-lane answer
+other than RETRY that it gets for a page whose first-stage leaf is larger than
+the translation's size (a 2 MiB or 1 GiB first-stage page over smaller G-stage
+pages, or any 512 GiB first-stage page). The same holds from such an answer
+to another context of its V and VMID that has a first stage, when the
+first-stage leaf is global. It stops holding one once a fence retires it: a
+fence without an address or an hfence.gvma that covers it, or an address
+fence that covers it while it may hold a split page.
+
+Independently of fences, the slot table retires a LIVE slot when a new
+context finds no slot, or ahead of time while fewer than two slots are not
+LIVE. Every request of that slot's context that waits at the time may be
+answered RETRY. This needs 15 or more contexts that hold a slot at once, so a
+test with at most 14 such contexts never sees it.
+
+The block answers RETRY to fewer requests than the table allows. An address
+fence cancels only the walks whose first-stage leaf can still map the fenced
+address, judged at the level each walk has reached, and answers RETRY only to
+the requests that wait on those walks. A walk that has read its first-stage
+root PTE, or that started from a cached table, is usually spared. Queued
+misses and requests still in the lookup pipeline keep running. The table is
+still what a testbench must accept, because the level a walk has reached
+when the fence arrives is not visible at the ports.
 
 Ordering between requests
 -------------------------
@@ -480,7 +560,12 @@ are those in which requests meet on one resource, with their outcome.
    * - a request of a context that is waiting for a slot
      - It waits for the slot (at most until the running sweep pass and the
        next one end) and is then walked, or answered RETRY if a fence
-       covers the context first.
+       without an address or an hfence.gvma covers the context first.
+   * - an address fence and requests of a covered context that wait for
+       walks of other pages
+     - A request whose page is outside the fence's region is answered from
+       its walk. One inside the region may get RETRY (see `RETRY after a
+       fence`_).
    * - more than 16 contexts in use
      - The least recently used context loses its slot. Its cached entries are
        dropped and its waiting requests get RETRY.

@@ -133,17 +133,16 @@ Slot table
        cycle in which the new epoch is visible. Every holder of a request,
        walk, walk result or fill for the slot (pending table, miss queue,
        walks, waiting walk answers, the fill the walker holds) marks it stale
-       in this cycle, and the superpage array clears the slot's column if
-       the slot is no longer LIVE.
+       in this cycle, the superpage array clears the slot's column, and the
+       non-leaf cache drops the slot's entries. An address fence raises it
+       only for the splintered targets that it retires.
    * - ``fnc_fq_*``, ``ctx_fmatch``
      - Fence query. ``ctx_fmatch`` is combinational: every LIVE slot, and
        every reserved slot, whose key matches the fence (see the fence table
        in the interface specification).
-   * - ``fnc_retire_vld``, ``fnc_retire_mask``, ``fnc_retire_keep``
+   * - ``fnc_retire_vld``, ``fnc_retire_mask``
      - Retire these slots. LIVE slots become RETIRED, reserved slots keep
-       their state and reservation, and both advance their epoch. With
-       ``fnc_retire_keep`` the LIVE slots stay LIVE and only advance their
-       epoch (an address fence).
+       their state and reservation, and both advance their epoch.
    * - ``fnc_sweep_start``, ``fnc_sweep_end``
      - Pulses. At the start every RETIRED slot becomes SWEEPING. At the end
        every SWEEPING slot becomes FREE, or LIVE if it is reserved.
@@ -198,6 +197,19 @@ Misses and walks
      - The front end frees the walk. It does so only after ``ptw_filled``,
        three cycles later (so that every lookup that read the set before the
        fill's write has passed L3), and after every waiter was answered.
+   * - ``ptw_lvl_all``
+     - Registered, ``LEVEL_W`` bits a walk: the first-stage level of the
+       walk, which bounds the leaf it can still read or has read (see
+       address fences below).
+   * - ``ptw_s1_all``
+     - Registered, one bit a walk: the walk has a first stage.
+   * - ``fe_walk_cancel``
+     - One bit a walk, an AND-OR of flops: the walk is busy and cancelled,
+       because an address fence matched it (from P+2 of that fence) or its
+       slot was killed (from the cycle after the kill), until the walk is
+       freed. It is low in the cycle a walk starts. The walker treats it
+       like ``ctx_kill`` for that walk alone, ``vt_arr`` drops the walk's
+       fill at its write, and ``vt_spa`` does not write it.
 
 Walk answers
 ~~~~~~~~~~~~
@@ -248,6 +260,10 @@ Fills and array operations
        ``arr_sop_done`` pulses in the cycle of the write.
    * - ``fnc_spc_*``
      - Superpage-array address clear, applied in one cycle.
+   * - ``fnc_afence_vld``, ``fnc_afence_page``, ``fnc_afence_mask``
+     - From flops, valid in P+1 of an address fence (a pulse): the fenced
+       page, VPN[37:0], and the target mask taken from ``ctx_fmatch`` in P.
+       ``vt_fe`` compares its walks against them.
    * - ``fnc_gfl_*``
      - G-stage TLB flush of one VMID, or of all.
 
@@ -273,7 +289,8 @@ A global fill takes the ``ctx_gmask_all`` row of its slot (with the slot
 itself) when it is accepted. Rule 3 removes that whole set of slots from other
 matching ways, but only the slots that are still LIVE at the write are added.
 ``arr_splinter_set`` is the set that was added. A dropped fill still uses its
-write cycle.
+write cycle. A fill is also dropped at its write when ``fe_walk_cancel`` is
+high for its walk (``op_walk``) in the write cycle.
 
 The victim in the sharer build is a way that is invalid or that the fill's own
 removals leave empty (lowest index first), then the PLRU way, so a changed
@@ -291,7 +308,8 @@ Superpage array
 ~~~~~~~~~~~~~~~
 
 The superpage array compares and writes a fill in one cycle, so
-``spa_fill_done`` comes in the cycle ``spa_fill_rdy`` is high. Its victim is an
+``spa_fill_done`` comes in the cycle ``spa_fill_rdy`` is high. A fill whose
+walk has ``fe_walk_cancel`` high in that cycle is taken and not written. Its victim is an
 entry that is empty or that the fill empties, else a rotating pointer that
 advances only when it is used. If two entries hit (only possible in a state the
 checker flags), the lower index wins.
@@ -328,10 +346,29 @@ A walk that started from a cached table and ends in a first-stage page fault
 walks again from the root. The page tables may have changed under the cached
 pointer without a fence, and the fault must come from the tables in memory.
 
+The walker keeps the first-stage level of every walk in ``wk_s1_lvl`` and
+shows it on ``ptw_lvl_all``, with ``wk_has_s1`` on ``ptw_s1_all``. The level
+is set at the start, to the top level of the first-stage mode (2 for Sv39, 3
+for Sv48) for a start at the root or from the G-stage TLB's root entry, and
+to the descriptor's level for a start from the non-leaf cache. The check
+cycle of a first-stage non-leaf PTE at level l sets it to l-1, which is
+visible from the next cycle. A first-stage leaf leaves it at the leaf's
+level, and G-stage reads, for a table address or for the final address,
+never change it, so a finished walk shows the level of its own first-stage
+leaf until it is freed. A restart from the root sets it back to the top
+level. A walk without a first stage keeps ``ptw_s1_all`` low.
+
+``fe_walk_cancel`` acts like ``ctx_kill`` of the walk's slot, for that walk
+alone: the walk becomes stale, finishes at its next R beat with the retry
+bit set, fills neither array nor walk cache, and a fill it holds is dropped
+with ``ptw_filled``. In the cycle a walk starts the cancel bit is low, and
+the start wins.
+
 A walker fill that is waiting for ``fill_rdy`` can be replaced by the next one
-in the cycle after its slot is killed. Otherwise the fill's fields are stable
+in the cycle after its slot is killed or its walk is cancelled. Otherwise the fill's fields are stable
 until it is accepted. If the kill comes in the cycle the fill is accepted, the
-array drops the fill by its epoch.
+array drops the fill by its epoch, and if the cancel comes then, the array
+drops it by ``fe_walk_cancel`` at its write (``vt_spa`` in the same cycle).
 
 Retirement rules
 ~~~~~~~~~~~~~~~~
@@ -349,10 +386,13 @@ G-stage TLB drops the VMID's entries at the end of that cycle.
 Fences
 ~~~~~~
 
-``vt_fnc`` takes one fence at a time. Say it is accepted in cycle P. In
-P+1 every target slot (``ctx_fmatch``) advances its epoch, and ``ctx_kill``
-follows in P+2, so every walk, queued miss, waiting answer and held fill of a
-target is cancelled or answered RETRY. What else happens depends on the fence.
+``vt_fnc`` takes one fence at a time. Say it is accepted in cycle P. A fence
+without an address and every hfence.gvma retire their targets
+(``ctx_fmatch``) in P+1, and ``ctx_kill`` follows in P+2, so every walk,
+queued miss, waiting answer and held fill of a target is cancelled or answered
+RETRY. An address fence retires nothing in P+1 and advances no epoch. It
+removes its page from both arrays and cancels only those walks of its targets
+whose first-stage leaf can map the fenced address (see the next section).
 
 .. list-table::
    :header-rows: 1
@@ -368,28 +408,40 @@ target is cancelled or answered RETRY. What else happens depends on the fence.
      -
    * - sfence.vma or hfence.vvma with an address
      - set operation offered
-     - epochs advanced with ``fnc_retire_keep``, superpage clear
-     - splintered LIVE targets retired
+     - superpage clear, walk compare in ``vt_fe`` (``fnc_afence_vld``)
+     - ``fe_walk_cancel`` of the matching walks, splintered LIVE targets
+       retired
    * - hfence.gvma, with or without an address
      -
      - targets retired, ``fnc_gfl_vld``
      -
 
-An address fence leaves its targets LIVE. The set operation removes the
-target bits from the entries of the page's set whose tag matches (with
-``DEDUP=0`` it invalidates those whose owner slot is a target), and the
-superpage clear does the same for entries that cover the page. The epoch
-advance is what makes this safe. A walk that read the old PTE before the fence
-can no longer fill, and a fill that ``vt_arr`` accepted before the advance is
-dropped by its epoch at the write stage. ``vt_spa`` clears the whole column
-only of a killed slot that is no longer LIVE, so the targets of an address
-fence keep their other superpage entries. A superpage fill that still carries
-the old epoch is written at the latest in P+1, where the superpage clear wins
-over it, and fails the epoch check from P+2 on.
+The set operation removes the target bits from the entries of the page's set
+whose tag matches (with ``DEDUP=0`` it invalidates those whose owner slot is a
+target), and the superpage clear does the same for entries that cover the
+page. The targets stay LIVE with their epochs and their other entries, and
+the superpage array clears no whole column for them.
 
-The splintered targets are retired one cycle after the advance, not with it.
-A splinter fill written in P+1 still carries the old epoch and sets its flag
-only in P+2, and we must see that flag.
+What keeps an old leaf from coming back is the walk cancel. A fill of a walk
+that read the leaf before the fence is written in one of four ways, and each
+is covered:
+
+- In the fence's own set. Such a fill was accepted before P and holds the
+  set lock, so the set operation reads the set after the fill's write,
+  whenever that comes, and removes the entry.
+- In the superpage array, up to P+1. An entry written up to P is removed by
+  the superpage clear in P+1, and in P+1 the clear wins over the fill.
+- As a piece of a larger first-stage leaf in another set or another
+  superpage entry, up to P+1. Its splinter flag is visible in P+2, and the
+  slot is retired in P+2 (see below).
+- In P+2 or later, in either array. ``fe_walk_cancel`` is high from P+2 on,
+  so the fill is not written.
+
+The splintered targets are retired in P+2 and not in P+1, because a splinter
+fill written in P+1 sets its flag only in P+2 and we must see that flag. That
+retirement is a real one, with an epoch advance and ``ctx_kill`` in P+3, and
+it drops every walk, queued miss and answer of the slot as for a fence
+without an address.
 
 The set operation is offered in the accept cycle, with the page taken from
 ``fence_addr`` and the mask from ``ctx_fmatch``. Until the fence is taken,
@@ -403,9 +455,146 @@ The acknowledge follows the last change. A slot change or a superpage clear in
 cycle c is acknowledged no earlier than c+4, because a lookup accepted in c
 still saw the old state in L0 and answers in c+3. The set write uses the SRAM
 cycle c, so no lookup is accepted with it, and c+3 is enough there. A fence
-without an address is acknowledged in P+5. With ``HYP=0`` the two hfence types
-have no targets, no set operation and no flush, and are also acknowledged in
-P+5.
+without an address is acknowledged in P+5, and an address fence no earlier
+than P+6. With ``HYP=0`` the two hfence types have no targets, no set
+operation and no flush, and are also acknowledged in P+5.
+
+Address fences and walks
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+An address fence orders only the first-stage leaf PTEs that map its address
+(a non-leaf change needs a fence without an address, as the privileged
+specification says). A walk must therefore be cancelled if it read such a
+leaf before the fence, or may still return one that it read before the
+fence. The leaf that a walk reads is at its current first-stage level or
+below, and a leaf at level l maps the naturally aligned block of 4 KiB times
+512^l around the walk's page. We call that block the walk's region. It is
+512 GiB at level 3, 1 GiB at level 2, 2 MiB at level 1 and the page itself at
+level 0, and the fenced address is in it when the page-number bits from
+``LEVEL_INDEX_W`` times l up to bit 37 are equal. ``LEVEL_INDEX_W`` (9, the
+page-number bits a table level indexes) and ``LEVEL_W`` (2, the width of a
+level field) are in ``rtl/vt_defs.vh``.
+
+So the region starts at the largest leaf the walk's first-stage tables can
+hold (1 GiB for Sv39, 512 GiB for Sv48, although the arrays keep a 512 GiB
+leaf in 1 GiB pieces), or at the level of the non-leaf cache descriptor that
+the walk started from, and it narrows by one level with every first-stage
+non-leaf PTE read. A finished walk compares at its own first-stage leaf,
+never at the combined or splintered size it fills. For example, a 2 MiB
+first-stage leaf over 4 KiB G-stage pages fills 4 KiB entries but compares
+2 MiB, and an Sv48 terapage fills a 1 GiB piece but compares 512 GiB. Narrowing
+on a non-leaf PTE read before the fence is allowed because the fence does not
+order non-leaf PTEs, and for the same reason the non-leaf cache keeps its
+entries across an address fence.
+
+The compare sits in ``vt_fe`` in P+1. For every walk w that is busy in P+1
+and not freed in that cycle, it computes
+
+    hit[w] = ``fnc_afence_vld`` and ``fnc_afence_mask``\[slot(w)] and
+    ``ptw_s1_all``\[w] and (page(w) XOR ``fnc_afence_page``) is zero in bits
+    37 down to ``LEVEL_INDEX_W`` times ``ptw_lvl_all``\[w],
+
+where page(w) and slot(w) are the front end's own walk fields, and registers
+it. Every input comes from a flop, and the logic is a level decode, a 38-bit
+XOR and mask, a 38-input zero detect, a 16-to-1 slot select and an AND, about
+ten gates, far inside the cycle. In P+2 the registered bit raises
+``fe_walk_cancel`` and sets ``fe_walk_dead``, which holds the cancel until the
+walk is freed.
+
+Walks that start in P+1 or later are not compared, and need not be. Their
+first read is on AR in P+2 at the earliest, after the fence was presented,
+so it returns the new leaf. That also holds for a start in P+1 from a
+non-leaf cache descriptor looked up before the fence, because the descriptor
+holds a non-leaf PTE. A walk started in P is in the registers in P+1 and is
+compared, which can cancel more than needed but never less.
+
+A walk without a first stage (``vsatp`` Bare under V=1) never matches.
+hfence.vvma orders only first-stage PTEs, so such a walk goes on, fills and
+answers OK. The set operation and the superpage clear still remove its
+slot's entries for the page, which is allowed, since a fence may remove
+more than it covers.
+
+Only walks of target slots are compared. A walk of a slot s that reads a
+global leaf fills the ``ctx_gmask_all`` row of s, which can hold a target
+slot t that is not s. When the fence names no ASID every slot of that row is
+a target, so s is compared too. When the fence names an ASID, the privileged
+specification leaves global mappings unordered, so the walk of s may fill
+its old global leaf for t as well, and we let it.
+
+The table follows a walk m whose region holds the fenced address and a walk
+n whose region does not, both of target slots.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 50 40
+
+   * - cycle
+     - walk m
+     - walk n
+   * - P
+     - The fence is accepted. m runs on, and a check cycle in P can narrow
+       its level (seen by the compare in P+1), finish it and answer its
+       first waiter on each port.
+     - The same.
+   * - P+1
+     - The compare reads m's level as registered at the end of P and finds
+       a match. A check cycle of m in P+1 still runs normally: it can finish
+       m with an OK result and answer its first waiters (the answer comes
+       before the acknowledge, so it may be old). A fill of m accepted by
+       ``vt_spa`` in P+1 is written, and the superpage clear in the same
+       cycle wins if the entry covers the page.
+     - The compare finds no match.
+   * - P+2
+     - ``fe_walk_cancel[m]`` is high. ``vt_fe`` does not let a miss in L3 join
+       m, turns every request waiting on m stale, and answers RETRY for m in
+       this cycle. The walker finishes a check cycle of m with the retry bit,
+       drops a held fill with ``ptw_filled`` and presents another fill from
+       P+3. ``vt_arr`` drops a write of m's fill, and ``vt_spa`` does not write
+       it.
+     - Nothing changes.
+   * - P+3 on
+     - ``fe_walk_dead[m]`` holds the cancel. m finishes at its next R beat
+       with the retry bit and fills nothing. A fill of m in either of
+       ``vt_arr``'s two operation slots is dropped at its write. The stale
+       waiters are answered RETRY, one per port and cycle.
+     - n runs on, fills and answers its waiters OK, also after the
+       acknowledge, because its leaf does not map the fenced address.
+
+The other holders of work fare as follows.
+
+- A finished walk whose fill is not yet written compares at its leaf level,
+  and if it matches, its fill is dropped wherever it is: held in the
+  walker, waiting for ``fill_rdy``, or in a ``vt_arr`` operation slot, read
+  or compared but not written. Its remaining waiters get RETRY. A fence
+  that arrives between a walk's last PTE read and its fill therefore
+  leaves the leaf unfilled.
+- A splinter fill of m in the other operation slot, for another set of the
+  same leaf, used to be dropped by the epoch advance. It is now written up
+  to P+1, and then its splinter flag retires the slot in P+2, or it writes
+  from P+2 on and is dropped by ``fe_walk_cancel``. No piece of the leaf can
+  be written after the retirement check.
+- Queued misses are not touched. They have read nothing, and a walk started
+  from the queue starts at the root.
+- A miss in L1 to L3 keeps its epoch, since an address fence advances none.
+  In L3 in P or P+1 it can join m and becomes stale with m's other waiters
+  in P+2. From P+2 on it cannot join m and starts a new walk or queues, and
+  the new walk reads after the fence. A miss in L3 in P that starts a walk
+  from a non-leaf cache descriptor is compared in P+1 at the descriptor's
+  level, and one that starts in P+1 is not compared.
+- Walk answers not yet delivered become RETRY for waiters of m and stay as
+  they are for waiters of n.
+
+An Sv48 walk under a terapage shows the extreme case. Its leaf is at level 3,
+so it compares 11 page-number bits (the 512 GiB block) even though it fills
+the 1 GiB piece that holds its page. An address fence anywhere in the same
+512 GiB cancels it, and a piece that it already wrote is splintered, so the
+slot retires in P+2.
+
+The acknowledge is decided as before by the set operation, the superpage
+clear and the retirement in P+2, so its worst case stays at 14 cycles. The
+cancel is in place from P+2, before the earliest acknowledge in P+6. Fills of
+cancelled walks still take their SRAM read and write, which the operation
+rule already counts, so the hit bound of 5 cycles is unchanged.
 
 Worst case of an address fence
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^

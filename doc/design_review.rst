@@ -1,10 +1,12 @@
 Design review
 =============
 
-The plan was reviewed twice before and during the RTL work, by reading it
-against the requirements and working concrete cases through it. Each finding
-below is a case that failed under the plan, with its fix and the test or run
-that covers it. Every test named here passes in ``make test``.
+The plan was reviewed twice before and during the RTL work, and the change to
+address fences once more before its RTL, each time by reading the plan or
+specification against the requirements and working concrete cases through
+it. Each finding below is a case that failed, with its fix and the test or
+run that covers it. Every test named in the first two reviews passes in
+``make test``.
 
 First review
 ------------
@@ -181,3 +183,100 @@ Second review
        above the larger size are compared, so the fill removes its sharers
        from every overlapping entry.
      - ``rev_super_replace``
+
+Review of address fences that spare unrelated walks
+---------------------------------------------------
+
+An address fence no longer advances the epochs of its targets. It cancels
+only the walks whose first-stage leaf can map the fenced address, judged at
+the level each walk has reached. The specification of that change was
+reviewed before its RTL. The Murphi runs named below pass or fail as listed
+in the protocol models page. The tests named below are top-level tests
+still to be written from the specification, and none of them has run yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 28 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 20
+     - Sv48, V=0, a global 512 GiB leaf shared by contexts A and B. A's walk
+       read the old leaf before the fence. The fence (no ASID) is accepted in
+       P, and B's first request takes a FREE slot in P. In P+1 ``vt_spa``
+       writes A's global fill with B's new slot in its sharers. If the piece
+       covers the fenced page and the clear removes only the mask bits of
+       P, B keeps the old translation after the acknowledge.
+     - high
+     - In the clear cycle ``vt_spa`` does not write a fill that covers the
+       cleared page. The splinter retirement in P+2 takes ``ctx_fmatch`` of
+       P+2, so a piece elsewhere that set B's flag retires B's slot too.
+     - ``afence_global_new_slot`` (default build, Sv48 and Sv39 variants)
+   * - 21
+     - A splinter fill written in P+2 of an address fence that spared its
+       walk sets the flag too late for that fence. The interface said the
+       context stopped holding a split page after that fence, so a RETRY
+       from the next address fence looked forbidden.
+     - medium
+     - A context holds a split page until a fence without an address or an
+       hfence.gvma retires it. An address fence no longer ends it.
+     - ``afence_split_twice``
+   * - 22
+     - The interface did not say when a split answer counts. A walk
+       answered in P+1 whose piece is written in P+1 retires the slot in
+       P+2, and a model that judged the split state at P flagged the RETRY.
+     - medium
+     - Walk-lane answers up to P+2 count for a fence accepted in P.
+     - ``afence_split_window``
+   * - 23
+     - The lifetime of the splinter flag was not specified. A flag kept
+       across a reuse of the slot, or set by a G-stage piece of a context
+       without a first stage, would retire a context that never held a
+       split page.
+     - medium
+     - A splinter fill is one smaller than its walk's first-stage leaf. The
+       flag is cleared when the slot is allocated and when it leaves
+       SWEEPING, with the clear winning, and the retirement samples LIVE
+       and the flags in P+2. The slot-table checker asserts both.
+     - ``afence_flag_reuse``, ``afence_gonly`` and the slot-table checker
+   * - 24
+     - A finished walk matched in P+1 and was freed in P+2, when its dead bit
+       was set. Without a rule for that cycle the bit could cancel the next
+       walk on the same index.
+     - medium
+     - A start clears ``fe_walk_dead`` with priority over a set, and
+       ``fe_walk_cancel`` is gated by the busy bit. The front-end checker
+       asserts that a walk is never cancelled in its start cycle.
+     - ``afence_free_race`` and the front-end checker
+   * - 25
+     - The interface said that requests outside the region are answered
+       from their walks and that queued misses keep running, which is false
+       for a context that holds a split page and is retired.
+     - medium
+     - Both statements now except a context that may hold a split page.
+     - ``afence_split_twice``
+   * - 26
+     - The level of a non-leaf cache descriptor could be read as the level
+       of the cached PTE. A walk started at level 0 under a cached level-1
+       table would then miss a fence in its 2 MiB block and fill the old
+       leaf after the clear.
+     - medium
+     - The descriptor level is the level of the first first-stage PTE the
+       walk reads, with an example, and the level shown is never below the
+       level of the next read.
+     - ``afence_nlc_start`` and the Murphi run ``protocol_pages``
+   * - 27
+     - The split rule spoke of a global leaf, while a mapping is global when
+       any PTE on its path has G set, as the design's global fill assumes.
+     - low
+     - The rule says global mapping, with G on the leaf or a table above it.
+     - ``afence_global_new_slot``
+
+The review found no fault in the bounds. The acknowledge keeps its worst case
+of 14 cycles, the cancel acts from P+2, before the earliest acknowledge in
+P+6, and the hit bound of 5 cycles is unchanged. The terapage, a fence between
+a walk's last PTE read and its fill, a merge onto a walk in P+2, back-to-back
+fences and the ``HYP=0`` and ``DEDUP=0`` builds showed no further fault.

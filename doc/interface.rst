@@ -507,9 +507,10 @@ other than RETRY that it gets for a page whose first-stage leaf is larger than
 the translation's size (a 2 MiB or 1 GiB first-stage page over smaller G-stage
 pages, or any 512 GiB first-stage page). The same holds from such an answer
 to another context of its V and VMID that has a first stage, when the
-first-stage leaf is global. It stops holding one once a fence retires it: a
-fence without an address or an hfence.gvma that covers it, or an address
-fence that covers it while it may hold a split page.
+first-stage mapping is global (G set on the leaf or on a table above it).
+For a fence accepted in P, answers up to P+2 count. The context stops holding
+a split page once a fence without an address or an hfence.gvma retires it.
+A context without a first stage never holds one.
 
 Independently of fences, the slot table retires a LIVE slot when a new
 context finds no slot, or ahead of time while fewer than two slots are not
@@ -522,7 +523,8 @@ fence cancels only the walks whose first-stage leaf can still map the fenced
 address, judged at the level each walk has reached, and answers RETRY only to
 the requests that wait on those walks. A walk that has read its first-stage
 root PTE, or that started from a cached table, is usually spared. Queued
-misses and requests still in the lookup pipeline keep running. The table is
+misses and requests still in the lookup pipeline keep running, unless their
+context may hold a split page and loses its slot. The table is
 still what a testbench must accept, because the level a walk has reached
 when the fence arrives is not visible at the ports.
 
@@ -564,8 +566,8 @@ are those in which requests meet on one resource, with their outcome.
    * - an address fence and requests of a covered context that wait for
        walks of other pages
      - A request whose page is outside the fence's region is answered from
-       its walk. One inside the region may get RETRY (see `RETRY after a
-       fence`_).
+       its walk, unless its context may hold a split page. One inside the
+       region may get RETRY (see `RETRY after a fence`_).
    * - more than 16 contexts in use
      - The least recently used context loses its slot. Its cached entries are
        dropped and its waiting requests get RETRY.

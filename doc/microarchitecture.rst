@@ -309,7 +309,8 @@ Superpage array
 
 The superpage array compares and writes a fill in one cycle, so
 ``spa_fill_done`` comes in the cycle ``spa_fill_rdy`` is high. A fill whose
-walk has ``fe_walk_cancel`` high in that cycle is taken and not written. Its victim is an
+walk has ``fe_walk_cancel`` high in that cycle is taken and not written, and
+so is a fill that covers the page of a superpage clear in the same cycle. Its victim is an
 entry that is empty or that the fill empties, else a rotating pointer that
 advances only when it is used. If two entries hit (only possible in a state the
 checker flags), the lower index wins.
@@ -438,10 +439,28 @@ is covered:
   so the fill is not written.
 
 The splintered targets are retired in P+2 and not in P+1, because a splinter
-fill written in P+1 sets its flag only in P+2 and we must see that flag. That
+fill written in P+1 sets its flag only in P+2 and we must see that flag. The
+retirement takes ``ctx_fmatch``, the LIVE states and the splinter flags of
+P+2, not the mask of P, because a global superpage fill in P+1 can add a slot
+that was allocated in P (LIVE from P+1) and set its flag too. That
 retirement is a real one, with an epoch advance and ``ctx_kill`` in P+3, and
 it drops every walk, queued miss and answer of the slot as for a fence
 without an address.
+
+The same slot is the reason why, in P+1, ``vt_spa`` does not write at all a
+fill that covers the cleared page. Clearing only the mask bits of P from it
+would leave the new slot's bit in an entry that holds the old leaf. Main-array
+fills cannot meet this case, because a fill takes its ``ctx_gmask_all`` row
+when it is accepted, before P, and no fill is accepted from P until the set
+operation has written.
+
+A splinter fill is a written fill whose size is smaller than its walk's
+first-stage leaf, so a walk without a first stage never makes one. It sets the
+flags of the slots it added (``arr_splinter_set``, ``spa_splinter_set``), which
+are visible from the next cycle. A slot's flag is cleared when the slot is
+allocated and when it leaves SWEEPING, and the clear wins over a set in the
+same cycle, so a slot that goes LIVE for a new key, or for its reservation,
+starts with a clear flag.
 
 The set operation is offered in the accept cycle, with the page taken from
 ``fence_addr`` and the mask from ``ctx_fmatch``. Until the fence is taken,
@@ -495,11 +514,23 @@ and not freed in that cycle, it computes
     37 down to ``LEVEL_INDEX_W`` times ``ptw_lvl_all``\[w],
 
 where page(w) and slot(w) are the front end's own walk fields, and registers
-it. Every input comes from a flop, and the logic is a level decode, a 38-bit
+it (``fe_afence_hit``). Every input comes from a flop, and the logic is a level decode, a 38-bit
 XOR and mask, a 38-input zero detect, a 16-to-1 slot select and an AND, about
 ten gates, far inside the cycle. In P+2 the registered bit raises
 ``fe_walk_cancel`` and sets ``fe_walk_dead``, which holds the cancel until the
-walk is freed.
+walk is freed. ``fe_walk_dead`` is set by that bit or by a kill even in the
+cycle the walk is freed, and only a start clears it, with priority over a
+set. A dead bit left on a free walk does nothing, because ``fe_walk_cancel``
+is gated by the busy bit, which is low in the start cycle.
+
+The level of a start from the non-leaf cache is the level of the first
+first-stage PTE that the walk reads, which is the level of the cached table.
+For example, under Sv39 a cached level-1 table for VA 0x4000_0000 lets a walk
+for VA 0x4000_1000 start by reading the level-1 PTE, so its level is 1 and
+its region is the 2 MiB block at 0x4000_0000. That PTE can be a 2 MiB leaf
+that maps a fence at 0x4010_0000, which the compare then catches. The level
+shown on ``ptw_lvl_all`` is never below the level of the next first-stage PTE
+that the walk will read.
 
 Walks that start in P+1 or later are not compared, and need not be. Their
 first read is on AR in P+2 at the earliest, after the fence was presented,

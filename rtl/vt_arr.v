@@ -36,6 +36,7 @@ module vt_arr (
     ptw_fill_epoch,
     ptw_fill_glob,
     ptw_fill_splinter,
+    fe_walk_cancel,
     arr_fill_rdy,
     arr_fill_done,
     arr_fill_done_walk,
@@ -92,6 +93,7 @@ module vt_arr (
   input [EPOCH_W-1:0] ptw_fill_epoch;
   input ptw_fill_glob;
   input ptw_fill_splinter;
+  input [WALKS-1:0] fe_walk_cancel;
   output arr_fill_rdy;
   output arr_fill_done;
   output [WALK_W-1:0] arr_fill_done_walk;
@@ -716,5 +718,9 @@ module vt_arr (
       end
     end
   endfunction
+
+  /* verilator lint_off UNUSEDSIGNAL */  // fills of cancelled walks are not dropped yet
+  wire cancel_unused = |fe_walk_cancel;
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -20,7 +20,6 @@ module vt_ctx (
     ctx_fmatch,
     fnc_retire_vld,
     fnc_retire_mask,
-    fnc_retire_keep,
     fnc_sweep_start,
     fnc_sweep_end,
     fill_splinter_set,
@@ -55,7 +54,6 @@ module vt_ctx (
   output [SLOTS-1:0] ctx_fmatch;
   input fnc_retire_vld;
   input [SLOTS-1:0] fnc_retire_mask;
-  input fnc_retire_keep;
 
   // sweep passes
   input fnc_sweep_start;
@@ -136,11 +134,8 @@ module vt_ctx (
     end
   endgenerate
 
-  // Fence targets. With fnc_retire_keep a LIVE target only advances its
-  // epoch and is killed, which is how an address fence leaves it usable.
-  wire [SLOTS-1:0] ctx_fence_hit = {SLOTS{fnc_retire_vld}} & fnc_retire_mask & ctx_live;
-  wire [SLOTS-1:0] ctx_fence_live = ctx_fence_hit & {SLOTS{~fnc_retire_keep}};
-  wire [SLOTS-1:0] ctx_fence_keep = ctx_fence_hit & {SLOTS{fnc_retire_keep}};
+  // fence targets
+  wire [SLOTS-1:0] ctx_fence_live = {SLOTS{fnc_retire_vld}} & fnc_retire_mask & ctx_live;
   wire [SLOTS-1:0] ctx_fence_rsv = {SLOTS{fnc_retire_vld}} & fnc_retire_mask & ctx_rsv_q;
 
   // candidates from registered state
@@ -297,7 +292,7 @@ module vt_ctx (
 
   // slot changes
   wire [SLOTS-1:0] ctx_retire = ctx_fence_live | ctx_evict_slot | ctx_ahead_slot;
-  wire [SLOTS-1:0] ctx_advance = ctx_retire | ctx_fence_rsv | ctx_fence_keep;
+  wire [SLOTS-1:0] ctx_advance = ctx_retire | ctx_fence_rsv;
   wire [SLOTS-1:0] ctx_take_key = ctx_alloc_slot | ctx_reserve_slot | ctx_evict_slot;
   wire [SLOTS-1:0] ctx_rsv_set = ctx_reserve_slot | ctx_evict_slot;
   wire [SLOTS-1:0] ctx_sweep_exit = {SLOTS{fnc_sweep_end}} & ctx_sweeping;

@@ -48,6 +48,10 @@ localparam VMID_W = 14;
 localparam MODE_W = 2;
 localparam EPOCH_W = 4;
 
+// page-table levels, each indexed by LEVEL_INDEX_W page-number bits
+localparam LEVEL_W = 2;
+localparam LEVEL_INDEX_W = 9;
+
 // translation modes, compressed from the 4-bit MODE fields of satp,
 // vsatp and hgatp (0 Bare, 8 Sv39 or Sv39x4, 9 Sv48 or Sv48x4)
 localparam [MODE_W-1:0] MODE_BARE = 2'd0;

@@ -81,6 +81,12 @@ module vt_fe (
     ptw_filled,
     fe_wfree_vld,
     fe_wfree_walk,
+    fnc_afence_vld,
+    fnc_afence_page,
+    fnc_afence_mask,
+    ptw_lvl_all,
+    ptw_s1_all,
+    fe_walk_cancel,
     fe_ans_vld,
     fe_ans_id,
     fe_ans_attr,
@@ -183,6 +189,14 @@ module vt_fe (
   input [WALKS-1:0] ptw_filled;
   output fe_wfree_vld;
   output [WALK_W-1:0] fe_wfree_walk;
+
+  // address-fence walk compare
+  input fnc_afence_vld;
+  input [PAGE_W-1:0] fnc_afence_page;
+  input [SLOTS-1:0] fnc_afence_mask;
+  input [LEVEL_W*WALKS-1:0] ptw_lvl_all;
+  input [WALKS-1:0] ptw_s1_all;
+  output [WALKS-1:0] fe_walk_cancel;
 
   // walk-lane answers
   output [PORTS-1:0] fe_ans_vld;
@@ -873,6 +887,13 @@ module vt_fe (
       end
     end
   endgenerate
+
+  assign fe_walk_cancel = {WALKS{1'b0}};
+
+  /* verilator lint_off UNUSEDSIGNAL */  // the walk compare is not built yet
+  wire fe_afence_unused = fnc_afence_vld ^ (|fnc_afence_page) ^ (|fnc_afence_mask) ^
+      (|ptw_lvl_all) ^ (|ptw_s1_all);
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin : p_walk_data
     integer w;

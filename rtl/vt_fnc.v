@@ -27,7 +27,6 @@ module vt_fnc (
     ctx_fmatch,
     fnc_retire_vld,
     fnc_retire_mask,
-    fnc_retire_keep,
     ctx_state_all,
     ctx_splinter,
     fnc_sweep_start,
@@ -45,6 +44,9 @@ module vt_fnc (
     fnc_spc_vld,
     fnc_spc_page,
     fnc_spc_mask,
+    fnc_afence_vld,
+    fnc_afence_page,
+    fnc_afence_mask,
     fnc_gfl_vld,
     fnc_gfl_all,
     fnc_gfl_vmid,
@@ -80,7 +82,6 @@ module vt_fnc (
   input [SLOTS-1:0] ctx_fmatch;
   output fnc_retire_vld;
   output [SLOTS-1:0] fnc_retire_mask;
-  output fnc_retire_keep;
   input [2*SLOTS-1:0] ctx_state_all;
   input [SLOTS-1:0] ctx_splinter;
   output fnc_sweep_start;
@@ -100,6 +101,11 @@ module vt_fnc (
   output fnc_spc_vld;
   output [PAGE_W-1:0] fnc_spc_page;
   output [SLOTS-1:0] fnc_spc_mask;
+
+  // walk compare of an address fence
+  output fnc_afence_vld;
+  output [PAGE_W-1:0] fnc_afence_page;
+  output [SLOTS-1:0] fnc_afence_mask;
 
   // G-stage TLB flush
   output fnc_gfl_vld;
@@ -240,12 +246,11 @@ module vt_fnc (
   assign fnc_fq_vmid_vld = fnc_busy_q ? fnc_vmid_vld_q : fence_vmid_valid;
   assign fnc_fq_vmid = fnc_busy_q ? fnc_vmid_q : fence_vmid;
 
-  // Every target advances its epoch in the cycle after the accept. An exact
-  // fence keeps its targets LIVE there and retires the splintered ones a
-  // cycle later, so that a splinter fill written in the first cycle is seen.
+  // Every target is retired in the cycle after the accept. An exact fence
+  // retires the splintered ones again a cycle later, so that a splinter fill
+  // written in the first cycle is seen.
   assign fnc_retire_vld = fnc_step1_q || fnc_step2_q;
   assign fnc_retire_mask = fnc_step1_q ? ctx_fmatch : (ctx_fmatch & ctx_splinter & fnc_live);
-  assign fnc_retire_keep = fnc_step1_q && fnc_exact_q;
 
   // The set operation is offered in the accept cycle, with a target mask taken
   // from the port fields, because one cycle later its worst case would miss
@@ -258,6 +263,9 @@ module vt_fnc (
   assign fnc_spc_vld = fnc_step1_q && fnc_exact_q;
   assign fnc_spc_page = fnc_page_q;
   assign fnc_spc_mask = fnc_tmask_q;
+  assign fnc_afence_vld = 1'b0;
+  assign fnc_afence_page = fnc_page_q;
+  assign fnc_afence_mask = fnc_tmask_q;
   assign fnc_gfl_vld = fnc_step1_q && fnc_gvma_q;
   assign fnc_gfl_all = !fnc_vmid_vld_q;
   assign fnc_gfl_vmid = fnc_vmid_q;

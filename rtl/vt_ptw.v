@@ -36,6 +36,9 @@ module vt_ptw (
     ptw_filled,
     fe_wfree_vld,
     fe_wfree_walk,
+    ptw_lvl_all,
+    ptw_s1_all,
+    fe_walk_cancel,
     ptw_fill_vld,
     fill_rdy,
     ptw_fill_walk,
@@ -97,6 +100,11 @@ module vt_ptw (
   output [WALKS-1:0] ptw_filled;
   input fe_wfree_vld;
   input [WALK_W-1:0] fe_wfree_walk;
+
+  // address-fence walk compare and cancel
+  output [LEVEL_W*WALKS-1:0] ptw_lvl_all;
+  output [WALKS-1:0] ptw_s1_all;
+  input [WALKS-1:0] fe_walk_cancel;
 
   // fill
   output ptw_fill_vld;
@@ -946,6 +954,16 @@ module vt_ptw (
       assign ptw_res_all[slice*RS_W+:RS_W] = wk_res[slice];
     end
   endgenerate
+
+  // Every walk shows the widest first-stage level, so an address fence
+  // compares each walk of its targets at 512 GiB and cancels every walk that
+  // the precise level could catch.
+  assign ptw_lvl_all = {WALKS{LVL_TOP48}};
+  assign ptw_s1_all  = {WALKS{1'b1}};
+
+  /* verilator lint_off UNUSEDSIGNAL */  // a cancelled walk is left to run, and the arrays drop its fill
+  wire unused_cancel = |fe_walk_cancel;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   /* verilator lint_off UNUSEDSIGNAL */  // a result stays until the walk next finishes, so a free needs no action
   wire unused_free = fe_wfree_vld ^ (|fe_wfree_walk);

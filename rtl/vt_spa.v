@@ -31,6 +31,7 @@ module vt_spa (
     ptw_fill_epoch,
     ptw_fill_glob,
     ptw_fill_splinter,
+    fe_walk_cancel,
     spa_fill_rdy,
     spa_fill_done,
     spa_fill_done_walk,
@@ -77,6 +78,7 @@ module vt_spa (
   input [EPOCH_W-1:0] ptw_fill_epoch;
   input ptw_fill_glob;
   input ptw_fill_splinter;
+  input [WALKS-1:0] fe_walk_cancel;
   output spa_fill_rdy;
   output spa_fill_done;
   output [WALK_W-1:0] spa_fill_done_walk;
@@ -376,5 +378,9 @@ module vt_spa (
           (entry_tc[TC_ASID_LSB+:ASID_W] == tc[TC_ASID_LSB+:ASID_W] || entry_glob || glob);
     end
   endfunction
+
+  /* verilator lint_off UNUSEDSIGNAL */  // fills of cancelled walks are not dropped yet
+  wire cancel_unused = |fe_walk_cancel;
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -284,6 +284,7 @@ module vt_tlb (
   wire [PORTS-1:0] fe_ans_retry;
   wire [PORTS-1:0] fe_ans_fin;
   wire fe_ev_walk;
+  wire [WALKS-1:0] fe_walk_cancel;
   wire [2-1:0] ctx_lst_l0;
   wire [SLOT_W-1:0] ctx_slot_l0;
   wire [EPOCH_W-1:0] ctx_epoch_l0;
@@ -355,7 +356,6 @@ module vt_tlb (
   wire [VMID_W-1:0] fnc_fq_vmid;
   wire fnc_retire_vld;
   wire [SLOTS-1:0] fnc_retire_mask;
-  wire fnc_retire_keep;
   wire fnc_sweep_start;
   wire fnc_sweep_end;
   wire fnc_fop_vld;
@@ -367,6 +367,11 @@ module vt_tlb (
   wire fnc_spc_vld;
   wire [PAGE_W-1:0] fnc_spc_page;
   wire [SLOTS-1:0] fnc_spc_mask;
+  wire fnc_afence_vld;
+  wire [PAGE_W-1:0] fnc_afence_page;
+  wire [SLOTS-1:0] fnc_afence_mask;
+  wire [LEVEL_W*WALKS-1:0] ptw_lvl_all;
+  wire [WALKS-1:0] ptw_s1_all;
   wire fnc_gfl_vld;
   wire fnc_gfl_all;
   wire [VMID_W-1:0] fnc_gfl_vmid;
@@ -481,6 +486,12 @@ module vt_tlb (
       .ptw_filled(ptw_filled),
       .fe_wfree_vld(fe_wfree_vld),
       .fe_wfree_walk(fe_wfree_walk),
+      .fnc_afence_vld(fnc_afence_vld),
+      .fnc_afence_page(fnc_afence_page),
+      .fnc_afence_mask(fnc_afence_mask),
+      .ptw_lvl_all(ptw_lvl_all),
+      .ptw_s1_all(ptw_s1_all),
+      .fe_walk_cancel(fe_walk_cancel),
       .fe_ans_vld(fe_ans_vld),
       .fe_ans_id(fe_ans_id),
       .fe_ans_attr(fe_ans_attr),
@@ -517,7 +528,6 @@ module vt_tlb (
       .ctx_fmatch(ctx_fmatch),
       .fnc_retire_vld(fnc_retire_vld),
       .fnc_retire_mask(fnc_retire_mask),
-      .fnc_retire_keep(fnc_retire_keep),
       .fnc_sweep_start(fnc_sweep_start),
       .fnc_sweep_end(fnc_sweep_end),
       .fill_splinter_set(fill_splinter_set),
@@ -569,6 +579,7 @@ module vt_tlb (
       .ptw_fill_epoch(ptw_fill_epoch),
       .ptw_fill_glob(ptw_fill_glob),
       .ptw_fill_splinter(ptw_fill_splinter),
+      .fe_walk_cancel(fe_walk_cancel),
       .arr_fill_rdy(arr_fill_rdy),
       .arr_fill_done(arr_fill_done),
       .arr_fill_done_walk(arr_fill_done_walk),
@@ -623,6 +634,7 @@ module vt_tlb (
       .ptw_fill_epoch(ptw_fill_epoch),
       .ptw_fill_glob(ptw_fill_glob),
       .ptw_fill_splinter(ptw_fill_splinter),
+      .fe_walk_cancel(fe_walk_cancel),
       .spa_fill_rdy(spa_fill_rdy),
       .spa_fill_done(spa_fill_done),
       .spa_fill_done_walk(spa_fill_done_walk),
@@ -675,6 +687,9 @@ module vt_tlb (
       .ptw_filled(ptw_filled),
       .fe_wfree_vld(fe_wfree_vld),
       .fe_wfree_walk(fe_wfree_walk),
+      .ptw_lvl_all(ptw_lvl_all),
+      .ptw_s1_all(ptw_s1_all),
+      .fe_walk_cancel(fe_walk_cancel),
       .ptw_fill_vld(ptw_fill_vld),
       .fill_rdy(fill_rdy),
       .ptw_fill_walk(ptw_fill_walk),
@@ -851,7 +866,6 @@ module vt_tlb (
       .ctx_fmatch(ctx_fmatch),
       .fnc_retire_vld(fnc_retire_vld),
       .fnc_retire_mask(fnc_retire_mask),
-      .fnc_retire_keep(fnc_retire_keep),
       .ctx_state_all(ctx_state_all),
       .ctx_splinter(ctx_splinter),
       .fnc_sweep_start(fnc_sweep_start),
@@ -869,6 +883,9 @@ module vt_tlb (
       .fnc_spc_vld(fnc_spc_vld),
       .fnc_spc_page(fnc_spc_page),
       .fnc_spc_mask(fnc_spc_mask),
+      .fnc_afence_vld(fnc_afence_vld),
+      .fnc_afence_page(fnc_afence_page),
+      .fnc_afence_mask(fnc_afence_mask),
       .fnc_gfl_vld(fnc_gfl_vld),
       .fnc_gfl_all(fnc_gfl_all),
       .fnc_gfl_vmid(fnc_gfl_vmid),

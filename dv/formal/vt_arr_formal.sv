@@ -132,6 +132,7 @@ module vt_arr_formal (
       .ptw_fill_epoch(ptw_fill_epoch),
       .ptw_fill_glob(ptw_fill_glob),
       .ptw_fill_splinter(ptw_fill_splinter),
+      .fe_walk_cancel({WALKS{1'b0}}),
       .arr_fill_rdy(arr_fill_rdy),
       .arr_fill_done(arr_fill_done),
       .arr_fill_done_walk(arr_fill_done_walk),

@@ -12,7 +12,6 @@ module vt_ctx_formal (
     fnc_fq_vmid,
     fnc_retire_vld,
     fnc_retire_mask,
-    fnc_retire_keep,
     fnc_sweep_start,
     fnc_sweep_end,
     fill_splinter_set
@@ -31,7 +30,6 @@ module vt_ctx_formal (
   input [VMID_W-1:0] fnc_fq_vmid;
   input fnc_retire_vld;
   input [SLOTS-1:0] fnc_retire_mask;
-  input fnc_retire_keep;
   input fnc_sweep_start;
   input fnc_sweep_end;
   input [SLOTS-1:0] fill_splinter_set;
@@ -75,7 +73,6 @@ module vt_ctx_formal (
       .ctx_fmatch(ctx_fmatch),
       .fnc_retire_vld(fnc_retire_vld),
       .fnc_retire_mask(fnc_retire_mask),
-      .fnc_retire_keep(fnc_retire_keep),
       .fnc_sweep_start(fnc_sweep_start),
       .fnc_sweep_end(fnc_sweep_end),
       .fill_splinter_set(fill_splinter_set),

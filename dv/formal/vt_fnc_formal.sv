@@ -81,7 +81,6 @@ module vt_fnc_formal (
   wire [VMID_W-1:0] fnc_fq_vmid;
   wire fnc_retire_vld;
   wire [SLOTS-1:0] fnc_retire_mask;
-  wire fnc_retire_keep;
   wire fnc_sweep_start;
   wire fnc_sweep_end;
   wire fnc_fop_vld;
@@ -204,7 +203,6 @@ module vt_fnc_formal (
       .ctx_fmatch(ctx_fmatch),
       .fnc_retire_vld(fnc_retire_vld),
       .fnc_retire_mask(fnc_retire_mask),
-      .fnc_retire_keep(fnc_retire_keep),
       .ctx_state_all(ctx_state_all),
       .ctx_splinter(ctx_splinter),
       .fnc_sweep_start(fnc_sweep_start),

@@ -16,7 +16,6 @@ module vt_ctx_chk (
     ctx_fmatch,
     fnc_retire_vld,
     fnc_retire_mask,
-    fnc_retire_keep,
     fnc_sweep_start,
     fnc_sweep_end,
     fill_splinter_set,
@@ -48,7 +47,6 @@ module vt_ctx_chk (
   input [SLOTS-1:0] ctx_fmatch;
   input fnc_retire_vld;
   input [SLOTS-1:0] fnc_retire_mask;
-  input fnc_retire_keep;
   input fnc_sweep_start;
   input fnc_sweep_end;
   input [SLOTS-1:0] fill_splinter_set;
@@ -231,19 +229,14 @@ module vt_ctx_chk (
         end
       end
 
-      // every fence target advances its epoch, and a kept target stays LIVE
+      // every fence target advances its epoch
       a_target_advance :
       assert property (@(posedge clk) disable iff (!rst_n)
           fnc_retire_vld && fnc_retire_mask[s] && (live[s] || ctx_rsv[s]) |=> ctx_kill[s]);
 
-      a_keep_live :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          fnc_retire_vld && fnc_retire_keep && fnc_retire_mask[s] && live[s] &&
-          !ctx_evict_slot[s] && !ctx_ahead_slot[s] |=> live[s]);
-
       a_retire_live :
       assert property (@(posedge clk) disable iff (!rst_n)
-          fnc_retire_vld && !fnc_retire_keep && fnc_retire_mask[s] && live[s] |=> retired[s]);
+          fnc_retire_vld && fnc_retire_mask[s] && live[s] |=> retired[s]);
 
       a_advance_cause :
       assert property (@(posedge clk) disable iff (!rst_n) prev_vld && ctx_kill[s] |-> $past(

@@ -22,7 +22,6 @@ module vt_fnc_chk (
     ctx_fmatch,
     fnc_retire_vld,
     fnc_retire_mask,
-    fnc_retire_keep,
     ctx_state_all,
     ctx_splinter,
     fnc_sweep_start,
@@ -72,7 +71,6 @@ module vt_fnc_chk (
   input [SLOTS-1:0] ctx_fmatch;
   input fnc_retire_vld;
   input [SLOTS-1:0] fnc_retire_mask;
-  input fnc_retire_keep;
   input [2*SLOTS-1:0] ctx_state_all;
   input [SLOTS-1:0] ctx_splinter;
   input fnc_sweep_start;
@@ -236,19 +234,16 @@ module vt_fnc_chk (
   // every target advances its epoch in the cycle after the accept
   a_retire_after_accept :
   assert property (@(posedge clk) disable iff (!rst_n)
-      step1 |-> fnc_retire_vld && fnc_retire_mask == ctx_fmatch && fnc_retire_keep == exact);
+      step1 |-> fnc_retire_vld && fnc_retire_mask == ctx_fmatch);
 
   a_retire_steps :
   assert property (@(posedge clk) disable iff (!rst_n)
       fnc_retire_vld |-> step1 || (step2 && exact));
 
-  a_keep_first_step :
-  assert property (@(posedge clk) disable iff (!rst_n) fnc_retire_keep |-> step1 && exact);
-
   // an address fence retires splintered targets only
   a_exact_retires_splinters :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fnc_retire_vld && !fnc_retire_keep && exact |->
+      fnc_retire_vld && step2 && exact |->
       (fnc_retire_mask & ~(ctx_splinter & live)) == {SLOTS{1'b0}});
 
   a_exact_splinters_all :
@@ -286,7 +281,7 @@ module vt_fnc_chk (
 
   a_gfl_with_retire :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fnc_gfl_vld |-> fnc_retire_vld && !fnc_retire_keep && step1 && gvma);
+      fnc_gfl_vld |-> fnc_retire_vld && step1 && gvma);
 
   a_gfl_for_gvma :
   assert property (@(posedge clk) disable iff (!rst_n) step1 && gvma |-> fnc_gfl_vld);
@@ -311,7 +306,7 @@ module vt_fnc_chk (
       a_ack_in_time_imm : assert (!busy || busy_age <= ACK_LIMIT);
       a_fop_one_imm : assert (!fence_ack || fop_takes == {1'b0, exact});
       a_exact_keeps_imm :
-      assert (!(fnc_retire_vld && !fnc_retire_keep && exact) ||
+      assert (!(fnc_retire_vld && step2 && exact) ||
               (fnc_retire_mask & ~(ctx_splinter & live)) == {SLOTS{1'b0}});
     end
   end

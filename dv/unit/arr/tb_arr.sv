@@ -98,6 +98,7 @@ module tb_arr;
       .ptw_fill_epoch(ptw_fill_epoch),
       .ptw_fill_glob(ptw_fill_glob),
       .ptw_fill_splinter(ptw_fill_splinter),
+      .fe_walk_cancel('0),
       .arr_fill_rdy(arr_fill_rdy),
       .arr_fill_done(arr_fill_done),
       .arr_fill_done_walk(arr_fill_done_walk),

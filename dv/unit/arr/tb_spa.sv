@@ -75,6 +75,7 @@ module tb_spa;
       .ptw_fill_epoch(ptw_fill_epoch),
       .ptw_fill_glob(ptw_fill_glob),
       .ptw_fill_splinter(ptw_fill_splinter),
+      .fe_walk_cancel('0),
       .spa_fill_rdy(spa_fill_rdy),
       .spa_fill_done(spa_fill_done),
       .spa_fill_done_walk(spa_fill_done_walk),

@@ -6,8 +6,8 @@ fills and sweeps) are model-checked in two small Murphi models. The message mode
 walks, fills, fences and sweeps as they pass between the units, one message at
 a time. The pipeline model (``dv/murphi/pipeline.m``) follows the main array
 cycle by cycle, with its lookup stages, its operation engine and the SRAM rule.
-Both run under Rumur with ``make model``, outside CI, and each finishes in
-under a minute.
+Both run under Rumur with ``make model``, outside CI, and each run finishes
+in under three minutes.
 
 Each model has a few boolean constants, one per design rule that a review case
 or a counterexample depends on. The checked-in values are the design.
@@ -37,6 +37,11 @@ one unit step:
 - A fence retires its targets (LIVE slots, and reserved slots whose new key
   matches), flushes the G-stage TLB for hfence.gvma and is acknowledged once
   every lookup accepted up to the retirement has left L3.
+- An address fence (hfence.vvma with an address and an ASID) removes its page
+  from the array for its LIVE targets, cancels the walks of those targets
+  whose region holds the page, answering their waiters RETRY, and retires the
+  targets that hold pieces of a larger leaf. It advances no epoch and leaves
+  the non-leaf cache and reserved slots alone.
 - The slot table retires a LIVE slot ahead of time.
 - A sweep pass starts (RETIRED slots become SWEEPING) and ends (they become
   FREE, or LIVE for their reserved key).
@@ -51,10 +56,20 @@ absolute epochs with far fewer states. A translation is a pair of bits (first
 stage, G stage). Contexts 0 and 1 start with identical page tables, so they
 share entries, until the core changes one of them.
 
+The first-stage tables have two levels. Context 0 maps every page with one
+level-1 leaf, which the array keeps in 4 KiB pieces, so its fills are
+splinter fills. Context 1 has a level-1 table with one leaf per page. A walk
+from the root reads the level-1 entry and, for context 1, then the leaf, and
+a walk from the non-leaf cache reads the leaf only. The walk's level is
+therefore 1 until it has read context 1's table and stays 1 for context 0,
+and the region of level 1 holds every page. A change of context 0's leaf
+changes every page, and an address fence for any page covers it.
+
 The model has 2 slots, 2 contexts of one VMID, 1 page, 2 requests, 1 walk, 2
 ways and 4 epoch values, and the core makes one page-table change per run. A
 second configuration has 1 slot, so that a new context can find every slot
-reserved by the other one.
+reserved by the other one. A third has 2 pages, 1 request and no G stage, so
+that a walk can be spared by a fence of the other page.
 
 Pipeline model
 --------------
@@ -77,6 +92,12 @@ holds:
 - The slot table with ``ctx_kill`` one cycle after a retirement, the sweeper,
   and the fence engine (accept, retire in the next cycle, acknowledge once the
   lookups accepted up to the retirement cycle have left L3).
+
+The fence after a page-table change is either a retiring fence or an address
+fence. An address fence offers its set operation at once, compares the walk
+and the fill operation that exist in the next cycle, and from the cycle after
+that the walk is cancelled and the fill is dropped at its write. A fill
+presented in that cycle can still be accepted and is dropped at its write.
 
 The model has 1 set with 2 ways and tree-PLRU, 1 page, 2 contexts, 2 slots, 1
 walk and 4 epoch values, and the core makes one page-table change per run.
@@ -131,8 +152,9 @@ eventually gets a translation.
 Results
 -------
 
-These are the figures of one ``make model`` run on an 8-core host. The time is
-the checker's own, without the C compile.
+These are the figures of one ``make model`` run on an 8-core host that was
+running other simulations at the same time. The time is the checker's own,
+without the C compile.
 
 .. list-table::
    :header-rows: 1
@@ -144,20 +166,26 @@ the checker's own, without the C compile.
      - seconds
    * - ``protocol``
      - message model as designed
-     - 2,107,184
-     - 43
+     - 2,623,526
+     - 120
    * - ``protocol_one_slot``
      - message model, 1 slot
-     - 81,186
+     - 79,519
      - 2
+   * - ``protocol_pages``
+     - message model, 2 pages, 1 request, no G stage
+     - 2,998,572
+     - 104
    * - ``pipeline``
      - pipeline model as designed
-     - 859,371
-     - 5
+     - 1,736,027
+     - 84
 
-Every property holds in the three runs. In the pipeline model no hit is
+Every property holds in the four runs. In the pipeline model no hit is
 answered later than 5 cycles after presentation, and no fence is acknowledged
-later than 5 cycles after presentation. With a limit of 4, each check fails.
+later than 16 cycles after presentation. The longest of the other runs,
+``case3_queue_keeps_desc``, took 283 seconds in that run, close to the
+five-minute limit, because it shared the host.
 
 Review cases
 ------------
@@ -246,14 +274,29 @@ lookup of the other port delay a request to 6 cycles. With the acknowledge
 sent before the lookups have drained (``ack_before_drain``), a lookup accepted
 in the retirement cycle hits the old entry after the acknowledge.
 
-An exact address fence (``exact_address_fence``), which clears the page in
-its set and retires nothing, is not safe on its own. A walk that read the old
-leaf holds its fill while the fence operation clears the page, the fence is
-acknowledged, and the fill then writes the old translation back, since the
-slot keeps its epoch. The exact address fence of the RTL therefore advances
-the epoch of every target slot, which cancels the slot's walks and waiting
-fills, and retires nothing unless the slot holds splintered pages. In this model its acknowledge comes at most 15 cycles after
-presentation, which leaves one cycle against the 16-cycle limit.
+An address fence that only clears its page (``afence_no_cancel``) is not
+safe. A walk that read the old leaf holds its fill while the fence operation
+clears the page, the fence is acknowledged, and the fill then writes the old
+translation back, since the slot keeps its epoch. The address fence therefore
+cancels the walks that match it, from the second cycle after its accept, and
+drops their fills wherever they are. In this model the address fence offers
+its set operation a cycle later than the RTL, and the model still passes
+with the acknowledge limit lowered from 16 to 15 cycles.
+
+The three address-fence rules each have a run that fails without them. They
+use the two-page configuration, and each trace is five steps long.
+
+- ``afence_own_page`` compares a walk only by its own page. Context 0's walk
+  of page 0 reads the shared leaf, the core changes the leaf, an address
+  fence of page 1 spares the walk, and after the acknowledge the walk answers
+  with the old leaf. A walk must compare at the block its leaf can map.
+- ``afence_fill_size`` compares a finished walk at the size of its fill, a
+  4 KiB piece, and fails the same way with the walk finished before the
+  fence. A finished walk must compare at its first-stage leaf.
+- ``afence_no_splinter_retire`` keeps a target that holds a piece. The piece
+  of page 0 is written before the change, the fence of page 1 clears only
+  page 1, and a lookup of page 0 after the acknowledge hits the old piece.
+  A target with a splinter flag must be retired.
 
 Without the epoch check at the fill write (``fill_no_epoch_check``) the
 pipeline model still passes, because a fill that holds the set lock keeps the
@@ -272,6 +315,13 @@ Decisions
   after every lookup that was in the pipeline at its start has left L3.
 - The core presents a fence only after a page-table change, and each fence
   covers it. One change per run is enough for every trace above.
+- The message model applies an address fence in one step: the set
+  operation, the walk compare and cancel, and the splinter retirement. The
+  RTL spreads them over P to P+11, and its argument that no fill slips
+  between them is in the microarchitecture specification. The pipeline model
+  checks that order for one set.
+- The address fence of the message model names one context (an ASID), and
+  the model has no global mappings, so every walk it compares is of a target.
 - Each fence in the pipeline model retires the context of the change. The
   message model also has hfence.vvma for all ASIDs and hfence.gvma.
 - The hit latency counts from the first cycle the request is presented, and
@@ -280,16 +330,23 @@ Decisions
 What the models leave out
 -------------------------
 
-The models leave out permissions and faults, the superpage array, global fills
-and splinter flags, the ``DEDUP=0`` and ``HYP=0`` builds, reset and the init
+The models leave out permissions and faults, the superpage array and its
+address clear, global fills, Sv48 and the 512 GiB region (the tables have two
+levels), contexts without a first stage, address fences that name no ASID,
+the ``DEDUP=0`` and ``HYP=0`` builds, reset and the init
 pass, AXI, the number of reads of a walk, the three-cycle delay before a walk
 is freed, and the order of walk-lane answers. The pipeline model has one set,
-so it does not check two operations in flight on different sets. It has no
+so it does not check two operations in flight on different sets, nor a
+splinter fill of another set that writes in the window of an address fence.
+That case rests on the argument in the microarchitecture specification. It has no
 eviction and no retire-ahead, because two contexts always find a slot among
 two, and it checks hits but not walk answers.
 
-We cut three things to keep each run well inside five minutes. Two pages in
-the pipeline model ran for more than ten minutes without finishing. A second
+We cut four things to keep each run inside five minutes. The message model
+with two pages, the G stage and two requests passed 15 million states at four
+and a half minutes without finishing, so the two-page configuration has one
+request and no G stage, and merges onto a cancelled walk are checked only
+with one page. Two pages in the pipeline model ran for more than ten minutes without finishing. A second
 walk in the message model had reached 39 million states when it was stopped at
 five minutes. Two page-table changes per run gave 15.6 million states, and the
 liveness proof over them had not finished at five minutes.

@@ -24,6 +24,8 @@ MURPHI_ONE_SLOT := s/^  SLOTS: 2;/  SLOTS: 1;/;s/RETIRE_AHEAD_MIN: 1;/RETIRE_AHE
 MURPHI_NO_GSTAGE := s/GSTAGE: true;/GSTAGE: false;/
 MURPHI_PLAN_EVICT := $(MURPHI_NO_GSTAGE);s/KILL_ON_EVICT: true;/KILL_ON_EVICT: false;/;s/EPOCHS: 4;/EPOCHS: 16;/;/assert !walks\[w\].retired "walk on a retired slot fills the non-leaf cache";/d;/assert !nlc\[s\].valid/d
 MURPHI_FENCE_ERR := answer carries a G-stage translation that a fence removed
+MURPHI_PAGES := s/GSTAGE: true;/GSTAGE: false;/;s/PAGES: 1;/PAGES: 2;/;s/  REQS: 2;/  REQS: 1;/
+MURPHI_VS_ERR := answer carries a first-stage translation that a fence removed
 
 .PHONY: model
 model:
@@ -33,6 +35,7 @@ model:
 	@# the design
 	$(call murphi_run,protocol,protocol,,No error found)
 	$(call murphi_run,protocol_one_slot,protocol,$(MURPHI_ONE_SLOT),No error found)
+	$(call murphi_run,protocol_pages,protocol,$(MURPHI_PAGES),No error found)
 	$(call murphi_run,pipeline,pipeline,,No error found)
 
 	@# review case 1: a walk on an evicted slot fills the non-leaf cache
@@ -53,4 +56,9 @@ model:
 	$(call murphi_run,no_one_in_three,pipeline,s/ONE_IN_THREE: true;/ONE_IN_THREE: false;/,hit answered too late)
 	$(call murphi_run,ack_before_drain,pipeline,s/ACK_AFTER_DRAIN: true;/ACK_AFTER_DRAIN: false;/,hit returns a translation that an acknowledged fence removed)
 	$(call murphi_run,fill_no_epoch_check,pipeline,s/FILL_CHECKS_EPOCH: true;/FILL_CHECKS_EPOCH: false;/,No error found)
-	$(call murphi_run,exact_address_fence,pipeline,s/EXACT_ADDRESS_FENCE: false;/EXACT_ADDRESS_FENCE: true;/,hit returns a translation that an acknowledged fence removed)
+	$(call murphi_run,afence_no_cancel,pipeline,s/CANCEL_WALKS: true;/CANCEL_WALKS: false;/,hit returns a translation that an acknowledged fence removed)
+
+	@# address fences: region at the walk's level, leaf size, splinter retirement
+	$(call murphi_run,afence_own_page,protocol,$(MURPHI_PAGES);s/AFENCE_BY_LEVEL: true;/AFENCE_BY_LEVEL: false;/,$(MURPHI_VS_ERR))
+	$(call murphi_run,afence_fill_size,protocol,$(MURPHI_PAGES);s/AFENCE_LEAF_LEVEL: true;/AFENCE_LEAF_LEVEL: false;/,$(MURPHI_VS_ERR))
+	$(call murphi_run,afence_no_splinter_retire,protocol,$(MURPHI_PAGES);s/SPLINTER_RETIRE: true;/SPLINTER_RETIRE: false;/,$(MURPHI_VS_ERR))

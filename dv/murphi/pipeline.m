@@ -16,8 +16,11 @@ const
   ACK_AFTER_DRAIN: true;
   FILL_CHECKS_EPOCH: true;
 
-  -- an address fence that only clears its page, with no retirement
-  EXACT_ADDRESS_FENCE: false;
+  -- Fences are address fences or retiring fences. An address fence clears
+  -- its page and, with CANCEL_WALKS, cancels the walks and fills that match
+  -- it two cycles after its accept.
+  ADDRESS_FENCE: true;
+  CANCEL_WALKS: true;
 
 type
   Slot: 0..SLOTS-1;
@@ -74,6 +77,7 @@ type
     lag: Epoch;
     tr: Bit;
     retired: boolean;
+    doomed: boolean;
   end;
 
   Operation: record
@@ -85,6 +89,7 @@ type
     tr: Bit;
     mask: array[Slot] of boolean;
     retired: boolean;
+    doomed: boolean;
   end;
 
   Entry: record
@@ -100,6 +105,8 @@ type
     page: Page;
     age: Age;
     covers: boolean;
+    cmp: boolean;
+    mask: array[Slot] of boolean;
   end;
 
 var
@@ -148,6 +155,7 @@ begin
   undefine walk.lag;
   undefine walk.tr;
   walk.retired := false;
+  walk.doomed := false;
 end;
 
 procedure clear_op();
@@ -162,6 +170,7 @@ begin
     op.mask[s] := false;
   end;
   op.retired := false;
+  op.doomed := false;
 end;
 
 procedure clear_entry(i: Way);
@@ -364,6 +373,10 @@ begin
   undefine fence.page;
   undefine fence.age;
   fence.covers := false;
+  fence.cmp := false;
+  for s: Slot do
+    fence.mask[s] := false;
+  end;
   sweep := SW_IDLE;
   for c: Ctx do
     for p: Page do
@@ -391,12 +404,14 @@ end;
 
 -- one clock cycle
 
-ruleset new_i: Choice; new_d: Choice; walk_done: boolean; fence_new: boolean do
+ruleset new_i: Choice; new_d: Choice; walk_done: boolean; fence_new: boolean;
+        fence_addr: boolean do
   rule "clock"
     (new_i = 0 | !ports[0].valid)
     & (new_d = 0 | (DATA_PORT & !ports[1].valid))
     & (!walk_done | walk.state = W_RUN)
     & (!fence_new | (fence.state = F_IDLE & chg))
+    & (!fence_addr | (fence_new & ADDRESS_FENCE))
   ==>
   var
     present: boolean;
@@ -413,6 +428,8 @@ ruleset new_i: Choice; new_d: Choice; walk_done: boolean; fence_new: boolean do
     kill_now: array[Slot] of boolean;
     retire_now: boolean;
     sweep_written: boolean;
+    cmp_walk: boolean;
+    cmp_op: boolean;
   begin
     -- L1 requests presented this cycle
     if new_i != 0 then
@@ -433,6 +450,20 @@ ruleset new_i: Choice; new_d: Choice; walk_done: boolean; fence_new: boolean do
       kill_now[s] := slots[s].kill;
       slots[s].kill := false;
     end;
+
+    -- address-fence compare, on the walk and fill that exist at the start of
+    -- the cycle after the accept; the cancel acts from the next cycle
+    cmp_walk := false;
+    cmp_op := false;
+    if fence.cmp & CANCEL_WALKS then
+      if walk.state != W_IDLE then
+        cmp_walk := fence.mask[walk.slot];
+      end;
+      if op.kind = OP_FILL then
+        cmp_op := fence.mask[op.slot];
+      end;
+    end;
+    fence.cmp := false;
 
     -- operation select: fence op, then fill, then sweep
     pick := OP_NONE;
@@ -472,7 +503,7 @@ ruleset new_i: Choice; new_d: Choice; walk_done: boolean; fence_new: boolean do
 
     -- walker
     if walk.state = W_RUN then
-      if kill_now[walk.slot] then
+      if kill_now[walk.slot] | walk.doomed then
         clear_walk();
       elsif walk_done then
         walk.tr := pt[walk.ctx][walk.page];
@@ -503,6 +534,7 @@ ruleset new_i: Choice; new_d: Choice; walk_done: boolean; fence_new: boolean do
         op.lag := walk.lag;
         op.tr := walk.tr;
         op.retired := walk.retired;
+        op.doomed := walk.doomed;
         fill_taken := true;
       case OP_SWEEP:
         for s: Slot do
@@ -522,7 +554,9 @@ ruleset new_i: Choice; new_d: Choice; walk_done: boolean; fence_new: boolean do
         if op_go then
           switch op.kind
           case OP_FILL:
-            write_fill();
+            if !op.doomed then
+              write_fill();
+            end;
           case OP_SWEEP:
             write_sweep();
             sweep_written := true;
@@ -537,6 +571,22 @@ ruleset new_i: Choice; new_d: Choice; walk_done: boolean; fence_new: boolean do
     end;
     if fill_taken then
       clear_walk();
+    end;
+
+    -- The fill of a cancelled walk that is still presented can be accepted
+    -- in the cancel cycle, and is then dropped at its write.
+    if walk.state = W_FILL & walk.doomed then
+      clear_walk();
+    end;
+    if cmp_walk then
+      if fill_taken then
+        op.doomed := true;
+      elsif walk.state != W_IDLE then
+        walk.doomed := true;
+      end;
+    end;
+    if cmp_op & op.kind = OP_FILL then
+      op.doomed := true;
     end;
 
     -- L0: arbitration, slot lookup, SRAM read
@@ -618,12 +668,8 @@ ruleset new_i: Choice; new_d: Choice; walk_done: boolean; fence_new: boolean do
     if fence.state != F_IDLE then
       switch fence.state
       case F_RETIRE:
-        if EXACT_ADDRESS_FENCE then
-          fence.state := F_OP;
-        else
-          retire_now := true;
-          fence.state := F_DRAIN;
-        end;
+        retire_now := true;
+        fence.state := F_DRAIN;
       case F_OP:
         if fop_written then
           fence.state := F_DRAIN;
@@ -644,6 +690,9 @@ ruleset new_i: Choice; new_d: Choice; walk_done: boolean; fence_new: boolean do
           undefine fence.page;
           undefine fence.age;
           fence.covers := false;
+          for s: Slot do
+            fence.mask[s] := false;
+          end;
         end;
       end;
     end;
@@ -660,11 +709,19 @@ ruleset new_i: Choice; new_d: Choice; walk_done: boolean; fence_new: boolean do
     end;
     -- fence accepted, retires in the next cycle
     if fence_new then
-      fence.state := F_RETIRE;
       fence.ctx := chg_ctx;
       fence.page := chg_page;
       fence.age := 0;
       fence.covers := true;
+      if fence_addr then
+        fence.state := F_OP;
+        fence.cmp := true;
+        for s: Slot do
+          fence.mask[s] := (slots[s].state = LIVE | reserved(s)) & slots[s].key = chg_ctx;
+        end;
+      else
+        fence.state := F_RETIRE;
+      end;
     end;
     if fence.state != F_IDLE then
       assert fence.age < ACK_LIMIT "fence acknowledged too late";

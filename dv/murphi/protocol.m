@@ -12,12 +12,20 @@ const
   GSTAGE: true;
   CHANGES: 1;
 
+  -- Context 0 maps every page with one first-stage leaf, which the array
+  -- keeps in 4 KiB pieces. Context 1 has one leaf per page below a table.
+  BIG_CTX0: true;
+  ADDRESS_FENCE: true;
+
   -- design rules (model.mk also runs the model with each one cleared)
   KILL_ON_EVICT: true;
   RETRY_NO_SLOT: true;
   FENCE_RESERVED: true;
   QUEUE_DROPS_DESC: true;
   GFLUSH_AT_RETIRE: true;
+  AFENCE_BY_LEVEL: true;
+  AFENCE_LEAF_LEVEL: true;
+  SPLINTER_RETIRE: true;
 
 type
   Slot: 0..SLOTS-1;
@@ -33,7 +41,8 @@ type
   Lst: enum { LST_HIT, LST_NEW, LST_WAIT, LST_NONE };
   ReqState: enum { R_IDLE, R_PIPE, R_QUEUED, R_WALK };
   WalkState: enum { W_FREE, W_RUN, W_DONE };
-  FenceKind: enum { FK_VVMA, FK_VVMA_ALL, FK_GVMA };
+  FenceKind: enum { FK_VVMA, FK_VVMA_ALL, FK_GVMA, FK_ADDR };
+  Level: 0..1;
   FenceState: enum { F_IDLE, F_RETIRED };
   SweepState: enum { SW_IDLE, SW_RUN };
   Change: enum { CH_NONE, CH_VS, CH_G };
@@ -41,6 +50,7 @@ type
   Translation: record
     vs: Bit;
     g: Bit;
+    big: boolean;
   end;
 
   -- walk start descriptor taken in L1 and L2
@@ -80,6 +90,7 @@ type
     lag: Epoch;
     ctx: Ctx;
     desc: Descriptor;
+    lvl: Level;
     stale: boolean;
     retry: boolean;
     tr: Translation;
@@ -108,6 +119,7 @@ type
     state: FenceState;
     kind: FenceKind;
     ctx: Ctx;
+    page: Page;
     covers: boolean;
     gflushed: boolean;
   end;
@@ -118,6 +130,7 @@ var
   walks: array[Walk] of WalkEntry;
   arr: array[Way] of Entry;
   nlc: array[Slot] of NonLeaf;
+  splinter: array[Slot] of boolean;
   gtlb: GEntry;
   fence: Fence;
   sweep: SweepState;
@@ -129,6 +142,18 @@ var
   changes: 0..CHANGES;
 
 -- helpers
+
+function big(c: Ctx): boolean;
+begin
+  return BIG_CTX0 & c = 0;
+end;
+
+-- an address fence covers a first-stage change of its context whose leaf
+-- maps the fenced page
+function fence_covers_addr(fctx: Ctx; p: Page): boolean;
+begin
+  return chg = CH_VS & chg_ctx = fctx & (chg_page = p | big(fctx));
+end;
 
 function fence_covers_key(kind: FenceKind; fctx: Ctx; key: Ctx): boolean;
 begin
@@ -213,7 +238,7 @@ var
 begin
   c := reqs[r].ctx;
   p := reqs[r].page;
-  assert tr.vs = pt[c][p] | (chg = CH_VS & chg_ctx = c & chg_page = p)
+  assert tr.vs = pt[c][p] | (chg = CH_VS & chg_ctx = c & (chg_page = p | big(c)))
     "answer carries a first-stage translation that a fence removed";
   assert tr.g = gpt | chg = CH_G
     "answer carries a G-stage translation that a fence removed";
@@ -244,6 +269,11 @@ begin
   walks[w].lag := reqs[r].lag;
   walks[w].ctx := reqs[r].ctx;
   walks[w].desc := reqs[r].desc;
+  if reqs[r].desc.nl_hit then
+    walks[w].lvl := 0;
+  else
+    walks[w].lvl := 1;
+  end;
   walks[w].stale := false;
   walks[w].retry := false;
   walks[w].fill := false;
@@ -259,6 +289,7 @@ begin
     undefine walks[w].lag;
     undefine walks[w].ctx;
     undefine walks[w].desc;
+    undefine walks[w].lvl;
     undefine walks[w].tr;
     walks[w].stale := false;
     walks[w].retry := false;
@@ -323,6 +354,26 @@ begin
   end;
   nlc[s].valid := false;
   undefine nlc[s].owner;
+  splinter[s] := false;
+end;
+
+-- An address fence cancels the walk: its waiters are answered RETRY and it
+-- fills nothing.
+procedure cancel_walk(w: Walk);
+begin
+  walks[w].stale := true;
+  walks[w].fill := false;
+  if walks[w].state = W_DONE then
+    walks[w].retry := true;
+  end;
+  for r: Req do
+    if reqs[r].state = R_WALK then
+      if reqs[r].walk = w then
+        answer_retry(r);
+      end;
+    end;
+  end;
+  try_free(w);
 end;
 
 procedure retire(s: Slot; by_fence: boolean);
@@ -352,6 +403,7 @@ begin
     slots[s].rsv := false;
     nlc[s].valid := false;
     undefine nlc[s].owner;
+    splinter[s] := false;
   end;
   for r: Req do
     clear_request(r);
@@ -636,7 +688,9 @@ ruleset r: Req; w: Walk do
   end;
 end;
 
--- walker
+-- walker: a start at the root reads the level-1 entry, which is the leaf of
+-- a big context and a table otherwise; a start from the non-leaf cache and
+-- the second step read the level-0 leaf
 
 ruleset w: Walk do
   rule "walk"
@@ -646,8 +700,8 @@ ruleset w: Walk do
     s: Slot;
     owner: Ctx;
   begin
-    walks[w].state := W_DONE;
     if walks[w].stale then
+      walks[w].state := W_DONE;
       walks[w].retry := true;
       try_free(w);
       return;
@@ -659,10 +713,19 @@ ruleset w: Walk do
       owner := walks[w].desc.nl_owner;
     else
       owner := walks[w].ctx;
+    end;
+    if walks[w].lvl = 1 & !big(owner) then
       assert !walks[w].retired "walk on a retired slot fills the non-leaf cache";
       nlc[s].valid := true;
       nlc[s].owner := owner;
+      walks[w].lvl := 0;
+
+      -- with one page every region holds it, so the level needs no step
+      if PAGES > 1 then
+        return;
+      end;
     end;
+    walks[w].state := W_DONE;
 
     -- G stage, from the descriptor, the G-stage TLB or a G walk
     if walks[w].desc.g_hit then
@@ -679,6 +742,7 @@ ruleset w: Walk do
     end;
 
     walks[w].tr.vs := pt[owner][walks[w].page];
+    walks[w].tr.big := walks[w].lvl = 1;
     walks[w].fill := true;
     undefine walks[w].desc;
   end;
@@ -736,6 +800,9 @@ ruleset w: Walk; victim: Way do
         arr[target].sh[t] := (t = s);
       end;
     end;
+    if walks[w].tr.big then
+      splinter[s] := true;
+    end;
 
     -- other matching ways lose the slot
     for i: Way do
@@ -767,7 +834,8 @@ end;
 
 ruleset kind: FenceKind; c: Ctx do
   rule "accept fence and retire its targets"
-    fence.state = F_IDLE & (kind = FK_VVMA | c = 0) & fence_covers_change(kind, c)
+    fence.state = F_IDLE & kind != FK_ADDR & (kind = FK_VVMA | c = 0)
+    & fence_covers_change(kind, c)
   ==>
   begin
     fence.state := F_RETIRED;
@@ -801,6 +869,63 @@ ruleset kind: FenceKind; c: Ctx do
   end;
 end;
 
+-- An address fence clears its page from the array for its LIVE targets,
+-- cancels the walks of those targets whose first-stage leaf can map the page,
+-- and retires the targets that hold pieces of a larger leaf. It advances no
+-- epoch, leaves the non-leaf cache alone and does not touch reserved slots.
+ruleset c: Ctx; p: Page do
+  rule "accept address fence"
+    ADDRESS_FENCE & fence.state = F_IDLE & fence_covers_addr(c, p)
+  ==>
+  var
+    lvl: Level;
+  begin
+    fence.state := F_RETIRED;
+    fence.kind := FK_ADDR;
+    fence.ctx := c;
+    fence.page := p;
+    fence.covers := true;
+    fence.gflushed := true;
+
+    for s: Slot do
+      if slots[s].state = LIVE & slots[s].key = c then
+        for i: Way do
+          if arr[i].valid & arr[i].page = p then
+            arr[i].sh[s] := false;
+            if !(exists t: Slot do arr[i].sh[t] end) then
+              arr[i].valid := false;
+              undefine arr[i].page;
+              undefine arr[i].tr;
+            end;
+          end;
+        end;
+        for w: Walk do
+          if walks[w].state != W_FREE & !walks[w].stale then
+            if walks[w].slot = s then
+              lvl := walks[w].lvl;
+              if walks[w].state = W_DONE & !AFENCE_LEAF_LEVEL then
+                lvl := 0;
+              end;
+              if (AFENCE_BY_LEVEL & lvl = 1) | walks[w].page = p then
+                cancel_walk(w);
+              end;
+            end;
+          end;
+        end;
+        if SPLINTER_RETIRE & splinter[s] then
+          retire(s, true);
+        end;
+      end;
+    end;
+
+    for r: Req do
+      if reqs[r].state = R_PIPE then
+        reqs[r].drain := true;
+      end;
+    end;
+  end;
+end;
+
 rule "fence flushes the G-stage TLB"
   fence.state = F_RETIRED & !fence.gflushed
 ==>
@@ -823,6 +948,7 @@ begin
   fence.state := F_IDLE;
   undefine fence.kind;
   undefine fence.ctx;
+  undefine fence.page;
   fence.covers := false;
   fence.gflushed := false;
 end;
@@ -889,7 +1015,13 @@ ruleset c: Ctx; p: Page do
   ==>
   begin
     changes := changes + 1;
-    pt[c][p] := 1 - pt[c][p];
+    if big(c) then
+      for q: Page do
+        pt[c][q] := 1 - pt[c][q];
+      end;
+    else
+      pt[c][p] := 1 - pt[c][p];
+    end;
     chg := CH_VS;
     chg_ctx := c;
     chg_page := p;

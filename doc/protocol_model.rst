@@ -7,7 +7,7 @@ walks, fills, fences and sweeps as they pass between the units, one message at
 a time. The pipeline model (``dv/murphi/pipeline.m``) follows the main array
 cycle by cycle, with its lookup stages, its operation engine and the SRAM rule.
 Both run under Rumur with ``make model``, outside CI, and each run finishes
-in under three minutes.
+in under five minutes.
 
 Each model has a few boolean constants, one per design rule that a review case
 or a counterexample depends on. The checked-in values are the design.

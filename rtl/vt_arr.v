@@ -580,10 +580,12 @@ module vt_arr (
   wire [WAYS-1:0] w_add = op_add_q[wsel*WAYS+:WAYS];
   wire w_fill = w_kind == OP_FILL;
 
-  // A fill whose slot was retired or reallocated since its walk started is
-  // dropped here, and only slots still LIVE are added as sharers.
+  // A fill whose slot was retired or reallocated since its walk started, or
+  // whose walk an address fence cancelled, is dropped here, and only slots
+  // still LIVE are added as sharers.
+  wire [WALK_W-1:0] w_walk = op_walk_q[wsel*WALK_W+:WALK_W];
   wire w_stale = w_epoch != ctx_epoch_all[w_slot*EPOCH_W+:EPOCH_W];
-  wire w_drop = w_fill && (!live[w_slot] || w_stale);
+  wire w_drop = w_fill && (!live[w_slot] || w_stale || fe_walk_cancel[w_walk]);
   wire w_write = wr_go && !w_drop;
   wire [SLOTS-1:0] w_add_bits = w_mask & live;
   wire [EN_W-1:0] w_add_word;
@@ -613,7 +615,7 @@ module vt_arr (
 
   // completions
   assign arr_fill_done = wr_go && w_fill;
-  assign arr_fill_done_walk = op_walk_q[wsel*WALK_W+:WALK_W];
+  assign arr_fill_done_walk = w_walk;
   assign arr_ev_merge = w_write && w_fill && op_merge_q[wsel];
   assign arr_ev_alloc = w_write && w_fill && op_alloc_q[wsel];
   assign arr_splinter_set = (w_write && w_fill && op_splinter_q[wsel]) ? w_add_bits : {SLOTS{1'b0}};
@@ -718,9 +720,5 @@ module vt_arr (
       end
     end
   endfunction
-
-  /* verilator lint_off UNUSEDSIGNAL */  // fills of cancelled walks are not dropped yet
-  wire cancel_unused = |fe_walk_cancel;
-  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -465,6 +465,7 @@ module vt_fe (
   reg [WALKS*PAGE_W-1:0] fe_walk_page;
   reg [WALKS*SLOT_W-1:0] fe_walk_slot;
   reg [WALKS*EPOCH_W-1:0] fe_walk_epoch;
+  reg [WALKS-1:0] fe_afence_hit;
 
   // per-entry slot view
   wire [PEND-1:0] fe_pend_queued;
@@ -490,7 +491,8 @@ module vt_fe (
       // covers the compare at walk start too, since a leader that fails it
       // never starts.
       assign fe_pend_to_stale[gi] = ((fe_pend_queued[gi] | fe_pend_waiting[gi]) & fe_pend_kill[gi])
-          | (fe_pend_queued[gi] & ~fe_pend_epoch_ok[gi]);
+          | (fe_pend_queued[gi] & ~fe_pend_epoch_ok[gi])
+          | (|(fe_pend_wait[gi*WALKS+:WALKS] & fe_walk_cancel));
       assign fe_queue_ready[gi] = fe_pend_lead[gi] & fe_pend_live[gi] & fe_pend_epoch_ok[gi]
           & ~fe_pend_kill[gi];
     end
@@ -502,13 +504,17 @@ module vt_fe (
   wire [WALKS-1:0] fe_walk_settled;
   wire [WALKS-1:0] fe_walk_match;
 
+  // A walk is cancelled from P+2 of an address fence that matched it, or from
+  // the cycle after a kill of its slot, until it is freed.
+  assign fe_walk_cancel = fe_walk_busy & (fe_walk_dead | fe_afence_hit);
+
   generate
     for (gw = 0; gw < WALKS; gw = gw + 1) begin : g_walk
       wire [SLOT_W-1:0] slot = fe_walk_slot[gw*SLOT_W+:SLOT_W];
 
       assign fe_walk_kill[gw] = ctx_kill[slot];
       assign fe_walk_settled[gw] = (fe_walk_settle[gw*2+:2] == SETTLE_DONE);
-      assign fe_walk_match[gw] = fe_walk_busy[gw] & ~fe_walk_dead[gw] & ~fe_walk_settled[gw];
+      assign fe_walk_match[gw] = fe_walk_busy[gw] & ~fe_walk_cancel[gw] & ~fe_walk_settled[gw];
     end
   endgenerate
 
@@ -732,7 +738,7 @@ module vt_fe (
         for (w = 0; w < WALKS; w = w + 1) begin
           fin_id = fin_id | ({ID_W{fe_fin_walk[w]}} & fe_first_id[(w*PORTS+gp)*ID_W+:ID_W]);
           fin_attr = fin_attr | ({ATTR_W{fe_fin_walk[w]}} & fe_first_attr[(w*PORTS+gp)*ATTR_W+:ATTR_W]);
-          fin_kill = fin_kill | (fe_fin_walk[w] & fe_walk_kill[w]);
+          fin_kill = fin_kill | (fe_fin_walk[w] & (fe_walk_kill[w] | fe_walk_cancel[w]));
         end
       end
 
@@ -754,7 +760,7 @@ module vt_fe (
           id = fe_first_id[(held_walk*PORTS+gp)*ID_W+:ID_W];
           attr = fe_first_attr[(held_walk*PORTS+gp)*ATTR_W+:ATTR_W];
           walk = held_walk;
-          retry = fe_walk_kill[held_walk];
+          retry = fe_walk_kill[held_walk] | fe_walk_cancel[held_walk];
         end else if (|stale) begin
           id = stale_id;
           attr = fe_pend_attr[(gp*IDS+stale_id)*ATTR_W+:ATTR_W];
@@ -875,7 +881,7 @@ module vt_fe (
           if (fe_fin_walk[gw]) begin
             fe_walk_done[gw] <= 1'b1;
           end
-          if (fe_walk_busy[gw] & fe_walk_kill[gw]) begin
+          if (fe_walk_busy[gw] & (fe_walk_kill[gw] | fe_afence_hit[gw])) begin
             fe_walk_dead[gw] <= 1'b1;
           end
           if (ptw_filled[gw]) begin
@@ -888,12 +894,40 @@ module vt_fe (
     end
   endgenerate
 
-  assign fe_walk_cancel = {WALKS{1'b0}};
+  // Address-fence compare in P+1. A walk's region is the block that a
+  // first-stage leaf at its level can map, so the page bits from that level
+  // up must equal the fenced page. Walks started from P+1 on read after the
+  // fence and are not compared.
+  wire [WALKS-1:0] fe_afence_match;
 
-  /* verilator lint_off UNUSEDSIGNAL */  // the walk compare is not built yet
-  wire fe_afence_unused = fnc_afence_vld ^ (|fnc_afence_page) ^ (|fnc_afence_mask) ^
-      (|ptw_lvl_all) ^ (|ptw_s1_all);
-  /* verilator lint_on UNUSEDSIGNAL */
+  generate
+    for (gw = 0; gw < WALKS; gw = gw + 1) begin : g_afence
+      wire [LEVEL_W-1:0] level = ptw_lvl_all[gw*LEVEL_W+:LEVEL_W];
+      wire [ SLOT_W-1:0] slot = fe_walk_slot[gw*SLOT_W+:SLOT_W];
+      wire [ PAGE_W-1:0] differ = fe_walk_page[gw*PAGE_W+:PAGE_W] ^ fnc_afence_page;
+      reg  [ PAGE_W-1:0] region;
+
+      always @(*) begin
+        case (level)
+          2'd0: region = {PAGE_W{1'b1}};
+          2'd1: region = {{(PAGE_W - LEVEL_INDEX_W) {1'b1}}, {LEVEL_INDEX_W{1'b0}}};
+          2'd2: region = {{(PAGE_W - 2 * LEVEL_INDEX_W) {1'b1}}, {(2 * LEVEL_INDEX_W) {1'b0}}};
+          default: region = {{(PAGE_W - 3 * LEVEL_INDEX_W) {1'b1}}, {(3 * LEVEL_INDEX_W) {1'b0}}};
+        endcase
+      end
+
+      assign fe_afence_match[gw] = fnc_afence_vld & fnc_afence_mask[slot] & ptw_s1_all[gw] &
+          fe_walk_busy[gw] & ~fe_free_walk[gw] & ~|(differ & region);
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fe_afence_hit <= {WALKS{1'b0}};
+    end else begin
+      fe_afence_hit <= fe_afence_match;
+    end
+  end
 
   always @(posedge clk) begin : p_walk_data
     integer w;

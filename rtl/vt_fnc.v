@@ -1,9 +1,9 @@
-// Fence and sweep engine. A fence is taken one at a time, and in the cycle
-// after it every target slot advances its epoch. A fence without an address
-// and every hfence.gvma retire their targets, while an address fence removes
-// its page from one main-array set and from the superpage array and retires
-// only splintered targets. The sweeper clears the columns of retired slots in
-// the background.
+// Fence and sweep engine. A fence is taken one at a time. A fence without an
+// address and every hfence.gvma retire their targets in the cycle after it,
+// while an address fence removes its page from one main-array set and from
+// the superpage array, has the front end compare its walks against the page,
+// and retires only splintered targets. The sweeper clears the columns of
+// retired slots in the background.
 
 module vt_fnc (
     clk,
@@ -246,10 +246,10 @@ module vt_fnc (
   assign fnc_fq_vmid_vld = fnc_busy_q ? fnc_vmid_vld_q : fence_vmid_valid;
   assign fnc_fq_vmid = fnc_busy_q ? fnc_vmid_q : fence_vmid;
 
-  // Every target is retired in the cycle after the accept. An exact fence
-  // retires the splintered ones again a cycle later, so that a splinter fill
-  // written in the first cycle is seen.
-  assign fnc_retire_vld = fnc_step1_q || fnc_step2_q;
+  // Targets of a fence without an address are retired in the cycle after
+  // the accept. An exact fence retires only the splintered targets, a cycle
+  // later, so that a splinter fill written in the first cycle is seen.
+  assign fnc_retire_vld = (fnc_step1_q && !fnc_exact_q) || fnc_step2_q;
   assign fnc_retire_mask = fnc_step1_q ? ctx_fmatch : (ctx_fmatch & ctx_splinter & fnc_live);
 
   // The set operation is offered in the accept cycle, with a target mask taken
@@ -263,7 +263,7 @@ module vt_fnc (
   assign fnc_spc_vld = fnc_step1_q && fnc_exact_q;
   assign fnc_spc_page = fnc_page_q;
   assign fnc_spc_mask = fnc_tmask_q;
-  assign fnc_afence_vld = 1'b0;
+  assign fnc_afence_vld = fnc_step1_q && fnc_exact_q;
   assign fnc_afence_page = fnc_page_q;
   assign fnc_afence_mask = fnc_tmask_q;
   assign fnc_gfl_vld = fnc_step1_q && fnc_gvma_q;

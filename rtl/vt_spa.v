@@ -108,10 +108,9 @@ module vt_spa (
     end
   endgenerate
 
-  // An address fence kills its targets but leaves them LIVE, and its own
-  // page goes through the address clear. Only slots that are no longer LIVE
-  // lose their whole column. A fill of a LIVE target that still carries the
-  // old epoch fails the epoch check from the kill cycle on.
+  // Only slots that are no longer LIVE lose their whole column. A reserved
+  // slot that a fence targets in the cycle its sweep ends is LIVE and clean
+  // when its kill arrives.
   wire [SLOTS-1:0] kill_column = ctx_kill & ~live;
 
   // entries hold 2 MiB page numbers, zero below the entry size
@@ -126,7 +125,13 @@ module vt_spa (
   wire fill_take = ptw_fill_vld && (ptw_fill_size == SIZE_2M || ptw_fill_size == SIZE_1G);
   wire fill_big = ptw_fill_size == SIZE_1G;
   wire fill_stale = ptw_fill_epoch != ctx_epoch_all[ptw_fill_slot*EPOCH_W+:EPOCH_W];
-  wire fill_go = fill_take && live[ptw_fill_slot] && !fill_stale;
+  wire spc_fill;
+
+  // A fill that covers the page of an address clear in the same cycle is not
+  // written at all, because its global sharers can hold a slot that went
+  // LIVE after the fence took its mask.
+  wire fill_go = fill_take && live[ptw_fill_slot] && !fill_stale && !fe_walk_cancel[ptw_fill_walk] &&
+      !spc_fill;
   wire [SLOTS-1:0] fill_hot = {{(SLOTS - 1) {1'b0}}, 1'b1} << ptw_fill_slot;
   wire [SLOTS-1:0] fill_gmask = ctx_gmask_all[ptw_fill_slot*SLOTS+:SLOTS];
   wire [SLOTS-1:0] fill_mask = ptw_fill_glob ? (fill_gmask | fill_hot) : fill_hot;
@@ -138,7 +143,7 @@ module vt_spa (
   };
   wire [SPN_W-1:0] spc_spn = fnc_spc_page[PAGE_W-1:LVL_BITS];
   wire [SPN_W-1:0] spn_l1 = fe_page_l1[PAGE_W-1:LVL_BITS];
-  wire spc_fill = fnc_spc_vld && spc_spn[SPN_W-1:LVL_BITS] == fill_spn[SPN_W-1:LVL_BITS] &&
+  assign spc_fill = fnc_spc_vld && spc_spn[SPN_W-1:LVL_BITS] == fill_spn[SPN_W-1:LVL_BITS] &&
       (fill_big || spc_spn[LVL_BITS-1:0] == fill_spn[LVL_BITS-1:0]);
 
   /* verilator lint_off UNUSEDSIGNAL */  // superpages ignore the page-number bits below 2 MiB
@@ -215,7 +220,7 @@ module vt_spa (
         wire [SLOTS-1:0] left = strip ? (shr & ~fill_mask) : shr;
         wire [SLOTS-1:0] merged = (fill_go && has_same && same_first[e]) ? (left | fill_add) : left;
         wire [SLOTS-1:0] filled = ent_write[e] ? fill_add : merged;
-        wire spc_hit = ent_write[e] ? spc_fill : spc_cover[e];
+        wire spc_hit = !ent_write[e] && spc_cover[e];
         wire [SLOTS-1:0] spc_bits = spc_hit ? fnc_spc_mask : {SLOTS{1'b0}};
 
         // kills and address clears win over the fill
@@ -281,7 +286,7 @@ module vt_spa (
         reg covered;
         for (i = 0; i < SP_ENTRIES; i = i + 1) begin
           owner = ent_write[i] ? ptw_fill_slot : owner_q[i*SLOT_W+:SLOT_W];
-          covered = ent_write[i] ? spc_fill : spc_cover[i];
+          covered = !ent_write[i] && spc_cover[i];
           valid_next[i] = ent_write[i] || (valid_q[i] && !(fill_go && match[i]));
           if (kill_column[owner] || (covered && fnc_spc_mask[owner])) begin
             valid_next[i] = 1'b0;
@@ -378,9 +383,5 @@ module vt_spa (
           (entry_tc[TC_ASID_LSB+:ASID_W] == tc[TC_ASID_LSB+:ASID_W] || entry_glob || glob);
     end
   endfunction
-
-  /* verilator lint_off UNUSEDSIGNAL */  // fills of cancelled walks are not dropped yet
-  wire cancel_unused = |fe_walk_cancel;
-  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

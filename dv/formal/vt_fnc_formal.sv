@@ -92,6 +92,9 @@ module vt_fnc_formal (
   wire fnc_spc_vld;
   wire [PAGE_W-1:0] fnc_spc_page;
   wire [SLOTS-1:0] fnc_spc_mask;
+  wire fnc_afence_vld;
+  wire [PAGE_W-1:0] fnc_afence_page;
+  wire [SLOTS-1:0] fnc_afence_mask;
   wire fnc_gfl_vld;
   wire fnc_gfl_all;
   wire [VMID_W-1:0] fnc_gfl_vmid;
@@ -220,6 +223,9 @@ module vt_fnc_formal (
       .fnc_spc_vld(fnc_spc_vld),
       .fnc_spc_page(fnc_spc_page),
       .fnc_spc_mask(fnc_spc_mask),
+      .fnc_afence_vld(fnc_afence_vld),
+      .fnc_afence_page(fnc_afence_page),
+      .fnc_afence_mask(fnc_afence_mask),
       .fnc_gfl_vld(fnc_gfl_vld),
       .fnc_gfl_all(fnc_gfl_all),
       .fnc_gfl_vmid(fnc_gfl_vmid),
@@ -273,6 +279,7 @@ module vt_fnc_formal (
   reg [5:0] busy_age_q;
   reg accept_q;
   reg accept_2_q;
+  reg exact_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -282,9 +289,14 @@ module vt_fnc_formal (
       busy_age_q <= 6'd0;
       accept_q <= 1'b0;
       accept_2_q <= 1'b0;
+      exact_q <= 1'b0;
     end else begin
       accept_q   <= accept;
       accept_2_q <= accept_q;
+      if (accept) begin
+        exact_q <= fence_addr_valid &&
+            (fence_type == FT_SFENCE || (HYP != 0 && fence_type == FT_HVVMA));
+      end
 
       if (accept) begin
         busy_q <= 1'b1;
@@ -315,8 +327,10 @@ module vt_fnc_formal (
       a_ack_for_fence : assert (!fence_ack || busy_q);
       a_ack_in_time : assert (!busy_q || busy_age_q <= ACK_LIMIT);
       a_wait_in_time : assert (!presented_q || wait_age_q < ACK_LIMIT);
-      a_retire_after_accept : assert (!accept_q || fnc_retire_vld);
-      a_retire_for_fence : assert (!fnc_retire_vld || accept_q || accept_2_q);
+      a_retire_after_accept : assert (!(accept_q && !exact_q) || fnc_retire_vld);
+      a_retire_for_fence :
+      assert (!fnc_retire_vld || (accept_q && !exact_q) || (accept_2_q && exact_q));
+      a_afence_after_accept : assert (fnc_afence_vld == (accept_q && exact_q));
     end
   end
 

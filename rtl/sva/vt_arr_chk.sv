@@ -28,6 +28,7 @@ module vt_arr_chk (
     ptw_fill_epoch,
     ptw_fill_glob,
     ptw_fill_splinter,
+    fe_walk_cancel,
     arr_fill_rdy,
     arr_fill_done,
     arr_fill_done_walk,
@@ -93,6 +94,7 @@ module vt_arr_chk (
   input [EPOCH_W-1:0] ptw_fill_epoch;
   input ptw_fill_glob;
   input ptw_fill_splinter;
+  input [WALKS-1:0] fe_walk_cancel;
   input arr_fill_rdy;
   input arr_fill_done;
   input [WALK_W-1:0] arr_fill_done_walk;
@@ -322,6 +324,12 @@ module vt_arr_chk (
       ctx_key_all, ctx_gmask_all, arr_fill_done_walk,
       fnc_fop_page, fnc_fop_mask, fnc_sop_set, fnc_sop_mask, ram_addr};
   /* verilator lint_on UNUSEDSIGNAL */
+
+
+  // a fill of a cancelled walk is dropped at its write
+  assert property (@(posedge clk) disable iff (!rst_n)
+      arr_fill_done && fe_walk_cancel[arr_fill_done_walk] |->
+      !ram_ce && !arr_ev_alloc && !arr_ev_merge && arr_splinter_set == '0);
 
 endmodule
 

@@ -244,6 +244,14 @@ module vt_ctx_chk (
               ctx_evict_slot[s] || ctx_ahead_slot[s]
       ));
 
+      // a slot goes LIVE with a clear splinter flag, which only LIVE slots set
+      a_splinter_clear :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          free[s] || sweeping[s] |=> !live[s] || !ctx_splinter[s]);
+
+      a_splinter_live :
+      assert property (@(posedge clk) disable iff (!rst_n) fill_splinter_set[s] |-> live[s]);
+
       a_gmask_live :
       assert property (@(posedge clk) disable iff (!rst_n)
           (ctx_gmask_all[s*SLOTS+:SLOTS] & ~live) == {SLOTS{1'b0}});

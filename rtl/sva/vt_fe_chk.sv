@@ -75,6 +75,12 @@ module vt_fe_chk (
     ptw_filled,
     fe_wfree_vld,
     fe_wfree_walk,
+    fnc_afence_vld,
+    fnc_afence_page,
+    fnc_afence_mask,
+    ptw_lvl_all,
+    ptw_s1_all,
+    fe_walk_cancel,
     fe_ans_vld,
     fe_ans_id,
     fe_ans_attr,
@@ -186,6 +192,12 @@ module vt_fe_chk (
   input [WALKS-1:0] ptw_filled;
   input fe_wfree_vld;
   input [WALK_W-1:0] fe_wfree_walk;
+  input fnc_afence_vld;
+  input [PAGE_W-1:0] fnc_afence_page;
+  input [SLOTS-1:0] fnc_afence_mask;
+  input [LEVEL_W*WALKS-1:0] ptw_lvl_all;
+  input [WALKS-1:0] ptw_s1_all;
+  input [WALKS-1:0] fe_walk_cancel;
 
   // walk-lane answers
   input [PORTS-1:0] fe_ans_vld;
@@ -315,6 +327,29 @@ module vt_fe_chk (
   wire [WALKS-1:0] walk_match;
   wire [WALKS-1:0] walk_same;
 
+  // Address-fence compare of every walk that is busy and not freed in the
+  // compare cycle, at the block that a leaf at the walk's level maps.
+  reg [WALKS-1:0] afence_hit;
+  wire [WALKS-1:0] afence_now;
+  wire [WALKS-1:0] walk_cancel = walk_busy & (walk_dead | afence_hit);
+
+  for (genvar w = 0; w < WALKS; w = w + 1) begin : g_afence
+    wire [PAGE_W-1:0] differ = walk_page[w] ^ fnc_afence_page;
+    wire [LEVEL_W-1:0] level = ptw_lvl_all[w*LEVEL_W+:LEVEL_W];
+    wire freed = fe_wfree_vld && fe_wfree_walk == w;
+
+    assign afence_now[w] = fnc_afence_vld && fnc_afence_mask[walk_slot[w]] && ptw_s1_all[w] &&
+        walk_busy[w] && !freed && (differ >> (LEVEL_INDEX_W * level)) == '0;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      afence_hit <= '0;
+    end else begin
+      afence_hit <= afence_now;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       walk_busy   <= '0;
@@ -333,7 +368,7 @@ module vt_fe_chk (
           walk_filled[w] <= 1'b1;
           walk_age[w] <= 2'd1;
         end
-        if (walk_busy[w] && ctx_kill[walk_slot[w]]) begin
+        if (walk_busy[w] && (ctx_kill[walk_slot[w]] || afence_hit[w])) begin
           walk_dead[w] <= 1'b1;
         end
         if (ptw_fin_vld && ptw_fin_walk == w) begin
@@ -358,7 +393,7 @@ module vt_fe_chk (
 
   generate
     for (genvar w = 0; w < WALKS; w = w + 1) begin : g_walk
-      assign walk_match[w] = walk_busy[w] && !walk_dead[w] && !(walk_filled[w] && walk_age[w] == 2'd3);
+      assign walk_match[w] = walk_busy[w] && !walk_cancel[w] && !(walk_filled[w] && walk_age[w] == 2'd3);
       assign walk_same[w] = walk_match[w] && walk_page[w] == fe_wst_page && walk_slot[w] == fe_wst_slot
           && walk_epoch[w] == fe_wst_epoch;
     end
@@ -544,6 +579,32 @@ module vt_fe_chk (
 
   assert property (@(posedge clk) disable iff (!rst_n)
       fe_queue_any && walk_busy != {WALKS{1'b1}} |-> fe_wst_vld);
+
+  // address-fence cancel
+  assert property (@(posedge clk) disable iff (!rst_n) fe_walk_cancel == walk_cancel);
+
+  assert property (@(posedge clk) disable iff (!rst_n) (afence_hit & ~walk_busy) == '0);
+
+  assert property (@(posedge clk) disable iff (!rst_n) fe_wst_vld |-> !fe_walk_cancel[fe_wst_walk]);
+
+  for (genvar w = 0; w < WALKS; w = w + 1) begin : g_cancel
+    wire [PEND-1:0] waiting;
+
+    for (genvar e = 0; e < PEND; e = e + 1) begin : g_waiting
+      assign waiting[e] = fe_pend_wait[e*WALKS+w];
+    end
+
+    // a cancelled walk takes no new waiter and keeps none
+    assert property (@(posedge clk) disable iff (!rst_n)
+        fe_walk_cancel[w] && !(fe_wfree_vld && fe_wfree_walk == w) |=> waiting == '0);
+
+    // its answers are RETRY
+    for (genvar q = 0; q < PORTS; q = q + 1) begin : g_answer_port
+      assert property (@(posedge clk) disable iff (!rst_n)
+          fe_ans_vld[q] && fe_ans_walk[q*WALK_W+:WALK_W] == w && fe_walk_cancel[w] |->
+          fe_ans_retry[q]);
+    end
+  end
 
   // single-cycle forms for formal
   always @(posedge clk) begin

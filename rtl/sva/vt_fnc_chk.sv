@@ -39,6 +39,9 @@ module vt_fnc_chk (
     fnc_spc_vld,
     fnc_spc_page,
     fnc_spc_mask,
+    fnc_afence_vld,
+    fnc_afence_page,
+    fnc_afence_mask,
     fnc_gfl_vld,
     fnc_gfl_all,
     fnc_gfl_vmid,
@@ -88,6 +91,9 @@ module vt_fnc_chk (
   input fnc_spc_vld;
   input [PAGE_W-1:0] fnc_spc_page;
   input [SLOTS-1:0] fnc_spc_mask;
+  input fnc_afence_vld;
+  input [PAGE_W-1:0] fnc_afence_page;
+  input [SLOTS-1:0] fnc_afence_mask;
   input fnc_gfl_vld;
   input fnc_gfl_all;
   input [VMID_W-1:0] fnc_gfl_vmid;
@@ -205,10 +211,12 @@ module vt_fnc_chk (
     end
   end
 
-  reg [SLOTS-1:0] accept_mask;
+  reg [ SLOTS-1:0] accept_mask;
+  reg [PAGE_W-1:0] accept_page;
 
   always @(posedge clk) begin
     if (accept) accept_mask <= ctx_fmatch;
+    if (accept) accept_page <= fence_addr[PAGE_W-1:0];
     stalled_fields <= fence_fields;
     stalled_fop <= {fnc_fop_page, fnc_fop_mask};
     stalled_sop <= {fnc_sop_set, fnc_sop_mask};
@@ -231,14 +239,23 @@ module vt_fnc_chk (
   a_fence_event :
   assert property (@(posedge clk) disable iff (!rst_n) fnc_ev_fence == $past(accept));
 
-  // every target advances its epoch in the cycle after the accept
+  // A fence without an address retires its targets in the cycle after the
+  // accept. An address fence advances no epoch there and has its walks
+  // compared instead.
   a_retire_after_accept :
   assert property (@(posedge clk) disable iff (!rst_n)
-      step1 |-> fnc_retire_vld && fnc_retire_mask == ctx_fmatch);
+      step1 && !exact |-> fnc_retire_vld && fnc_retire_mask == ctx_fmatch);
 
   a_retire_steps :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fnc_retire_vld |-> step1 || (step2 && exact));
+      fnc_retire_vld |-> (step1 && !exact) || (step2 && exact));
+
+  a_afence_step :
+  assert property (@(posedge clk) disable iff (!rst_n) fnc_afence_vld == (step1 && exact));
+
+  a_afence_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fnc_afence_vld |-> fnc_afence_page == accept_page && fnc_afence_mask == accept_mask);
 
   // an address fence retires splintered targets only
   a_exact_retires_splinters :

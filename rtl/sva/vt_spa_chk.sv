@@ -25,6 +25,7 @@ module vt_spa_chk (
     ptw_fill_epoch,
     ptw_fill_glob,
     ptw_fill_splinter,
+    fe_walk_cancel,
     spa_fill_rdy,
     spa_fill_done,
     spa_fill_done_walk,
@@ -75,6 +76,7 @@ module vt_spa_chk (
   input [EPOCH_W-1:0] ptw_fill_epoch;
   input ptw_fill_glob;
   input ptw_fill_splinter;
+  input [WALKS-1:0] fe_walk_cancel;
   input spa_fill_rdy;
   input spa_fill_done;
   input [WALK_W-1:0] spa_fill_done_walk;
@@ -230,6 +232,17 @@ module vt_spa_chk (
       ptw_fill_page, ptw_fill_tr, ptw_fill_glob, ptw_fill_splinter, fnc_spc_vld, fnc_spc_page,
       fnc_spc_mask, ent_valid, ent_write};
   /* verilator lint_on UNUSEDSIGNAL */
+
+
+  // A fill of a cancelled walk, or one that covers the page of an address
+  // clear in the same cycle, is taken and not written.
+  wire [PAGE_W-1:0] clear_differ = ptw_fill_page ^ fnc_spc_page;
+  wire clear_covers = fnc_spc_vld && (ptw_fill_size == SIZE_1G ?
+      clear_differ[PAGE_W-1:2*LEVEL_INDEX_W] == '0 : clear_differ[PAGE_W-1:LEVEL_INDEX_W] == '0);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      spa_fill_rdy && (fe_walk_cancel[ptw_fill_walk] || clear_covers) |->
+      !spa_ev_alloc && !spa_ev_merge && spa_splinter_set == '0);
 
 endmodule
 

@@ -387,6 +387,13 @@ module tb_spa;
     fresh.owner = ptw_fill_slot;
     fresh.ctx = c;
 
+    // a fill that covers the page of an address clear in the same cycle is
+    // not written
+    if (fnc_spc_vld && covers(fresh, fnc_spc_page)) begin
+      n_drops++;
+      return;
+    end
+
     if (DEDUP != 0) begin
       for (int i = 0; i < SP_ENTRIES; i++) begin
         if (overlap[i] && model[i].big == big && model[i].tr == ptw_fill_tr && same < 0) same = i;

@@ -120,6 +120,12 @@ the full-size design (107,171 before them).
   or more) never finishes. The tests keep such fences at least 300 cycles
   apart. An address fence should cancel only the walks that can read the
   fenced page's leaf.
+- The walker does not yet show each walk's first-stage level (`ptw_lvl_all`)
+  or act on `fe_walk_cancel`. It reports level 3 for every walk, so an
+  address fence compares every walk of its targets at 512 GiB. That is safe
+  but answers RETRY where the specification does not allow it (Sv39 walks in
+  another 1 GiB of the same 512 GiB, and contexts without a first stage), and
+  a cancelled walk runs to its end while the arrays drop its fill.
 - The full-size design is 4.5 times the 40,000-cell layout limit, and the
   reduced sizes tried are over it too. The walk caches are the largest single
   cost (about 72,000 cells in flops and compare logic). `make pnr` does not

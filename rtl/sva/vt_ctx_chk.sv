@@ -16,7 +16,6 @@ module vt_ctx_chk (
     ctx_fmatch,
     fnc_retire_vld,
     fnc_retire_mask,
-    fnc_retire_keep,
     fnc_sweep_start,
     fnc_sweep_end,
     fill_splinter_set,
@@ -48,7 +47,6 @@ module vt_ctx_chk (
   input [SLOTS-1:0] ctx_fmatch;
   input fnc_retire_vld;
   input [SLOTS-1:0] fnc_retire_mask;
-  input fnc_retire_keep;
   input fnc_sweep_start;
   input fnc_sweep_end;
   input [SLOTS-1:0] fill_splinter_set;
@@ -240,25 +238,28 @@ module vt_ctx_chk (
         end
       end
 
-      // every fence target advances its epoch, and a kept target stays LIVE
+      // every fence target advances its epoch
       a_target_advance :
       assert property (@(posedge clk) disable iff (!check_on)
           fnc_retire_vld && fnc_retire_mask[s] && (live[s] || ctx_rsv[s]) |=> ctx_kill[s]);
 
-      a_keep_live :
-      assert property (@(posedge clk) disable iff (!check_on)
-          fnc_retire_vld && fnc_retire_keep && fnc_retire_mask[s] && live[s] &&
-          !ctx_evict_slot[s] && !ctx_ahead_slot[s] |=> live[s]);
-
       a_retire_live :
       assert property (@(posedge clk) disable iff (!check_on)
-          fnc_retire_vld && !fnc_retire_keep && fnc_retire_mask[s] && live[s] |=> retired[s]);
+          fnc_retire_vld && fnc_retire_mask[s] && live[s] |=> retired[s]);
 
       a_advance_cause :
       assert property (@(posedge clk) disable iff (!check_on) prev_vld && ctx_kill[s] |-> $past(
           (fnc_retire_vld && fnc_retire_mask[s] && (live[s] || ctx_rsv[s])) ||
               ctx_evict_slot[s] || ctx_ahead_slot[s]
       ));
+
+      // a slot goes LIVE with a clear splinter flag, which only LIVE slots set
+      a_splinter_clear :
+      assert property (@(posedge clk) disable iff (!check_on)
+          free[s] || sweeping[s] |=> !live[s] || !ctx_splinter[s]);
+
+      a_splinter_live :
+      assert property (@(posedge clk) disable iff (!check_on) fill_splinter_set[s] |-> live[s]);
 
       a_gmask_live :
       assert property (@(posedge clk) disable iff (!check_on)

@@ -22,7 +22,6 @@ module vt_fnc_chk (
     ctx_fmatch,
     fnc_retire_vld,
     fnc_retire_mask,
-    fnc_retire_keep,
     ctx_state_all,
     ctx_splinter,
     fnc_sweep_start,
@@ -40,6 +39,9 @@ module vt_fnc_chk (
     fnc_spc_vld,
     fnc_spc_page,
     fnc_spc_mask,
+    fnc_afence_vld,
+    fnc_afence_page,
+    fnc_afence_mask,
     fnc_gfl_vld,
     fnc_gfl_all,
     fnc_gfl_vmid,
@@ -72,7 +74,6 @@ module vt_fnc_chk (
   input [SLOTS-1:0] ctx_fmatch;
   input fnc_retire_vld;
   input [SLOTS-1:0] fnc_retire_mask;
-  input fnc_retire_keep;
   input [2*SLOTS-1:0] ctx_state_all;
   input [SLOTS-1:0] ctx_splinter;
   input fnc_sweep_start;
@@ -90,6 +91,9 @@ module vt_fnc_chk (
   input fnc_spc_vld;
   input [PAGE_W-1:0] fnc_spc_page;
   input [SLOTS-1:0] fnc_spc_mask;
+  input fnc_afence_vld;
+  input [PAGE_W-1:0] fnc_afence_page;
+  input [SLOTS-1:0] fnc_afence_mask;
   input fnc_gfl_vld;
   input fnc_gfl_all;
   input [VMID_W-1:0] fnc_gfl_vmid;
@@ -216,10 +220,12 @@ module vt_fnc_chk (
     end
   end
 
-  reg [SLOTS-1:0] accept_mask;
+  reg [ SLOTS-1:0] accept_mask;
+  reg [PAGE_W-1:0] accept_page;
 
   always @(posedge clk) begin
     if (accept) accept_mask <= ctx_fmatch;
+    if (accept) accept_page <= fence_addr[PAGE_W-1:0];
     stalled_fields <= fence_fields;
     stalled_fop <= {fnc_fop_page, fnc_fop_mask};
     stalled_sop <= {fnc_sop_set, fnc_sop_mask};
@@ -242,22 +248,28 @@ module vt_fnc_chk (
   a_fence_event :
   assert property (@(posedge clk) disable iff (!check_on) fnc_ev_fence == $past(accept));
 
-  // every target advances its epoch in the cycle after the accept
+  // A fence without an address retires its targets in the cycle after the
+  // accept. An address fence advances no epoch there and has its walks
+  // compared instead.
   a_retire_after_accept :
   assert property (@(posedge clk) disable iff (!check_on)
-      step1 |-> fnc_retire_vld && fnc_retire_mask == ctx_fmatch && fnc_retire_keep == exact);
+      step1 && !exact |-> fnc_retire_vld && fnc_retire_mask == ctx_fmatch);
 
   a_retire_steps :
   assert property (@(posedge clk) disable iff (!check_on)
-      fnc_retire_vld |-> step1 || (step2 && exact));
+      fnc_retire_vld |-> (step1 && !exact) || (step2 && exact));
 
-  a_keep_first_step :
-  assert property (@(posedge clk) disable iff (!check_on) fnc_retire_keep |-> step1 && exact);
+  a_afence_step :
+  assert property (@(posedge clk) disable iff (!check_on) fnc_afence_vld == (step1 && exact));
+
+  a_afence_fields :
+  assert property (@(posedge clk) disable iff (!check_on)
+      fnc_afence_vld |-> fnc_afence_page == accept_page && fnc_afence_mask == accept_mask);
 
   // an address fence retires splintered targets only
   a_exact_retires_splinters :
   assert property (@(posedge clk) disable iff (!check_on)
-      fnc_retire_vld && !fnc_retire_keep && exact |->
+      fnc_retire_vld && step2 && exact |->
       (fnc_retire_mask & ~(ctx_splinter & live)) == {SLOTS{1'b0}});
 
   a_exact_splinters_all :
@@ -295,7 +307,7 @@ module vt_fnc_chk (
 
   a_gfl_with_retire :
   assert property (@(posedge clk) disable iff (!check_on)
-      fnc_gfl_vld |-> fnc_retire_vld && !fnc_retire_keep && step1 && gvma);
+      fnc_gfl_vld |-> fnc_retire_vld && step1 && gvma);
 
   a_gfl_for_gvma :
   assert property (@(posedge clk) disable iff (!check_on) step1 && gvma |-> fnc_gfl_vld);
@@ -320,7 +332,7 @@ module vt_fnc_chk (
       a_ack_in_time_imm : assert (!busy || busy_age <= ACK_LIMIT);
       a_fop_one_imm : assert (!fence_ack || fop_takes == {1'b0, exact});
       a_exact_keeps_imm :
-      assert (!(fnc_retire_vld && !fnc_retire_keep && exact) ||
+      assert (!(fnc_retire_vld && step2 && exact) ||
               (fnc_retire_mask & ~(ctx_splinter & live)) == {SLOTS{1'b0}});
     end
   end

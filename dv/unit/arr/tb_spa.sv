@@ -75,6 +75,7 @@ module tb_spa;
       .ptw_fill_epoch(ptw_fill_epoch),
       .ptw_fill_glob(ptw_fill_glob),
       .ptw_fill_splinter(ptw_fill_splinter),
+      .fe_walk_cancel('0),
       .spa_fill_rdy(spa_fill_rdy),
       .spa_fill_done(spa_fill_done),
       .spa_fill_done_walk(spa_fill_done_walk),
@@ -385,6 +386,13 @@ module tb_spa;
     fresh.valid = 1'b1;
     fresh.owner = ptw_fill_slot;
     fresh.ctx = c;
+
+    // a fill that covers the page of an address clear in the same cycle is
+    // not written
+    if (fnc_spc_vld && covers(fresh, fnc_spc_page)) begin
+      n_drops++;
+      return;
+    end
 
     if (DEDUP != 0) begin
       for (int i = 0; i < SP_ENTRIES; i++) begin

@@ -295,6 +295,7 @@ module tb_top
       u_mem.set_error_rate(st.mem_error_per_mille, st.mem_error_kind);
       st.mem_dirty = 0;
     end
+    st.mem_cycle = u_mem.cycle;
     st.mem_outstanding = u_mem.outstanding();
     st.mem_reads = u_mem.reads;
     st.mem_errors_sent = u_mem.errors_sent;
@@ -322,6 +323,17 @@ module tb_top
 
   // reset and init pass
   logic rst_n_q;
+  bit rst_n_released;
+
+  // A reset held from time zero must never fall before its first release.
+  initial if (reset_from_zero()) check(rst_n === 1'b0, "rst_n not low at time zero");
+
+  always @(posedge rst_n) rst_n_released = 1;
+
+  always @(negedge rst_n) begin
+    if (reset_from_zero() && !rst_n_released)
+      fail($sformatf("rst_n fell at %0t ns, before its first release", $time));
+  end
 
   always @(negedge clk) begin
     rst_n_q <= rst_n;
@@ -369,6 +381,9 @@ module tb_top
         "  %s: %0d issued, %0d hit-lane, %0d walk-lane, %0d retries, %0d dropped, max hit latency %0d (%0d/%0d/%0d at 3/4/5), %0d strict",
         a.name, a.issued, a.hit_answers, a.walk_answers, a.retries, a.dropped, a.max_hit_latency,
         a.hit_latency_count[3], a.hit_latency_count[4], a.hit_latency_count[5], a.strict_checked);
+    $display(
+        "  %s: longest walk %0d cycles from acceptance to walk-lane answer (vpn %h), longest %0d cycles from first acceptance to final answer (vpn %h)",
+        a.name, a.max_walk_latency, a.max_walk_vpn, a.max_settle_latency, a.max_settle_vpn);
   endfunction
 
   function void summary();

@@ -7,7 +7,7 @@ module vt_core_model
     input logic clk,
     input longint unsigned cycle,
     input logic init_done,
-    output logic rst_n,
+    output logic rst_n = reset_from_zero() ? 1'b0 : 1'b1,
     output logic fence_valid,
     output vt_fence_t fence,
     input logic fence_ready,
@@ -17,14 +17,17 @@ module vt_core_model
   vt_core core;
 
   // Power-on reset falls at time 1, so that every flop sees a reset edge
-  // whatever value it started with.
+  // whatever value it started with. With +RESET_AT_ZERO, or a test named
+  // reset_zero_*, rst_n is low from time zero instead and never falls before
+  // its first release; the flops then reset at the first rising clock edge.
   initial begin
     core = new();
-    rst_n = 1'b1;
     fence_valid = 1'b0;
     fence = '0;
-    #1;
-    rst_n = 1'b0;
+    if (!reset_from_zero()) begin
+      #1;
+      rst_n = 1'b0;
+    end
   end
 
   // Assert rst_n a little after a rising edge and release it a little after

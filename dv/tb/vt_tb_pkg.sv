@@ -16,6 +16,8 @@ package vt_tb_pkg;
     vt_l1_req_t req;
     int tag;
     int retries;
+    bit accepted_once;
+    longint unsigned first_accept;
   } vt_l1_item_t;
 
   // answer kept for a directed request
@@ -82,6 +84,15 @@ package vt_tb_pkg;
     );
   endfunction
 
+  // Power-on reset held low from time zero, with no falling edge
+  function automatic bit reset_from_zero();
+    string name;
+    if ($test$plusargs("RESET_AT_ZERO")) return 1;
+    if ($value$plusargs("TEST=%s", name) && name.len() > 11 && name.substr(0, 10) == "reset_zero_")
+      return 1;
+    return 0;
+  endfunction
+
   // Testbench state shared between tb_top and the tests: knobs for the
   // memory model and counters of what the block did
   class vt_tb_state;
@@ -107,6 +118,7 @@ package vt_tb_pkg;
     bit [1:0] mem_error_kind = RESP_SLVERR;
 
     // memory model statistics, copied by tb_top every cycle
+    longint unsigned mem_cycle;
     int unsigned mem_outstanding;
     int unsigned mem_reads;
     int unsigned mem_errors_sent;
@@ -175,6 +187,13 @@ package vt_tb_pkg;
     int unsigned hit_latency_count[HIT_LATENCY_MAX+2];
     int unsigned max_accept_wait;
 
+    // longest walk-lane answer after its acceptance, and longest time from a
+    // request's first acceptance to its final answer, RETRY reissues included
+    longint unsigned max_walk_latency;
+    bit [VPN_W-1:0] max_walk_vpn;
+    longint unsigned max_settle_latency;
+    bit [VPN_W-1:0] max_settle_vpn;
+
     function new(int port_index);
       port = port_index;
       name = (port == 0) ? "l1i" : "l1d";
@@ -194,6 +213,8 @@ package vt_tb_pkg;
       item.req = r;
       item.tag = tag;
       item.retries = 0;
+      item.accepted_once = 0;
+      item.first_accept = 0;
       queue.push_back(item);
       answers.delete(tag);
     endfunction
@@ -203,6 +224,8 @@ package vt_tb_pkg;
       item.req = r;
       item.tag = tag;
       item.retries = 0;
+      item.accepted_once = 0;
+      item.first_accept = 0;
       queue.push_front(item);
       answers.delete(tag);
     endfunction
@@ -290,6 +313,8 @@ package vt_tb_pkg;
           if (rand_attr) item.req.attr = random_attr(item.req.attr, item.req.ctx.v);
           item.tag = -1;
           item.retries = 0;
+          item.accepted_once = 0;
+          item.first_accept = 0;
           random_left--;
           start(item, id);
         end
@@ -334,6 +359,10 @@ package vt_tb_pkg;
         end
       end else begin
         walk_answers++;
+        if (rsp.status != ST_RETRY && cycle - id_accept[id] > max_walk_latency) begin
+          max_walk_latency = cycle - id_accept[id];
+          max_walk_vpn = item.req.vpn;
+        end
         if (cycle <= id_accept[id] + HIT_LATENCY)
           fail($sformatf(
                "walk lane answer for id %0d only %0d cycles after acceptance",
@@ -359,6 +388,10 @@ package vt_tb_pkg;
           held_until.push_back(cycle + retry_delay);
         end else queue.push_front(item);
         return;
+      end
+      if (cycle - item.first_accept > max_settle_latency) begin
+        max_settle_latency = cycle - item.first_accept;
+        max_settle_vpn = item.req.vpn;
       end
       if (item.tag >= 0) begin
         answers[item.tag].done = 1;
@@ -409,6 +442,10 @@ package vt_tb_pkg;
                 fail($sformatf("request waited %0d cycles for ready", cycle - current_present));
               if (int'(cycle - current_present) > max_accept_wait)
                 max_accept_wait = int'(cycle - current_present);
+            end
+            if (!current.accepted_once) begin
+              current.accepted_once = 1;
+              current.first_accept = cycle;
             end
             id_busy[current_id] = 1;
             id_item[current_id] = current;

@@ -52,6 +52,7 @@ package vt_test_pkg;
     `include "vt_tests_review.svh"
     `include "vt_tests_order.svh"
     `include "vt_tests_protocol.svh"
+    `include "vt_tests_fence.svh"
 
   endclass
 

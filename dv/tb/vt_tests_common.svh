@@ -207,6 +207,7 @@
         "ar_backpressure": test_ar_backpressure();
         "axi_errors": test_axi_errors();
         "reset_traffic": test_reset_traffic();
+        "reset_zero_traffic": test_reset_zero_traffic();
         "hit_latency": test_hit_latency();
         "dedup_workload": test_dedup_workload();
         "random": test_random();
@@ -243,6 +244,11 @@
         "mc_fill_hold": test_mc_fill_hold();
         "retire_ahead": test_retire_ahead();
         "hit_event_count": test_hit_event_count();
+        "fence_storm_sv39": test_fence_storm_sv39();
+        "fence_storm_sv48": test_fence_storm_sv48();
+        "afence_hit_walk": test_afence_hit_walk();
+        "afence_terapage": test_afence_terapage();
+        "afence_spare_walk": test_afence_spare_walk();
         default: begin
           fail($sformatf("unknown test %s", name));
         end

@@ -890,9 +890,7 @@
       fills = st.events[EV_ALLOC] + st.events[EV_MERGE];
       fences = 0;
       while (random_running()) begin
-        // Every fence answers RETRY to the waiting requests of its targets, so
-        // fences that follow changes come far enough apart for nested walks to end.
-        wait_cycles(active_fences ? $urandom_range(300, 1200) : $urandom_range(20, 200));
+        wait_cycles(active_fences ? $urandom_range(1, 1200) : $urandom_range(1, 200));
         vpn = 52'h6000 + VPN_W'($urandom_range(15));
         if (fences % 3 == 2) begin
           // a fence with no address retires a slot, and a sweep follows

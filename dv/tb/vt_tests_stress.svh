@@ -219,11 +219,11 @@
       return l1[0].random_left != 0 || l1[1].random_left != 0;
     endfunction
 
-    // core activity while the L1 models run
+    // core activity while the L1 models run, so fences come from 1 cycle apart
     task core_activity(bit allow_errors, bit allow_reset, int unsigned gap = 400);
       int roll;
       while (random_running()) begin
-        wait_cycles($urandom_range(gap / 8, gap));
+        wait_cycles($urandom_range(1, gap));
         roll = $urandom_range(99);
         if (roll < 35) begin
           change_and_fence();
@@ -336,6 +336,48 @@
       l1[1].stop_random();
       wait_idle();
       wait fork;
+    endtask
+
+    // Power-on reset low from time zero with no falling edge (the test name
+    // makes the core model hold rst_n low from the start). One request is held
+    // through the reset and one is presented in the first cycle after it, then
+    // random traffic runs with fences and resets.
+    task test_reset_zero_traffic();
+      int ti;
+      int td;
+      longint unsigned released;
+      vt_l1_answer_t a;
+      build_world();
+      image.seal();
+      st.busy_hint = 1;
+      check(!st.rst_n && core.resets_done == 0, "rst_n is not held low from time zero");
+      ti = next_tag++;
+      td = next_tag++;
+      l1[0].present_in_reset = 1;
+      l1[0].push(world_targets[$urandom_range(world_targets.size() - 1)], ti);
+      l1[1].push(world_targets[$urandom_range(world_targets.size() - 1)], td);
+      reset_block($urandom_range(2, 12));
+      released = st.release_cycle;
+      l1[0].present_in_reset = 0;
+      wait_done(PORT_I, ti);
+      wait_done(PORT_D, td);
+      foreach (l1[p]) begin
+        int tag;
+        tag = (p == 0) ? ti : td;
+        check(l1[p].accepted_at.exists(tag) && l1[p].accepted_at[tag] >= released + SETS &&
+              l1[p].accepted_at[tag] <= released + SETS + 16,
+              $sformatf("%s request %s the first reset accepted %0d cycles after release",
+                        l1[p].name, (p == 0) ? "held through" : "presented in the first cycle after",
+                        l1[p].accepted_at[tag] - released));
+        a = answer(p, tag);
+        check(!a.dropped, $sformatf("%s request around the first reset dropped", l1[p].name));
+      end
+      $display("first release at cycle %0d, requests accepted at cycles %0d and %0d", released,
+               l1[0].accepted_at[ti], l1[1].accepted_at[td]);
+
+      start_random(3000, 60);
+      core_activity(1, 1);
+      wait_idle();
     endtask
 
     // Hit latency with both ports presenting every cycle, hit throughput under

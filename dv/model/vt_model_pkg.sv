@@ -129,6 +129,21 @@ package vt_model_pkg;
     longint unsigned cycle;
   } vt_req_rec_t;
 
+  // accepted fence, with its accept cycle
+  typedef struct packed {
+    vt_fence_t f;
+    longint unsigned cycle;
+  } vt_fence_seen_t;
+
+  // RETRY answer waiting for its check
+  typedef struct packed {
+    vt_req_rec_t req;
+    int port;
+    int lane;
+    bit [ID_W-1:0] id;
+    longint unsigned cycle;
+  } vt_retry_rec_t;
+
   function automatic bit [63:0] make_pte(bit [PPN_W-1:0] ppn, bit [7:0] flags);
     return {10'd0, ppn, 2'b00, flags};
   endfunction
@@ -815,6 +830,17 @@ package vt_model_pkg;
     vt_fence_rec_t fences[$];
     vt_fence_rec_t fence_open[$];
 
+    // RETRY rules: fences since reset, contexts that take a slot, and the
+    // walk-lane answers that may have left a split page in a context
+    int unsigned retries_fence;
+    int unsigned retries_slots;
+    int unsigned retry_errors;
+    vt_fence_seen_t fence_log[$];
+    vt_retry_rec_t retry_wait[$];
+    bit slot_keys[vt_context_t];
+    longint unsigned split_marks[vt_context_t][$];
+    longint unsigned global_split_marks[bit [VMID_W:0]][$];
+
     function new(vt_ref_model reference_model);
       model   = reference_model;
       verbose = 0;
@@ -836,23 +862,29 @@ package vt_model_pkg;
       if (pending.exists(key))
         fail($sformatf("port %0d id %0d accepted again while outstanding", port, id));
       pending[key] = '{vpn: vpn, ctx: ctx, attr: attr, cycle: cycle};
+      if (takes_slot(ctx)) slot_keys[slot_key(ctx)] = 1;
+      settle(cycle);
       if (!context_seen.exists(ctx)) begin
         context_seen[ctx] = 1;
         contexts.push_back(ctx);
       end
     endfunction
 
-    // An address fence covers the fenced page, and every page of an old
-    // superpage leaf that holds it. For hfence.gvma the address is a guest
-    // page, which we can only relate to changes of G-stage entries.
-    function bit address_covers(vt_fence_t f, vt_change_t c, bit [VPN_W-1:0] vpn);
-      bit [VPN_W-1:0] span;
+    // What a fence orders (interface specification, fence port): without an
+    // address every first-stage PTE, with an address the first-stage leaf
+    // PTEs that map it, and hfence.gvma every G-stage PTE. A fence that names
+    // an ASID leaves global mappings unordered. A change is taken as a leaf
+    // change when the old entry is a leaf, or is invalid and the new one a leaf.
+    function bit orders(vt_fence_t f, vt_change_t c, bit old_global);
+      int span;
+      if (f.kind == FT_HGVMA) return c.kind == TK_G;
+      if (c.kind == TK_G) return 0;
+      if (f.asid_valid && old_global) return 0;
       if (!f.addr_valid) return 1;
-      span = VPN_W'(9 * c.level);
-      if (f.kind == FT_HGVMA) return c.kind == TK_G && (f.addr >> span) == (c.vpn >> span);
-      if (f.addr == vpn) return 1;
-      if (c.kind == TK_G || c.level == 0 || !pte_is_leaf(c.old_value)) return 0;
-      return (f.addr >> span) == (c.vpn >> span) && (vpn >> span) == (c.vpn >> span);
+      if (pte_is_pointer(c.old_value)) return 0;
+      if (!pte_is_leaf(c.old_value) && !pte_is_leaf(c.new_value)) return 0;
+      span = 9 * c.level;
+      return (f.addr >> span) == (c.vpn >> span);
     endfunction
 
     function bit context_covered(vt_fence_t f, vt_context_t ctx);
@@ -866,15 +898,139 @@ package vt_model_pkg;
       endcase
     endfunction
 
-    function bit covers(vt_fence_t f, vt_change_t c, vt_context_t ctx, bit [VPN_W-1:0] vpn);
-      return context_covered(f, ctx) && address_covers(f, c, vpn);
-    endfunction
-
-    function bit closed(vt_change_t c, vt_context_t ctx, bit [VPN_W-1:0] vpn);
+    function bit closed(vt_change_t c, vt_context_t ctx, bit old_global);
       foreach (fences[k]) begin
-        if (fences[k].version >= c.seq && covers(fences[k].f, c, ctx, vpn)) return 1;
+        if (fences[k].version >= c.seq && context_covered(fences[k].f, ctx) &&
+            orders(fences[k].f, c, old_global))
+          return 1;
       end
       return 0;
+    endfunction
+
+    // The slot table key: with V=0 the block ignores the G-stage fields
+    function vt_context_t slot_key(vt_context_t c);
+      vt_context_t k;
+      k = c;
+      if (!(model.hyp && c.v)) begin
+        k.v = 0;
+        k.vmid = 0;
+        k.s2_mode = 0;
+        k.s2_ppn = 0;
+      end
+      k.s1_ppn = (k.s1_mode == AMODE_BARE) ? 0 : k.s1_ppn;
+      return k;
+    endfunction
+
+    function bit takes_slot(vt_context_t c);
+      return c.s1_mode != AMODE_BARE || (model.hyp && c.v && c.s2_mode != AMODE_BARE);
+    endfunction
+
+    // Slot-table retirements need 15 or more contexts that hold a slot at
+    // once. We count every context that took a slot since the last reset.
+    function bit slot_pressure();
+      return slot_keys.num() >= SLOTS - 1;
+    endfunction
+
+    // The region of an address fence: VPN bits 37 down to 18 (Sv39) or 27
+    // (Sv48), the naturally aligned block of the largest first-stage page
+    function bit in_region(vt_context_t ctx, bit [VPN_W-1:0] vpn, bit [VPN_W-1:0] addr);
+      int low;
+      if (ctx.s1_mode == AMODE_BARE) return 0;
+      low = (ctx.s1_mode == AMODE_SV48) ? 27 : 18;
+      return ((vpn ^ addr) & (((VPN_W'(1) << 38) - 1) >> low << low)) == 0;
+    endfunction
+
+    function bit [VMID_W:0] group_of(vt_context_t ctx);
+      return (model.hyp && ctx.v) ? {1'b1, ctx.vmid} : '0;
+    endfunction
+
+    // The context may hold a split page at a fence accepted in cycle at: a
+    // walk-lane answer of a split translation to it (or, global, to its V
+    // and VMID) in at+2 or earlier, and no retirement of it since
+    function bit may_hold_split(vt_context_t ctx, longint unsigned at);
+      longint unsigned marks[$];
+      longint signed cleared;
+      vt_context_t key;
+      bit retire;
+      key = slot_key(ctx);
+      if (split_marks.exists(key)) marks = split_marks[key];
+      if (ctx.s1_mode != AMODE_BARE && global_split_marks.exists(group_of(ctx)))
+        foreach (global_split_marks[group_of(ctx)][j]) marks.push_back(global_split_marks[group_of(ctx)][j]);
+      if (marks.size() == 0) return 0;
+      cleared = -1;
+      foreach (fence_log[j]) begin
+        if (fence_log[j].cycle >= at) break;
+        if (!context_covered(fence_log[j].f, ctx)) continue;
+        retire = !fence_log[j].f.addr_valid || fence_log[j].f.kind == FT_HGVMA;
+        foreach (marks[m])
+          if (longint'(marks[m]) > cleared && marks[m] <= fence_log[j].cycle + 2) retire = 1;
+        if (retire) cleared = longint'(fence_log[j].cycle);
+      end
+      foreach (marks[m]) if (longint'(marks[m]) > cleared && marks[m] <= at + 2) return 1;
+      return 0;
+    endfunction
+
+    // RETRY allowed by a fence accepted in cycle at, for an exposed request
+    function bit fence_allows(vt_fence_t f, longint unsigned at, vt_context_t ctx,
+                              bit [VPN_W-1:0] vpn);
+      if (!context_covered(f, ctx)) return 0;
+      if (!f.addr_valid || f.kind == FT_HGVMA) return 1;
+      if (in_region(ctx, vpn, f.addr)) return 1;
+      return may_hold_split(ctx, at);
+    endfunction
+
+    // A RETRY is allowed only as the interface specification lists: on the
+    // walk lane for a request exposed to a fence (accepted no later than P+2
+    // and not answered before P) that the fence's form allows, and on either
+    // lane once enough contexts take slots for the slot table to retire one.
+    function void check_retry(vt_retry_rec_t r);
+      string where;
+      where = $sformatf("port %0d id %0d %s lane at cycle %0d vpn %h %s", r.port, r.id,
+                        r.lane == LANE_HIT ? "hit" : "walk", r.cycle, r.req.vpn,
+                        context_text(r.req.ctx));
+      if (!takes_slot(r.req.ctx)) begin
+        retry_errors++;
+        fail($sformatf("%s: RETRY for a context that holds no slot", where));
+        return;
+      end
+      if (slot_pressure()) begin
+        retries_slots++;
+        return;
+      end
+      if (r.lane == LANE_WALK) begin
+        foreach (fence_log[k]) begin
+          if (fence_log[k].cycle > r.cycle) break;
+          if (r.req.cycle > fence_log[k].cycle + 2) continue;
+          if (fence_allows(fence_log[k].f, fence_log[k].cycle, r.req.ctx, r.req.vpn)) begin
+            retries_fence++;
+            return;
+          end
+        end
+      end
+      retry_errors++;
+      fail($sformatf("%s: RETRY that no fence and no slot retirement allows (accepted at cycle %0d, %0d contexts took slots)",
+                     where, r.req.cycle, slot_keys.num()));
+    endfunction
+
+    // RETRY answers wait three cycles, so that every fence and answer that
+    // bears on them has been reported
+    function void settle(longint unsigned now);
+      while (retry_wait.size() != 0 && retry_wait[0].cycle + 3 < now)
+        check_retry(retry_wait.pop_front());
+    endfunction
+
+    function void settle_all();
+      while (retry_wait.size() != 0) check_retry(retry_wait.pop_front());
+    endfunction
+
+    // A walk-lane answer of a page whose first-stage leaf is larger than the
+    // translation's size may leave a split page, in every context of its V
+    // and VMID with a first stage when the leaf is global
+    function void note_split(vt_context_t ctx, vt_expect e, longint unsigned cycle);
+      if (!e.cacheable || e.s1_size < 1) return;
+      if (e.s1_size != PG_512G && (e.s2_size < 0 || e.s2_size >= e.s1_size)) return;
+      split_marks[slot_key(ctx)].push_back(cycle);
+      if (e.global_leaf) global_split_marks[group_of(ctx)].push_back(cycle);
     endfunction
 
     function bit random_error_on(vt_expect e);
@@ -897,11 +1053,11 @@ package vt_model_pkg;
         c = model.image.changes[k];
         if (c.seq <= closed_before) break;
         if (!on_path.exists(c.pa[PA_W-1:3])) continue;
-        if (closed(c, ctx, vpn)) begin
-          fenced = model.translate(ctx, vpn, attr, int'(c.seq) - 1);
+        e = model.translate(ctx, vpn, attr, int'(c.seq) - 1);
+        if (closed(c, ctx, e.global_leaf)) begin
+          fenced = e;
           break;
         end
-        e = model.translate(ctx, vpn, attr, int'(c.seq) - 1);
         candidates.push_back(e);
         foreach (e.path[j]) on_path[e.path[j][PA_W-1:3]] = 1;
       end
@@ -911,11 +1067,12 @@ package vt_model_pkg;
     // has a first stage, so another such context's global translation is a
     // valid answer too.
     function bit global_alias(vt_context_t ctx, bit [VPN_W-1:0] vpn, vt_attr_t attr, int lane,
-                              vt_rsp_t rsp);
+                              vt_rsp_t rsp, output vt_expect found);
       vt_expect candidates[$];
       vt_expect fenced;
       vt_context_t other;
       bit v;
+      found = null;
       if (ctx.s1_mode == AMODE_BARE) return 0;
       if (rsp.status != ST_OK && rsp.status != ST_PF) return 0;
       if (rsp.status == ST_OK && !rsp.s1_perm[P1_G]) return 0;
@@ -928,7 +1085,10 @@ package vt_model_pkg;
         collect(other, vpn, attr, candidates, fenced);
         foreach (candidates[j]) begin
           if (!candidates[j].global_leaf || !candidates[j].cacheable) continue;
-          if (candidates[j].accepts(rsp) && candidates[j].lane_ok(lane)) return 1;
+          if (candidates[j].accepts(rsp) && candidates[j].lane_ok(lane)) begin
+            found = candidates[j];
+            return 1;
+          end
         end
       end
       return 0;
@@ -940,6 +1100,7 @@ package vt_model_pkg;
       vt_req_rec_t req;
       vt_expect candidates[$];
       vt_expect fenced;
+      vt_expect aliased;
       string where;
       string got;
       string expected;
@@ -955,9 +1116,11 @@ package vt_model_pkg;
       req = pending[key];
       pending.delete(key);
       checked++;
+      settle(cycle);
 
       if (rsp.status == ST_RETRY) begin
         retries++;
+        retry_wait.push_back('{req: req, port: port, lane: lane, id: id, cycle: cycle});
         return 1;
       end
 
@@ -965,6 +1128,7 @@ package vt_model_pkg;
 
       foreach (candidates[k]) begin
         if (candidates[k].accepts(rsp) && candidates[k].lane_ok(lane)) begin
+          if (lane == LANE_WALK) note_split(req.ctx, candidates[k], cycle);
           if (k > 0) old_accepted++;
           if (lane == LANE_HIT && rsp.status == ST_OK) hits++;
           if (lane == LANE_WALK) walk_answers++;
@@ -982,7 +1146,8 @@ package vt_model_pkg;
         end
       end
 
-      if (global_alias(req.ctx, req.vpn, req.attr, lane, rsp)) begin
+      if (global_alias(req.ctx, req.vpn, req.attr, lane, rsp, aliased)) begin
+        if (lane == LANE_WALK) note_split(req.ctx, aliased, cycle);
         global_accepted++;
         if (lane == LANE_HIT && rsp.status == ST_OK) hits++;
         if (rsp.status != ST_OK) faults++;
@@ -1023,6 +1188,8 @@ package vt_model_pkg;
     endfunction
 
     function void fence(vt_fence_t f, longint unsigned cycle);
+      settle(cycle);
+      fence_log.push_back('{f: f, cycle: cycle});
       if (fence_open.size() != 0)
         fail($sformatf("fence accepted at cycle %0d before the last ack", cycle));
       fence_open.push_back('{f: f, version: model.image.version});
@@ -1037,9 +1204,14 @@ package vt_model_pkg;
     endfunction
 
     function void reset(longint unsigned cycle);
+      settle_all();
       pending.delete();
       fence_open.delete();
       fences.delete();
+      fence_log.delete();
+      slot_keys.delete();
+      split_marks.delete();
+      global_split_marks.delete();
       closed_before = model.image.version;
     endfunction
 
@@ -1048,12 +1220,16 @@ package vt_model_pkg;
     endfunction
 
     function void report();
+      settle_all();
       $display(
           "vt_scoreboard: %0d checked, %0d errors, %0d retries, %0d hits, %0d walk answers, %0d faults",
           checked, errors, retries, hits, walk_answers, faults);
       $display(
           "vt_scoreboard: %0d old translations, %0d global translations of other contexts, %0d fence violations, %0d outstanding",
           old_accepted, global_accepted, fence_violations, pending.size());
+      $display(
+          "vt_scoreboard: RETRY allowed by a fence %0d, by slot pressure %0d, not allowed %0d (%0d contexts took slots since the last reset)",
+          retries_fence, retries_slots, retry_errors, slot_keys.num());
     endfunction
   endclass
 

@@ -500,10 +500,13 @@ module vt_model_selftest;
     board.request(0, 3'd4, 52'h12345, ctx, LOAD_S, 160);
     note("sb new after ack", board.response(0, LANE_HIT, 3'd4, new_rsp, 163), "rejected");
 
-    // RETRY, unknown IDs and lanes
+    // RETRY after a fence without an address, unknown IDs and lanes
     board.request(1, 3'd7, 52'h12345, ctx, LOAD_S, 170);
+    f.addr_valid = 0;
+    board.fence(f, 171);
     note("sb retry", board.response(1, LANE_WALK, 3'd7, '{status: ST_RETRY, default: 0}, 173
          ) && board.retries == 1, "retry");
+    board.fence_ack(176);
     note("sb unknown id", !board.response(1, LANE_WALK, 3'd7, new_rsp, 174), "accepted");
     board.request(1, 3'd5, 52'h12346, ctx, LOAD_S, 180);
     note("sb walk fault on the hit lane", !board.response(
@@ -550,6 +553,7 @@ module vt_model_selftest;
     board.fence_ack(22);
     board.request(1, 3'd0, 52'h12345, ctx, LOAD_U, 30);
     note("sb G change open", board.response(1, LANE_HIT, 3'd0, old_rsp, 33), "rejected");
+    builder.map(g, 52'h81, 44'h9_3000, URWAD);
     f.vmid = 14'd3;
     f.addr_valid = 1;
     f.addr = 52'h80;
@@ -558,9 +562,8 @@ module vt_model_selftest;
     board.request(1, 3'd0, 52'h12345, ctx, LOAD_U, 50);
     note("sb G change closed", !board.response(1, LANE_HIT, 3'd0, old_rsp, 53), "accepted");
 
-    // a fence without an address covers every kind of change in its contexts
+    // hfence.gvma orders no VS-stage entry, hfence.vvma without an address does
     builder.map(vs, 52'h12345, 44'h81, URWAD);
-    builder.map(g, 52'h81, 44'h9_3000, URWAD);
     old_rsp.ppn = 44'h9_1000;
     board.request(1, 3'd0, 52'h12345, ctx, LOAD_U, 54);
     note("sb VS change open", board.response(1, LANE_HIT, 3'd0, old_rsp, 57), "rejected");
@@ -568,7 +571,14 @@ module vt_model_selftest;
     board.fence(f, 58);
     board.fence_ack(59);
     board.request(1, 3'd0, 52'h12345, ctx, LOAD_U, 60);
-    note("sb VS change closed by hfence.gvma", !board.response(1, LANE_HIT, 3'd0, old_rsp, 63),
+    note("sb VS change not ordered by hfence.gvma", board.response(1, LANE_HIT, 3'd0, old_rsp, 63),
+         "rejected");
+    f.kind = FT_HVVMA;
+    f.vmid_valid = 0;
+    board.fence(f, 64);
+    board.fence_ack(66);
+    board.request(1, 3'd0, 52'h12345, ctx, LOAD_U, 67);
+    note("sb VS change closed by hfence.vvma", !board.response(1, LANE_HIT, 3'd0, old_rsp, 69),
          "accepted");
 
     // reset empties the block, so older translations are gone too
@@ -577,6 +587,178 @@ module vt_model_selftest;
     board.request(1, 3'd0, 52'h12345, ctx, LOAD_U, 400);
     old_rsp.ppn = 44'h9_3000;
     note("sb reset closes changes", !board.response(1, LANE_HIT, 3'd0, old_rsp, 403), "accepted");
+  endtask
+
+  // RETRY rules of the interface specification
+  task automatic scoreboard_retry();
+    vt_table_t s39;
+    vt_table_t s48;
+    vt_table_t g;
+    vt_table_t vs;
+    vt_context_t a;
+    vt_context_t b;
+    vt_context_t c;
+    vt_context_t n;
+    vt_context_t n2;
+    vt_context_t idc;
+    vt_context_t extra;
+    vt_fence_t f;
+    vt_rsp_t retry;
+    int unsigned errors;
+    longint unsigned t;
+    fresh();
+    s39 = builder.new_s1(AMODE_SV39);
+    s48 = builder.new_s1(AMODE_SV48);
+    g = builder.new_g(AMODE_SV39);
+    vs = builder.new_vs(AMODE_SV39, g);
+    builder.map(s39, 52'h40201, 44'h1_0000, URWAD);
+    // a 2 MiB global VS page over 4 KiB G pages: a split translation
+    builder.map(vs, 52'h200, 44'h400, URWAD | FLAG_G, PG_2M);
+    builder.map(g, 52'h405, 44'h2_0000, URWAD);
+    a = make_context(0, 0, 16'd5, s39, bare_table());
+    b = make_context(0, 0, 16'd6, s48, bare_table());
+    c = make_context(1, 14'd2, 16'd0, bare_table(), g);
+    n = make_context(1, 14'd4, 16'd1, vs, g);
+    n2 = make_context(1, 14'd4, 16'd2, vs, g);
+    idc = make_context(0, 0, 16'd7, bare_table(), bare_table());
+    image.seal();
+    retry = '0;
+    retry.status = ST_RETRY;
+    t = 1000;
+
+    // no fence at all
+    errors = board.errors;
+    board.request(0, 3'd0, 52'h40201, a, LOAD_S, t);
+    void'(board.response(0, LANE_WALK, 3'd0, retry, t + 20));
+    board.settle_all();
+    note("sb RETRY with no fence", board.errors == errors + 1, "accepted");
+
+    // whole-context sfence.vma: exposed from P-... to P+2, answered from P
+    t = 2000;
+    f = '0;
+    f.kind = FT_SFENCE;
+    board.request(0, 3'd0, 52'h40201, a, LOAD_S, t - 40);
+    board.request(0, 3'd1, 52'h40201, a, LOAD_S, t + 2);
+    board.request(0, 3'd2, 52'h40201, a, LOAD_S, t + 3);
+    board.request(0, 3'd3, 52'h40201, a, LOAD_S, t - 10);
+    errors = board.errors;
+    void'(board.response(0, LANE_WALK, 3'd3, retry, t - 1));
+    board.settle_all();
+    note("sb RETRY answered before the fence", board.errors == errors + 1, "accepted");
+    board.fence(f, t);
+    board.fence_ack(t + 5);
+    errors = board.errors;
+    void'(board.response(0, LANE_WALK, 3'd0, retry, t + 4));
+    void'(board.response(0, LANE_WALK, 3'd1, retry, t + 9));
+    board.settle_all();
+    note("sb RETRY exposed to a fence without an address", board.errors == errors, "rejected");
+    errors = board.errors;
+    void'(board.response(0, LANE_WALK, 3'd2, retry, t + 9));
+    board.settle_all();
+    note("sb RETRY accepted after P+2", board.errors == errors + 1, $sformatf(
+         "%0d errors", board.errors - errors));
+
+    // address fence of VA 0x4020_1000 in Sv39 and Sv48 contexts
+    t = 3000;
+    f.addr_valid = 1;
+    f.addr = 52'h40201;
+    board.request(0, 3'd0, 52'h7ffff, a, LOAD_S, t - 5);
+    board.request(0, 3'd1, 52'h80000, a, LOAD_S, t - 5);
+    board.request(0, 3'd2, 52'h3ffff, a, LOAD_S, t - 5);
+    board.request(1, 3'd0, 52'h7_0000, b, LOAD_S, t - 5);
+    board.request(1, 3'd1, 52'h800_0000, b, LOAD_S, t - 5);
+    board.request(1, 3'd2, 52'h40201, a, LOAD_S, t - 5);
+    board.fence(f, t);
+    board.fence_ack(t + 6);
+    errors = board.errors;
+    void'(board.response(0, LANE_WALK, 3'd0, retry, t + 8));
+    void'(board.response(1, LANE_WALK, 3'd0, retry, t + 8));
+    board.settle_all();
+    note("sb RETRY in the region of an address fence", board.errors == errors, "rejected");
+    void'(board.response(0, LANE_WALK, 3'd1, retry, t + 8));
+    board.settle_all();
+    note("sb RETRY above the 1 GiB region", board.errors == errors + 1, "accepted");
+    void'(board.response(0, LANE_WALK, 3'd2, retry, t + 8));
+    board.settle_all();
+    note("sb RETRY below the 1 GiB region", board.errors == errors + 2, "accepted");
+    void'(board.response(1, LANE_WALK, 3'd1, retry, t + 8));
+    board.settle_all();
+    note("sb RETRY outside the 512 GiB region", board.errors == errors + 3, "accepted");
+    void'(board.response(1, LANE_HIT, 3'd2, retry, t + 8));
+    board.settle_all();
+    note("sb RETRY on the hit lane", board.errors == errors + 4, "accepted");
+
+    // a context without a first stage, and identity
+    t = 4000;
+    f.kind = FT_HVVMA;
+    f.vmid = 14'd2;
+    f.addr = 52'h123;
+    board.request(0, 3'd0, 52'h123, c, LOAD_U, t - 5);
+    board.request(0, 3'd1, 52'h123, idc, LOAD_U, t - 5);
+    board.fence(f, t);
+    board.fence_ack(t + 6);
+    errors = board.errors;
+    void'(board.response(0, LANE_WALK, 3'd0, retry, t + 8));
+    board.settle_all();
+    note("sb RETRY of a G-only context after an address fence", board.errors == errors + 1, "accepted");
+    f.addr_valid = 0;
+    board.request(0, 3'd0, 52'h123, c, LOAD_U, t + 10);
+    board.fence(f, t + 11);
+    board.fence_ack(t + 16);
+    void'(board.response(0, LANE_WALK, 3'd0, retry, t + 18));
+    void'(board.response(0, LANE_WALK, 3'd1, retry, t + 18));
+    board.settle_all();
+    note("sb RETRY of a G-only context after hfence.vvma, of identity never", board.errors == errors + 2,
+         $sformatf("%0d errors", board.errors - errors));
+
+    // split page: allowed outside the region until a fence retires the context
+    t = 5000;
+    board.request(1, 3'd0, 52'h205, n, LOAD_U, t);
+    note("sb split answer", board.response(1, LANE_WALK, 3'd0, model.translate(n, 52'h205, LOAD_U).rsp, t + 60),
+         "rejected");
+    f.kind = FT_HVVMA;
+    f.vmid = 14'd4;
+    f.addr_valid = 1;
+    f.addr = 52'h4_0000;
+    f.asid_valid = 0;
+    board.request(1, 3'd1, 52'h1_0000, n, LOAD_U, t + 70);
+    board.request(1, 3'd2, 52'h1_0000, n2, LOAD_U, t + 70);
+    board.fence(f, t + 80);
+    board.fence_ack(t + 86);
+    errors = board.errors;
+    void'(board.response(1, LANE_WALK, 3'd1, retry, t + 90));
+    void'(board.response(1, LANE_WALK, 3'd2, retry, t + 90));
+    board.settle_all();
+    note("sb RETRY of a context that may hold a split page", board.errors == errors, "rejected");
+    board.request(1, 3'd1, 52'h1_0000, n, LOAD_U, t + 100);
+    board.fence(f, t + 110);
+    board.fence_ack(t + 116);
+    void'(board.response(1, LANE_WALK, 3'd1, retry, t + 120));
+    board.settle_all();
+    note("sb RETRY after the address fence that retired the split context", board.errors == errors + 1,
+         "accepted");
+
+    // 15 contexts that take slots: any RETRY of a slot-taking context
+    t = 6000;
+    for (int k = 0; k < 13; k++) begin
+      extra = a;
+      extra.asid = 16'(100 + k);
+      board.request(0, 3'd4, 52'h40201, extra, LOAD_S, t + k * 10);
+      void'(board.response(0, LANE_HIT, 3'd4, model.translate(extra, 52'h40201, LOAD_S).rsp, t + k * 10 + 3));
+    end
+    errors = board.errors;
+    board.request(1, 3'd3, 52'h40201, a, LOAD_S, t + 200);
+    void'(board.response(1, LANE_HIT, 3'd3, retry, t + 203));
+    board.request(1, 3'd3, 52'h40201, idc, LOAD_S, t + 210);
+    void'(board.response(1, LANE_HIT, 3'd3, retry, t + 213));
+    board.settle_all();
+    note("sb RETRY with 15 or more contexts, never for identity", board.errors == errors + 1 &&
+         board.retries_slots == 1, $sformatf("%0d errors", board.errors - errors));
+    board.reset(t + 300);
+    board.request(1, 3'd3, 52'h40201, a, LOAD_S, t + 400);
+    void'(board.response(1, LANE_HIT, 3'd3, retry, t + 403));
+    board.settle_all();
+    note("sb reset forgets the contexts", board.errors == errors + 2, "accepted");
   endtask
 
   // Superpage address fences, older open changes and random AXI errors
@@ -643,6 +825,33 @@ module vt_model_selftest;
       board.request(1, 3'd2, 52'h300, ctx, STORE_U, 66);
       note("sb global of another context, PF", board.response(
            1, LANE_HIT, 3'd2, '{status: ST_PF, default: 0}, 69), "rejected");
+    end
+
+    // an address fence orders a leaf, not a pointer on the path
+    begin
+      bit [PPN_W-1:0] table_ppn;
+      vt_rsp_t earlier;
+      builder.map(s1, 52'h400, 44'hE_0000, RWAD);
+      f.addr_valid = 0;
+      board.fence(f, 74);
+      board.fence_ack(79);
+      earlier = model.translate(ctx, 52'h400, LOAD_S).rsp;
+      table_ppn = builder.alloc_host();
+      image.poke({table_ppn, 12'd0}, make_pte(44'hF_0000, RWAD));
+      builder.write_pte(s1, 52'h400, 1, make_pte(table_ppn, FLAG_V));
+      f.addr_valid = 1;
+      f.addr = 52'h400;
+      board.fence(f, 80);
+      board.fence_ack(86);
+      board.request(0, 3'd3, 52'h400, ctx, LOAD_S, 90);
+      note("sb pointer change not ordered by an address fence", board.response(
+           0, LANE_HIT, 3'd3, earlier, 93), "rejected");
+      f.addr_valid = 0;
+      board.fence(f, 94);
+      board.fence_ack(99);
+      board.request(0, 3'd3, 52'h400, ctx, LOAD_S, 100);
+      note("sb pointer change ordered by a fence without an address", !board.response(
+           0, LANE_HIT, 3'd3, earlier, 103), "accepted");
     end
 
     // an access fault is acceptable where a random error was injected on the path
@@ -797,6 +1006,7 @@ module vt_model_selftest;
     scoreboard_windows();
     scoreboard_gstage();
     scoreboard_details();
+    scoreboard_retry();
     memory_cases();
     $display("model self-test: %0d passed, %0d failed", cases - failures, failures);
     if (failures != 0) $fatal(1, "model self-test failed");

@@ -52,7 +52,11 @@ that thin pin modules step every cycle, so the tests, which are methods of
 
 Power-on reset falls at time 1 rather than at time 0. With
 ``--x-initial unique`` a flop can start at any value, and only a falling
-``rst_n`` guarantees that every flop and checker sees the reset.
+``rst_n`` guarantees that every flop and checker sees the reset. The plusarg
+``+RESET_AT_ZERO``, or a test named ``reset_zero_*``, holds ``rst_n`` low
+from time zero instead, with no falling edge before its first release, so
+the flops reset at the first rising clock edge. The testbench fails such a
+run if ``rst_n`` falls before its first release.
 
 Checks in every test
 --------------------
@@ -69,8 +73,10 @@ These checks run all the time, whatever the test does. Each failure prints an
    * - answer
      - The scoreboard accepts the answer: the model's translation or fault, on
        an allowed lane. Between a page-table change and the acknowledge of a
-       fence that covers it, the old and the new translation are both
-       accepted. RETRY is always accepted.
+       fence that orders it, the old and the new translation are both
+       accepted. RETRY is accepted only where the interface specification
+       allows it for the fence form (see the model README), or once 15 or
+       more contexts have taken slots since the last reset.
    * - IDs
      - Every answer matches an outstanding ID of its port, and no ID is
        answered on both lanes.
@@ -230,7 +236,14 @@ the block still shows.
    * - ``random``
      - Every context kind, 4 KiB, 2 MiB, global, splintered and shared pages,
        random attributes, with page-table changes and covering fences, other
-       fences, context switches, AXI errors, ARREADY stalls and resets.
+       fences, context switches, AXI errors, ARREADY stalls and resets. The
+       core acts every 1 to 400 cycles, so fences can follow each other one
+       cycle after an acknowledge.
+   * - ``reset_zero_traffic``
+     - ``rst_n`` is low from time zero with no falling edge. One request is
+       presented through that reset and one in the first cycle after it, and
+       both must be accepted between ``SETS`` and ``SETS`` + 16 cycles after
+       release and answered. Random traffic with fences and resets follows.
    * - ``rev_evict_walk``
      - A nested Sv48 walk is in flight when 14 new contexts make the slot
        table retire its slot with no fence. After the sweep, a context with
@@ -368,7 +381,7 @@ the block still shows.
        request is answered.
    * - ``mc_busy_fence``
      - Protocol-model trace 6: as ``hit_latency_busy`` with each fence
-       following a change of a page in use, every 300 to 1,200 cycles.
+       following a change of a page in use, every 1 to 1,200 cycles.
    * - ``mc_fill_hold``
      - Protocol-model trace 7: the leaf of a page changes after its walk
        read it, while the other port presents hits every cycle and four
@@ -384,6 +397,34 @@ the block still shows.
      - One page is walked and filled, then 16 requests for it are sent one at
        a time on alternate ports. Each hits, event 0 rises by exactly 16 and
        event 1 does not move.
+   * - ``fence_storm_sv39``, ``fence_storm_sv48``
+     - One V=1 context (Sv39 over Sv39x4, or Sv48 over Sv48x4) walks in waves
+       of six pages, each page in a first-stage region of its own, from cold
+       walk caches (hfence.gvma between waves). Meanwhile hfence.vvma fences
+       of that context, with addresses in regions 128 to 255 where no walk
+       runs, are presented every 20 to 200 cycles for at least 20,000 cycles.
+       Every walk must end without RETRY, and its page must then hit. It
+       prints the longest walk from first AR to last R and from acceptance
+       to answer.
+   * - ``afence_hit_walk``
+     - From cold walk caches, an address fence of the walk's own page after
+       its first AR and after each R beat, of another 4 KiB page under its
+       2 MiB leaf, and, with six waiters, from 1 cycle before to 6 cycles
+       after the last R beat, each after the leaf changed. Waiters answered
+       in P+2 or later must get RETRY, a walk must start again, and the page
+       must end with the new frame, cached.
+   * - ``afence_terapage``
+     - A walk under an Sv48 512 GiB first-stage leaf, and an address fence
+       200 GiB away in the same 512 GiB after the leaf changed. The walk
+       must not fill, its waiter gets RETRY, and the page then gives the
+       new frame.
+   * - ``afence_spare_walk``
+     - Address fences that must spare a walk: in another 1 GiB region at any
+       point, in another 2 MiB region once the walk has read its level-2
+       pointer, on another 4 KiB page once it has read its level-1 pointer,
+       and in another 2 MiB region for a walk that started from the non-leaf
+       cache. The waiter must be answered OK with no RETRY and the page must
+       then hit.
 
 Cover points
 ------------
@@ -480,6 +521,15 @@ acknowledge latency and the scoreboard totals.
    * - walk-cache hit after a switch and after an eviction
      - ``reads:`` lines
      - ``wcache_return``
+   * - RETRY allowed by a fence and by slot pressure
+     - scoreboard ``RETRY allowed`` line
+     - ``random``, ``slot_exhaust``
+   * - longest walk under address fences
+     - ``longest walk`` line, and the per-port ``longest walk`` summary
+     - ``fence_storm_sv39``, ``fence_storm_sv48``
+   * - address fence on each cycle around a last R beat, with waiters
+     - ``fence N cycles after the last R beat`` lines
+     - ``afence_hit_walk``
 
 Running
 -------

@@ -249,6 +249,12 @@
         "afence_hit_walk": test_afence_hit_walk();
         "afence_terapage": test_afence_terapage();
         "afence_spare_walk": test_afence_spare_walk();
+        "afence_gonly": test_afence_gonly();
+        "afence_free_race": test_afence_free_race();
+        "afence_nlc_start": test_afence_nlc_start();
+        "afence_piece_written": test_afence_piece_written();
+        "afence_global_new_slot": test_afence_global_new_slot();
+        "afence_split_window": test_afence_split_window();
         default: begin
           fail($sformatf("unknown test %s", name));
         end

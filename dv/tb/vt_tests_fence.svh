@@ -42,6 +42,9 @@
 
     // Address fences for one context, presented every 20 to 200 cycles on
     // pages in first-stage regions 128 to 255, where no walk of the test runs
+    test_space_t storm_space;
+    bit [VPN_W-1:0] storm_pages[$];
+
     task storm_run(vt_context_t ctx, bit [3:0] mode);
       longint unsigned next;
       longint unsigned last;
@@ -60,7 +63,13 @@
         storm_cycles++;
         if (st.cycle + 2 < next) continue;
         storm_busy = 1;
-        addr = region_page(mode, $urandom_range(128, 255), {$urandom, $urandom});
+        // half the fences follow a change of the fenced page
+        if ($urandom_range(1)) begin
+          addr = storm_pages[$urandom_range(storm_pages.size() - 1)];
+          builder.map(storm_space.s1, addr, PPN_W'(storm_space_gpn(addr)), F_URWX);
+        end else begin
+          addr = region_page(mode, $urandom_range(128, 255), {$urandom, $urandom});
+        end
         f = make_fence(FT_HVVMA, 1, addr, $urandom_range(1), ctx.asid, 1, ctx.vmid);
         done = core.completed;
         core.requests.push_back(f);
@@ -73,6 +82,14 @@
         storm_busy = 0;
       end
     endtask
+
+    // guest pages of the fenced pages, two each so that a change can move a page
+    function bit [VPN_W-1:0] storm_space_gpn(bit [VPN_W-1:0] vpn);
+      bit [VPN_W-1:0] old_gpn;
+      old_gpn = VPN_W'(builder.read_pte(storm_space.s1, vpn, PG_4K) >> 10);
+      if (old_gpn == 0) return 52'h7_0000 + (vpn & 52'hff0);
+      return old_gpn ^ 52'h1;
+    endfunction
 
     // Nested walks of one context in waves of six, each from cold walk caches,
     // while the storm runs for at least 20,000 cycles. Every walk must end
@@ -107,6 +124,15 @@
         return;
       end
       sp = new_space(1, mode, 14'd9, 16'd3);
+      storm_space = sp;
+      storm_pages.delete();
+      for (int k = 0; k < 16; k++) begin
+        vpn = region_page(mode, 128 + k * 8, {$urandom, $urandom});
+        storm_pages.push_back(vpn);
+        builder.map(sp.g, storm_space_gpn(vpn), builder.alloc_host(), F_G_ALL);
+        builder.map(sp.g, storm_space_gpn(vpn) ^ 52'h1, builder.alloc_host(), F_G_ALL);
+        builder.map(sp.s1, vpn, PPN_W'(storm_space_gpn(vpn)), F_URWX);
+      end
       for (int k = 0; k < 40 * WAVE; k++) begin
         // every page in a first-stage region of its own, under 128
         vpn = region_page(mode, 1 + k % 127, (VPN_W'(k * 37 % 512) << 18) | (VPN_W'(k * 5 % 512) << 9) |
@@ -256,7 +282,7 @@
     task fence_hit_case(string what, test_space_t sp, bit [VPN_W-1:0] vpn, int after, int delay,
                         bit [VPN_W-1:0] fence_vpn, bit [PPN_W-1:0] new_frame,
                         bit [SIZE_W-1:0] size, bit must_retry, output vt_l1_answer_t a,
-                        output longint unsigned accept_cycle);
+                        output longint unsigned accept_cycle, input bit cold = 1);
       vt_expect e;
       vt_l1_answer_t again;
       int first;
@@ -265,7 +291,7 @@
       longint unsigned ars;
       longint unsigned walks;
       wait_idle();
-      cold_caches(sp);
+      if (cold) cold_caches(sp);
       e = model.translate(sp.ctx, vpn, load_u());
       first = st.axi_log.size();
       ars = st.ar_reads;
@@ -302,7 +328,8 @@
     // fixed, so the beat is known from the last AR. A waiter answered in P+2
     // or later (P the accept cycle) must get RETRY, and the walk must not fill.
     task fence_after_last_read(test_space_t sp, bit [VPN_W-1:0] vpn, int delta,
-                               bit [PPN_W-1:0] new_frame, inout int retried);
+                               bit [PPN_W-1:0] new_frame, inout int retried,
+                               input vt_l1_req_t hot[$] = {});
       vt_expect e;
       vt_l1_answer_t a;
       int tags[6];
@@ -327,6 +354,13 @@
       for (int k = 0; k < 6; k++) tags[k] = send(k % 2, sp.ctx, vpn, load_u());
       start = st.cycle;
       while (st.leaf_reads == leaf_reads && st.cycle < start + 20000) #10;
+      // hits on the instruction port every cycle keep the array busy, so the
+      // fill can wait for its turn
+      if (hot.size() != 0) begin
+        l1[0].set_targets(hot);
+        l1[0].issue_pct = 100;
+        l1[0].add_random(150);
+      end
       st.leaf_pte.delete(leaf>>3);
       last_ar = st.cycle;
       check(st.leaf_reads != leaf_reads, $sformatf(
@@ -358,8 +392,10 @@
         end
       end
       if (late != 0) retried++;
-      $display("fence %0d cycles after the last R beat: %0d waiters answered before P+2, %0d answered RETRY",
-               delta, early, late);
+      l1[0].stop_random();
+      wait_idle();
+      $display("fence %0d cycles after the last R beat%s: %0d waiters answered before P+2, %0d answered RETRY",
+               delta, (hot.size() != 0) ? ", hits on the other port" : "", early, late);
       // the walk must not have filled: the next access walks unless a reissue did
       access(PORT_D, sp.ctx, vpn, load_u(), a);
       expect_ok(a, new_frame, SIZE_4K, "access after the fence");
@@ -374,6 +410,8 @@
     // under its 2 MiB leaf, and between its last PTE read and its fill
     task test_afence_hit_walk();
       test_space_t sp;
+      test_space_t hot_space;
+      vt_l1_req_t hot_list[$];
       bit [VPN_W-1:0] vpn;
       bit [VPN_W-1:0] gpn;
       bit [PPN_W-1:0] frame;
@@ -397,6 +435,12 @@
           builder.map(sp.s1, vpn, builder.alloc_host(PAGES_2M, PAGES_2M), F_URWX, PG_2M);
         end
       end
+      // pages that hit, on another context
+      hot_space = new_space(0, AMODE_SV39, 0, 16'd9);
+      for (int k = 0; k < 8; k++) begin
+        void'(space_map(hot_space, 52'h6000 + VPN_W'(k), 0));
+        hot_list.push_back(make_req(hot_space.ctx, 52'h6000 + VPN_W'(k), load_u()));
+      end
       // last read to fill: 4 KiB pages
       for (int k = 0; k < 16; k++)
         void'(space_map(sp, 52'hc_0000 + (VPN_W'(k) << 9) + 52'h7, 52'h2_0000 + (VPN_W'(k) << 9) + 52'h7));
@@ -405,6 +449,7 @@
       st.busy_hint = 1;
       start_block();
       case_table = sp.s1;
+      foreach (hot_list[k]) void'(send(k % 2, hot_list[k].ctx, hot_list[k].vpn, load_u()));
       reads = model.translate(sp.ctx, 52'h4_0003, load_u()).reads;
 
       // own page, after the first AR and after each R beat but the last
@@ -443,7 +488,8 @@
                        frame + PPN_W'(5 + k * 40), SIZE_2M, 1, a, accepted);
       end
 
-      // around the R beat of the last PTE read, with six waiters
+      // around the R beat of the last PTE read, with six waiters, the second
+      // half with hits on the other port
       retried = 0;
       for (int k = 0; k < 16; k++) begin
         vpn = 52'hc_0000 + (VPN_W'(k) << 9) + 52'h7;
@@ -457,7 +503,8 @@
         end
         case_leaf_vpn = vpn;
         case_leaf_size = PG_4K;
-        fence_after_last_read(sp, vpn, k / 2 - 1, frame, retried);
+        if (k < 8) fence_after_last_read(sp, vpn, k - 1, frame, retried);
+        else fence_after_last_read(sp, vpn, k - 9, frame, retried, hot_list);
       end
       check(retried != 0, "no fence around the last R beat met a waiter");
     endtask
@@ -628,5 +675,378 @@
         if (reads < cold)
           check(retries == 0, $sformatf(
                 "walk from the non-leaf cache answered RETRY %0d times for a fence in another 2 MiB region", retries));
+      end
+    endtask
+
+    // A V=1 context with no first stage: hfence.vvma with an address on the
+    // pages of its walks, in flight and finished, must never RETRY it
+    task test_afence_gonly();
+      vt_table_t g[2];
+      vt_context_t ctx[2];
+      bit [VPN_W-1:0] pages[2][$];
+      bit [VPN_W-1:0] vpn;
+      int tags[$];
+      int ports[$];
+      int which;
+      vt_l1_answer_t a;
+      if (hyp == 0) begin
+        $display("test %s needs HYP=1, skipped", test_name);
+        return;
+      end
+      g[0] = builder.new_g(AMODE_SV48);
+      g[1] = builder.new_g(AMODE_SV39);
+      ctx[0] = make_context(1, 14'd11, 16'd0, bare_table(), g[0]);
+      ctx[1] = make_context(1, 14'd12, 16'd0, bare_table(), g[1]);
+      // a 512 GiB and a 1 GiB G-stage leaf, and 4 KiB pages elsewhere
+      builder.map(g[0], VPN_W'(1) << 27, builder.alloc_host(PAGES_512G, PAGES_512G), F_G_ALL, PG_512G);
+      builder.map(g[1], VPN_W'(3) << 18, builder.alloc_host(PAGES_1G, PAGES_1G), F_G_ALL, PG_1G);
+      for (int k = 0; k < 12; k++) begin
+        pages[0].push_back((VPN_W'(1) << 27) + VPN_W'(k * 4099));
+        pages[1].push_back((VPN_W'(3) << 18) + VPN_W'(k * 1031));
+        vpn = (VPN_W'(2 + k) << 18) + VPN_W'(k);
+        builder.map(g[0], vpn, builder.alloc_host(), F_G_ALL);
+        builder.map(g[1], vpn, builder.alloc_host(), F_G_ALL);
+        pages[0].push_back(vpn);
+        pages[1].push_back(vpn);
+      end
+      image.seal();
+      mem_configure(40, 120, 0, 0);
+      st.busy_hint = 1;
+      start_block();
+
+      for (int round = 0; round < 24; round++) begin
+        tags.delete();
+        ports.delete();
+        for (int k = 0; k < 6; k++) begin
+          which = (round + k) % 2;
+          ports.push_back(k % 2);
+          tags.push_back(send(k % 2, ctx[which], pages[which][(round * 7 + k) % pages[which].size()], load_u()));
+        end
+        wait_cycles($urandom_range(1, 150));
+        which = round % 2;
+        // own pages of walks in flight, or of pages already cached
+        vpn = pages[which][(round * 7 + $urandom_range(5)) % pages[which].size()];
+        fence_now(make_fence(FT_HVVMA, 1, vpn, $urandom_range(1), 16'd0, 1, ctx[which].vmid));
+        wait_idle();
+        foreach (tags[k]) begin
+          a = answer(ports[k], tags[k]);
+          check(a.retries == 0, $sformatf("G-only context answered RETRY after hfence.vvma of %h", vpn));
+        end
+        access(round % 2, ctx[which], vpn, load_u(), a);
+        check(a.retries == 0, "G-only context answered RETRY after the fence");
+      end
+    endtask
+
+    // Fences on a walk's own page around the walk's end, then a miss of
+    // another page accepted in P+7 that may reuse the walk's index. The miss
+    // is not exposed to the fence, so it must be answered without RETRY.
+    task test_afence_free_race();
+      test_space_t sp;
+      bit [VPN_W-1:0] vpn;
+      bit [VPN_W-1:0] other;
+      bit [PA_W-1:0] leaf;
+      vt_expect e;
+      vt_l1_answer_t a;
+      longint unsigned leaf_reads;
+      longint unsigned beat;
+      longint unsigned fence_cycle;
+      int first;
+      int t;
+      int u;
+      sp = new_space(1, AMODE_SV39, 14'd8, 16'd4);
+      for (int k = 0; k < 40; k++) begin
+        void'(space_map(sp, 52'h9_0000 + (VPN_W'(k) << 9), 52'h2_0000 + (VPN_W'(k) << 9)));
+        void'(space_map(sp, 52'h9_0100 + (VPN_W'(k) << 9), 52'h2_0100 + (VPN_W'(k) << 9)));
+      end
+      image.seal();
+      mem_configure(60, 60, 0, 0);
+      st.busy_hint = 1;
+      start_block();
+
+      for (int k = 0; k < 40; k++) begin
+        vpn = 52'h9_0000 + (VPN_W'(k) << 9);
+        other = 52'h9_0100 + (VPN_W'(k) << 9);
+        wait_idle();
+        e = model.translate(sp.ctx, vpn, load_u());
+        leaf = e.path[e.path.size() - 1];
+        st.leaf_pte[leaf>>3] = 1;
+        leaf_reads = st.leaf_reads;
+        first = st.axi_log.size();
+        t = send(PORT_D, sp.ctx, vpn, load_u());
+        while (st.leaf_reads == leaf_reads) #10;
+        st.leaf_pte.delete(leaf>>3);
+        beat = st.cycle + 60;
+        // from just before the last R beat to well after the fill
+        fence_cycle = beat + longint'(k % 20) - 2;
+        wait_until(fence_cycle - 2);
+        fork
+          fence_now(space_fence(sp, 1, vpn, k % 2));
+        join_none
+        wait_until(fence_cycle + 5);
+        u = send(PORT_I, sp.ctx, other, load_u());
+        wait_done(PORT_I, u);
+        wait fork;
+        a = answer(PORT_I, u);
+        check(a.retries == 0, $sformatf("miss accepted after a fence %0d cycles from the last R beat answered RETRY",
+                                        k % 20 - 2));
+        check(l1[0].accepted_at[u] == fence_cycle + 7, $sformatf("miss accepted %0d cycles after the fence",
+                                                                 l1[0].accepted_at[u] - fence_cycle));
+        wait_done(PORT_D, t);
+      end
+    endtask
+
+    // Misses that start from the non-leaf cache and reach L3 in each cycle
+    // from P-2 to P+2 of an address fence on their 2 MiB block or on another
+    // 2 MiB block of the same 1 GiB
+    task test_afence_nlc_start();
+      test_space_t sp;
+      bit [VPN_W-1:0] vpn;
+      bit [VPN_W-1:0] fenced;
+      bit [PPN_W-1:0] frame;
+      vt_l1_answer_t a;
+      longint unsigned p;
+      int cold;
+      int first;
+      int t;
+      sp = new_space(0, AMODE_SV39, 0, 16'd3);
+      for (int k = 0; k < 48; k++) void'(space_map(sp, 52'h4_0000 + VPN_W'(k), 0));
+      for (int k = 0; k < 16; k++) void'(space_map(sp, 52'h4_0100 + VPN_W'(k), 0));
+      void'(space_map(sp, 52'h4_0600, 0));
+      image.seal();
+      mem_configure(60, 60, 0, 0);
+      st.busy_hint = 1;
+      start_block();
+      cold = model.translate(sp.ctx, 52'h4_0000, load_u()).reads;
+      access(PORT_D, sp.ctx, 52'h4_0000, load_u(), a);
+
+      for (int k = 0; k < 20; k++) begin
+        vpn = 52'h4_0001 + VPN_W'(k);
+        // (a) the same 2 MiB block, its leaf changed; (b) another 2 MiB block
+        fenced = (k < 10) ? 52'h4_0100 + VPN_W'(k) : 52'h4_0600;
+        if (k < 10) frame = space_map(sp, fenced, 0);
+        wait_idle();
+        wait_cycles(20);
+        first = st.axi_log.size();
+        p = st.cycle + 12;
+        // accepted in p-5+d, so in L3 in p-2+d
+        wait_until(p - 5 + longint'(k % 5) - 2);
+        t = send(PORT_D, sp.ctx, vpn, load_u());
+        fence_at(space_fence(sp, 1, fenced, k % 2), p);
+        wait_done(PORT_D, t);
+        a = answer(PORT_D, t);
+        $display("miss in L3 at P offset %0d, fence %s: %0d reads (cold %0d), %0d RETRY", k % 5 - 2,
+                 (k < 10) ? "in its 2 MiB" : "in another 2 MiB", reads_since(first), cold, a.retries);
+        check(core.accept_cycle == p, $sformatf("fence accepted at %0d, wanted %0d", core.accept_cycle, p));
+        if (k >= 10 && reads_since(first) < cold)
+          check(a.retries == 0, $sformatf(
+                "walk from the non-leaf cache, L3 at P offset %0d, answered RETRY for a fence in another 2 MiB block",
+                k % 5 - 2));
+        if (k < 10) begin
+          access(PORT_I, sp.ctx, fenced, load_u(), a);
+          expect_ok(a, frame, SIZE_4K, "fenced page after the acknowledge");
+        end
+      end
+    endtask
+
+    // Sv48 512 GiB leaf at VA 0: one 1 GiB piece already filled, a walk of
+    // VA 0x40_0000_0000 in flight, the leaf changed, and sfence.vma of VA
+    // 0x1000. The walk must not fill, and both pages give the new frame.
+    task test_afence_piece_written();
+      test_space_t sp;
+      bit [PPN_W-1:0] old_big;
+      bit [PPN_W-1:0] new_big;
+      vt_l1_answer_t a;
+      longint unsigned accepted;
+      sp = new_space(0, AMODE_SV48, 0, 16'd5);
+      old_big = builder.alloc_host(PAGES_512G, PAGES_512G);
+      builder.map(sp.s1, 52'h0, old_big, F_URWX, PG_512G);
+      image.seal();
+      mem_configure(60, 60, 0, 0);
+      st.busy_hint = 1;
+      start_block();
+      case_table = sp.s1;
+      for (int round = 0; round < 4; round++) begin
+        access(PORT_I, sp.ctx, 52'h2, load_u(), a);
+        expect_ok(a, (round == 0 ? old_big : new_big) + 44'h2, SIZE_1G, "piece at VA 0x2000 before the change");
+        new_big = builder.alloc_host(PAGES_512G, PAGES_512G);
+        case_leaf_vpn = 0;
+        case_leaf_size = PG_512G;
+        case_leaf_ppn = new_big;
+        fence_hit_case($sformatf("terapage walk with a piece cached, round %0d", round), sp,
+                       52'h400_0000 + (VPN_W'(round) << 18), 0, round, 52'h1,
+                       new_big + 44'h400_0000 + (PPN_W'(round) << 18), SIZE_1G, 1, a, accepted, 0);
+        access(PORT_D, sp.ctx, 52'h2, load_u(), a);
+        expect_ok(a, new_big + 44'h2, SIZE_1G, "piece at VA 0x2000 after the fence");
+      end
+    endtask
+
+    // Two V=0 address spaces share a global leaf. A's walk ends around the
+    // accept cycle P of an address fence that names no ASID, and B's first
+    // request is accepted in P. After the acknowledge B gets the new frame.
+    task global_new_slot(bit [3:0] mode);
+      vt_table_t s1;
+      vt_context_t a_ctx;
+      vt_context_t b_ctx;
+      bit [VPN_W-1:0] base;
+      bit [VPN_W-1:0] walked;
+      bit [VPN_W-1:0] fenced;
+      bit [VPN_W-1:0] b_page;
+      bit [PPN_W-1:0] frame;
+      bit [PA_W-1:0] leaf;
+      bit [SIZE_W-1:0] size;
+      longint unsigned leaf_reads;
+      longint unsigned p;
+      vt_expect e;
+      vt_l1_answer_t a;
+      int ta;
+      int tb;
+      int level;
+      int same_cycle;
+      same_cycle = 0;
+      s1 = builder.new_s1(mode);
+      level = (mode == AMODE_SV48) ? PG_512G : PG_2M;
+      base = (mode == AMODE_SV48) ? 52'h0 : 52'h200;
+      walked = (mode == AMODE_SV48) ? 52'h400_0000 : 52'h305;
+      fenced = (mode == AMODE_SV48) ? 52'h1 : 52'h201;
+      b_page = (mode == AMODE_SV48) ? 52'h200_0000 : 52'h3ff;
+      size = (mode == AMODE_SV48) ? SIZE_1G : SIZE_2M;
+      frame = builder.alloc_host(pages_of(level), pages_of(level));
+      builder.map(s1, base, frame, F_URWX | FLAG_G, level);
+      image.seal();
+      mem_configure(60, 60, 0, 0);
+      st.busy_hint = 1;
+      for (int k = 0; k < 21; k++) begin
+        start_block();
+        a_ctx = make_context(0, 0, 16'd1, s1, bare_table());
+        b_ctx = make_context(0, 0, 16'(20 + k), s1, bare_table());
+        e = model.translate(a_ctx, walked, load_u());
+        leaf = e.path[e.path.size() - 1];
+        st.leaf_pte[leaf>>3] = 1;
+        leaf_reads = st.leaf_reads;
+        ta = send(PORT_D, a_ctx, walked, load_u());
+        while (st.leaf_reads == leaf_reads) #10;
+        st.leaf_pte.delete(leaf>>3);
+        // The walk ends two cycles after its R beat, and P goes from 3 cycles
+        // after that to 3 before. B is presented from P-1 to P+1.
+        p = st.cycle + 60 + 2 + 3 - longint'(k / 3);
+        wait_until(p - 3 + longint'(k % 3));
+        tb = send(PORT_I, b_ctx, b_page, load_u());
+        wait_until(p - 2);
+        frame = builder.alloc_host(pages_of(level), pages_of(level));
+        builder.map(s1, base, frame, F_URWX | FLAG_G, level);
+        fence_now(make_fence(FT_SFENCE, 1, fenced));
+        wait_idle();
+        $display("%s: A's walk ends at P offset %0d, B's first request accepted at P offset %0d",
+                 (mode == AMODE_SV48) ? "Sv48" : "Sv39", k / 3 - 3,
+                 longint'(l1[0].accepted_at[tb]) - longint'(core.accept_cycle));
+        if (l1[0].accepted_at[tb] == core.accept_cycle) same_cycle++;
+        foreach (l1[q]) begin
+          access(q, b_ctx, walked, load_u(), a);
+          expect_ok(a, frame + PPN_W'(walked - base), size, $sformatf("B, walked page, A's walk ending at P offset %0d", k / 3 - 3));
+          access(q, b_ctx, b_page, load_u(), a);
+          expect_ok(a, frame + PPN_W'(b_page - base), size, $sformatf("B, its own page, A's walk ending at P offset %0d", k / 3 - 3));
+          access(q, a_ctx, fenced, load_u(), a);
+          expect_ok(a, frame + PPN_W'(fenced - base), size, "A, fenced page");
+        end
+      end
+      // The block may hold a request presented with a fence for a cycle, so P
+      // itself is not always reached.
+      $display("%s: B's first request accepted in the fence's accept cycle %0d times of 21",
+               (mode == AMODE_SV48) ? "Sv48" : "Sv39", same_cycle);
+    endtask
+
+    task test_afence_global_new_slot();
+      global_new_slot(AMODE_SV48);
+      global_new_slot(AMODE_SV39);
+    endtask
+
+    // Split pages and address fences, for the scoreboard's split-page rule:
+    // a 1 GiB or 2 MiB VS leaf over smaller G pages walks and fills around a
+    // fence outside its region (or inside it), while another walk of the
+    // context waits, then a second fence follows. A context that never split
+    // (a new ASID after the split one was retired) must see no RETRY.
+    task test_afence_split_window();
+      test_space_t sp;
+      test_space_t fresh_space;
+      vt_table_t vs2;
+      vt_context_t later;
+      bit [PA_W-1:0] leaf;
+      bit [VPN_W-1:0] split_vpn;
+      bit [VPN_W-1:0] slow_vpn;
+      bit [VPN_W-1:0] fenced;
+      longint unsigned leaf_reads;
+      longint unsigned p;
+      vt_expect e;
+      vt_l1_answer_t a;
+      int ts;
+      int tw;
+      int tl;
+      longint unsigned walks;
+      if (hyp == 0) begin
+        $display("test %s needs HYP=1, skipped", test_name);
+        return;
+      end
+      sp = new_space(1, AMODE_SV39, 14'd13, 16'd1);
+      // 1 GiB VS leaf at VA 0x4000_0000 over 2 MiB G pages, 2 MiB VS leaves at
+      // VA 0x8000_0000 over 4 KiB G pages, slow 4 KiB pages near VA 0x1000
+      builder.map(sp.s1, 52'h4_0000, 44'h10_0000, F_URWX, PG_1G);
+      for (int k = 0; k < 8; k++)
+        builder.map(sp.g, 52'h10_0000 + VPN_W'(k * 512), builder.alloc_host(PAGES_2M, PAGES_2M), F_G_ALL, PG_2M);
+      for (int k = 0; k < 8; k++) begin
+        builder.map(sp.s1, 52'h8_0000 + VPN_W'(k * 512), 44'h20_0000 + PPN_W'(k * 512), F_URWX, PG_2M);
+        builder.map(sp.g, 52'h20_0000 + VPN_W'(k * 512 + 1), builder.alloc_host(), F_G_ALL);
+      end
+      for (int k = 0; k < 16; k++) void'(space_map(sp, 52'h1 + (VPN_W'(k) << 9), 52'h30_0000 + VPN_W'(k)));
+      vs2 = builder.new_vs(AMODE_SV39, sp.g);
+      fresh_space = sp;
+      fresh_space.s1 = vs2;
+      fresh_space.ctx = make_context(1, 14'd13, 16'd7, vs2, sp.g);
+      for (int k = 0; k < 8; k++) void'(space_map(fresh_space, 52'h2 + (VPN_W'(k) << 9), 52'h31_0000 + VPN_W'(k)));
+      image.seal();
+      mem_configure(60, 60, 0, 0);
+      st.busy_hint = 1;
+      start_block();
+
+      for (int k = 0; k < 16; k++) begin
+        wait_idle();
+        cold_caches(sp);
+        // the slow walk first, then the split walk, and the fence around the
+        // split walk's last R beat
+        slow_vpn = 52'h1 + (VPN_W'(k) << 9);
+        split_vpn = (k < 8) ? 52'h4_0000 + VPN_W'(k * 512) : 52'h8_0001 + VPN_W'((k - 8) * 512);
+        fenced = (k < 8) ? 52'h7_0000 : 52'h8_0200 + VPN_W'((k - 8) * 512) + 52'h4_0000;
+        tw = send(PORT_I, sp.ctx, slow_vpn, load_u());
+        wait_cycles(30);
+        e = model.translate(sp.ctx, split_vpn, load_u());
+        leaf = e.path[e.path.size() - 1];
+        st.leaf_pte[leaf>>3] = 1;
+        leaf_reads = st.leaf_reads;
+        ts = send(PORT_D, sp.ctx, split_vpn, load_u());
+        while (st.leaf_reads == leaf_reads && !l1[1].is_done(ts)) #10;
+        st.leaf_pte.delete(leaf>>3);
+        p = st.cycle + 60 + longint'(k % 4);
+        wait_until(p - 2);
+        fence_now(space_fence(sp, 1, fenced, 1));
+        // a second fence outside every region, while the slow walk may still run
+        tl = send(PORT_D, sp.ctx, slow_vpn + 52'h100, load_u());
+        wait_cycles(k % 3);
+        fence_now(space_fence(sp, 1, 52'hc_0000 + VPN_W'(k), 0));
+        wait_idle();
+        walks = walks_seen();
+        access(PORT_D, sp.ctx, split_vpn, load_u(), a);
+        $display("split walk %0d: fence at beat offset %0d, slow waiter %0d RETRY, split waiter %0d RETRY, %0d walks again",
+                 k, k % 4, answer(PORT_I, tw).retries, answer(PORT_D, ts).retries, walks_seen() - walks);
+      end
+
+      // a context that never split must not inherit the split state
+      wait_idle();
+      fence_now(space_fence(sp, 0, 0, 0));
+      wait_cycles(600);
+      for (int k = 0; k < 8; k++) begin
+        tw = send(k % 2, fresh_space.ctx, 52'h2 + (VPN_W'(k) << 9), load_u());
+        wait_cycles($urandom_range(30, 300));
+        fence_now(space_fence(fresh_space, 1, 52'hc_0000 + VPN_W'(k), k % 2));
+        wait_done(k % 2, tw);
+        check(answer(k % 2, tw).retries == 0, "new context answered RETRY for a fence outside its region");
       end
     endtask

@@ -946,12 +946,12 @@ package vt_model_pkg;
 
     // The context may hold a split page at a fence accepted in cycle at: a
     // walk-lane answer of a split translation to it (or, global, to its V
-    // and VMID) in at+2 or earlier, and no retirement of it since
+    // and VMID) in at+2 or earlier, and no fence without an address and no
+    // hfence.gvma that covers it since
     function bit may_hold_split(vt_context_t ctx, longint unsigned at);
       longint unsigned marks[$];
       longint signed cleared;
       vt_context_t key;
-      bit retire;
       key = slot_key(ctx);
       if (split_marks.exists(key)) marks = split_marks[key];
       if (ctx.s1_mode != AMODE_BARE && global_split_marks.exists(group_of(ctx)))
@@ -961,10 +961,8 @@ package vt_model_pkg;
       foreach (fence_log[j]) begin
         if (fence_log[j].cycle >= at) break;
         if (!context_covered(fence_log[j].f, ctx)) continue;
-        retire = !fence_log[j].f.addr_valid || fence_log[j].f.kind == FT_HGVMA;
-        foreach (marks[m])
-          if (longint'(marks[m]) > cleared && marks[m] <= fence_log[j].cycle + 2) retire = 1;
-        if (retire) cleared = longint'(fence_log[j].cycle);
+        if (!fence_log[j].f.addr_valid || fence_log[j].f.kind == FT_HGVMA)
+          cleared = longint'(fence_log[j].cycle);
       end
       foreach (marks[m]) if (longint'(marks[m]) > cleared && marks[m] <= at + 2) return 1;
       return 0;

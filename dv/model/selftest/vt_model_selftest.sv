@@ -735,8 +735,25 @@ module vt_model_selftest;
     board.fence_ack(t + 116);
     void'(board.response(1, LANE_WALK, 3'd1, retry, t + 120));
     board.settle_all();
-    note("sb RETRY after the address fence that retired the split context", board.errors == errors + 1,
+    note("sb RETRY of a split context after a second address fence", board.errors == errors, "rejected");
+    f.addr_valid = 0;
+    f.asid_valid = 1;
+    f.asid = 16'd1;
+    board.fence(f, t + 130);
+    board.fence_ack(t + 135);
+    f.addr_valid = 1;
+    f.asid_valid = 0;
+    board.request(1, 3'd1, 52'h1_0000, n, LOAD_U, t + 140);
+    board.request(1, 3'd2, 52'h1_0000, n2, LOAD_U, t + 140);
+    board.fence(f, t + 150);
+    board.fence_ack(t + 156);
+    void'(board.response(1, LANE_WALK, 3'd1, retry, t + 160));
+    board.settle_all();
+    note("sb RETRY after a fence without an address retired the split context", board.errors == errors + 1,
          "accepted");
+    void'(board.response(1, LANE_WALK, 3'd2, retry, t + 160));
+    board.settle_all();
+    note("sb RETRY of another ASID with the global split page", board.errors == errors + 1, "rejected");
 
     // 15 contexts that take slots: any RETRY of a slot-taking context
     t = 6000;

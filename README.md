@@ -117,9 +117,12 @@ the full-size design (107,171 before them).
 - Every fence answers RETRY to each waiting request of the contexts it
   covers, whatever the page, and cancels their walks. With address fences on
   one context every 20 to 200 cycles, a nested walk of that context (15 reads
-  or more) never finishes. The tests keep such fences at least 300 cycles
-  apart. An address fence should cancel only the walks that can read the
-  fenced page's leaf.
+  or more) never finishes. An address fence should cancel only the walks that
+  can read the fenced page's leaf. The scoreboard now rejects a RETRY that the
+  fence form does not allow, so `fence_storm_sv39`, `fence_storm_sv48`,
+  `afence_hit_walk`, `afence_spare_walk`, `afence_gonly`,
+  `afence_split_window`, and `random`, `ar_backpressure` and `reset_traffic`
+  on some seeds fail (listed in `dv/tests/known_failures.txt`).
 - The full-size design is 4.5 times the 40,000-cell layout limit, and the
   reduced sizes tried are over it too. The walk caches are the largest single
   cost (about 72,000 cells in flops and compare logic). `make pnr` does not
@@ -137,4 +140,5 @@ the full-size design (107,171 before them).
   reference model.
 - The bound checkers can fire at the first clock edge if `rst_n` is low from
   time zero with no falling edge, because the flops start from random values
-  before the first reset edge. The testbench drops `rst_n` at 1 ns.
+  before the first reset edge. The testbench drops `rst_n` at 1 ns, except
+  in `reset_zero_traffic`, which holds it low from time zero and fails.

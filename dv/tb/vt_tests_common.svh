@@ -207,6 +207,7 @@
         "ar_backpressure": test_ar_backpressure();
         "axi_errors": test_axi_errors();
         "reset_traffic": test_reset_traffic();
+        "reset_zero_traffic": test_reset_zero_traffic();
         "hit_latency": test_hit_latency();
         "dedup_workload": test_dedup_workload();
         "random": test_random();
@@ -243,6 +244,17 @@
         "mc_fill_hold": test_mc_fill_hold();
         "retire_ahead": test_retire_ahead();
         "hit_event_count": test_hit_event_count();
+        "fence_storm_sv39": test_fence_storm_sv39();
+        "fence_storm_sv48": test_fence_storm_sv48();
+        "afence_hit_walk": test_afence_hit_walk();
+        "afence_terapage": test_afence_terapage();
+        "afence_spare_walk": test_afence_spare_walk();
+        "afence_gonly": test_afence_gonly();
+        "afence_free_race": test_afence_free_race();
+        "afence_nlc_start": test_afence_nlc_start();
+        "afence_piece_written": test_afence_piece_written();
+        "afence_global_new_slot": test_afence_global_new_slot();
+        "afence_split_window": test_afence_split_window();
         default: begin
           fail($sformatf("unknown test %s", name));
         end

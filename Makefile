@@ -34,6 +34,8 @@ help:
 	@echo "make formal        SymbiYosys proofs of the units at small sizes"
 	@echo "make model         Murphi models of the fence, fill and sweep protocol (not in CI)"
 	@echo "make synth         ASAP7 synthesis and slow-corner timing (not in CI)"
+	@echo "make synth-units   ASAP7 synthesis of every unit alone at full size (not in CI)"
+	@echo "make pnr           ASAP7 layout of PNR_UNITS=\"<units>\" at their layout sizes (not in CI)"
 
 lint:
 	@bash scripts/lint.sh

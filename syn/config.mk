@@ -1,7 +1,21 @@
 # Veldt-TLB on ASAP7, stock OpenROAD flow
 export PLATFORM = asap7
-export DESIGN_NAME = vt_tlb
-export DESIGN_NICKNAME = vt_tlb
+
+# VT_UNIT picks the top (the whole block by default, or one unit for layout).
+# A unit is laid out at its entry in the size table below unless VT_SIZE=full.
+VT_UNIT ?= vt_tlb
+VT_SIZE ?= chosen
+
+# layout sizes
+VT_PARAMS_vt_gtlb = GTLB_ENTRIES 32
+VT_PARAMS_vt_ptw = GTLB_ENTRIES 16 NLC_ENTRIES 8
+
+ifneq ($(VT_SIZE),full)
+export VERILOG_TOP_PARAMS = $(VT_PARAMS_$(VT_UNIT))
+endif
+
+export DESIGN_NAME = $(VT_UNIT)
+export DESIGN_NICKNAME = $(VT_UNIT)$(if $(strip $(VERILOG_TOP_PARAMS)),_reduced)
 
 export VT_ROOT ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 export VERILOG_FILES = $(filter-out %/vt_ram_1rw.v,$(sort $(wildcard $(VT_ROOT)/rtl/vt_*.v))) \
@@ -24,12 +38,17 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
-# Layout runs at reduced sizes, because the full design is over the
-# 40,000-cell budget of the flow here. make synth uses the full size.
-ifeq ($(VT_SIZE),reduced)
-export VERILOG_TOP_PARAMS = SETS 64 SP_ENTRIES 8 SLOTS 8 GTLB_ENTRIES 16 NLC_ENTRIES 8 ID_W 2
-export DESIGN_NICKNAME = vt_tlb_reduced
-endif
-
-export CORE_UTILIZATION = 40
+# The units with many ports for their logic get a larger die, so that their
+# pins take at most about a third of the edge slots and can be routed.
+VT_UTIL_vt_rsp = 8
+VT_UTIL_vt_ctx = 15
+VT_UTIL_vt_fnc = 15
+export CORE_UTILIZATION = $(or $(VT_UTIL_$(VT_UNIT)),40)
 export PLACE_DENSITY = 0.55
+
+# Hold is repaired with 10 ps to spare, because the repair sees estimated
+# wires and the final check sees extracted ones.
+export HOLD_SLACK_MARGIN = 10
+
+# slack per corner after the final extraction
+export POST_FINAL_REPORT_TCL = $(VT_ROOT)/syn/corner_slack.tcl

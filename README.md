@@ -104,13 +104,71 @@ The bare-metal programs are built with Debian's `gcc-riscv64-unknown-elf`.
 | cells, full size | layout limit 40,000 | 179,349 (35,343 um2) | `make synth` |
 
 The synthesis figures are for the full-size default build at the ASAP7 slow
-corner (SS, 0.63 V, 100 C) before placement, with wire loads ignored. At
-reduced sizes (`SETS` 64, `SP_ENTRIES` 8, `SLOTS` 8, `GTLB_ENTRIES` 16,
-`NLC_ENTRIES` 8, `ID_W` 2, set by `VT_SIZE=reduced` in `syn/config.mk`) the
-design before the walk caches synthesized to 58,485 cells, still over the
-layout limit, so layout will have to go unit by unit. The walk caches, kept in
-flops with two compare ports on the G-stage TLB, added about 72,000 cells to
-the full-size design (107,171 before them).
+corner (SS, 0.63 V, 100 C) before placement, with wire loads ignored. The walk
+caches, kept in flops with two compare ports on the G-stage TLB, added about
+72,000 cells to the full-size design (107,171 before them).
+
+## Layout
+
+The full design is 4.5 times the 40,000-cell budget of the layout flow on our
+machines, so `make pnr` lays it out unit by unit with the stock OpenROAD flow
+scripts for ASAP7. Every run reads the same `syn/config.mk` and
+`syn/vt_tlb.sdc`. `VT_UNIT` selects the top, and the size table in
+`syn/config.mk` gives the parameters of a unit that does not fit at full size.
+`make synth-units` synthesizes every unit alone at full size, which is where
+the choice of sizes comes from. `make pnr PNR_UNITS="vt_axi vt_rsp"` lays out
+the named units (all ten by default, with `PNR_CORES=4` threads each) and ends
+with `scripts/layout_report.py`, which prints the figures below. It fails on a
+missing report, an unparsed figure, an unrouted net, a router DRC violation or
+a negative slack.
+
+| unit | cells at full size | layout size | reason |
+|---|---|---|---|
+| vt_axi | 2,112 | full | |
+| vt_rsp | 4,164 | full | |
+| vt_gtlb | 44,971 | `GTLB_ENTRIES` 32 | over the budget at 64 entries |
+| vt_nlc | 18,819 | full | |
+| vt_arr | 29,266 | full | |
+| vt_spa | not yet measured | full | |
+| vt_fe | 15,499 | full | |
+| vt_ctx | 15,544 | full | |
+| vt_fnc | 846 | full | |
+| vt_ptw with both walk caches | not yet measured | `GTLB_ENTRIES` 16, `NLC_ENTRIES` 8 | the G-stage TLB alone is over the budget |
+
+The cell counts are from `make synth-units` (Yosys, before placement). The
+walker is laid out with its walk caches inside it, as in the block, and the
+two caches are also laid out alone.
+
+The clock is 3,125 ps at the slow corner (WC: SS, 0.63 V, 100 C) and the fast
+corner (BC: FF, 0.77 V, 25 C). Every port other than `clk` has a maximum delay
+of 625 ps and a minimum delay of 20 ps. The port delays are measured from the
+clock at one of the unit's own flops rather than from the ideal edge, because
+the neighbouring units sit on the same clock tree; measured from the ideal
+edge, every input would need one tree insertion delay of hold buffers. The
+SDC has no false or multicycle path, and `rst_n` is timed like data because
+inside the block it comes from the reset synchronizer. Hold is repaired with
+10 ps to spare (`HOLD_SLACK_MARGIN`), since the repair sees estimated wires
+and the final check sees extracted ones. The units with many ports for their
+logic (vt_rsp, vt_ctx, vt_fnc) get a lower core utilization so that their pins
+can be routed.
+
+The slacks below are the worst of each corner on the extracted final layout,
+from the flow's own final report step. Cells are the standard cells after
+layout, tap cells and repair buffers included and fillers excluded. Each run
+used 4 threads on a shared 8-core machine.
+
+| unit | size | cells | area (um2) | utilization | WNS WC | WHS WC | WNS BC | WHS BC | DRC | make target |
+|---|---|---|---|---|---|---|---|---|---|---|
+| vt_axi | full | 2,605 | 340 | 44.3% | +1,362.9 ps | +20.0 ps | +1,611.8 ps | +14.9 ps | 0 | `make pnr PNR_UNITS=vt_axi` |
+| vt_rsp | full | | | | | | | | | running |
+| vt_gtlb | `GTLB_ENTRIES` 32 | | | | | | | | | not yet run |
+| vt_nlc | full | | | | | | | | | running |
+| vt_arr | full | | | | | | | | | not yet run |
+| vt_spa | full | | | | | | | | | not yet run |
+| vt_fe | full | | | | | | | | | not yet run |
+| vt_ctx | full | | | | | | | | | not yet run |
+| vt_fnc | full | | | | | | | | | not yet run |
+| vt_ptw | `GTLB_ENTRIES` 16, `NLC_ENTRIES` 8 | | | | | | | | | not yet run |
 
 ## Known issues
 
@@ -120,10 +178,9 @@ the full-size design (107,171 before them).
   or more) never finishes. The tests keep such fences at least 300 cycles
   apart. An address fence should cancel only the walks that can read the
   fenced page's leaf.
-- The full-size design is 4.5 times the 40,000-cell layout limit, and the
-  reduced sizes tried are over it too. The walk caches are the largest single
-  cost (about 72,000 cells in flops and compare logic). `make pnr` does not
-  exist yet.
+- The full-size design is 4.5 times the 40,000-cell layout limit, so it is
+  laid out only unit by unit, and the G-stage TLB and the walker only at
+  reduced sizes (see Layout). No layout of the whole block has been run.
 - `rtl/vt_ptw.v` holds about 830 lines of logic, more than the 600 at which a
   module should be split.
 - The formal proofs cover the slot table, the fence engine, the main array (at

@@ -240,7 +240,7 @@ module vt_ptw (
   wire [SLOT_W-1:0] cur_slot = wk_slot[chk_walk];
   wire cur_cached = wk_cached[chk_walk];
   wire [PPN_W-1:0] cur_s1_ppn = wk_s1_ppn[chk_walk];
-  wire cur_stale = wk_stale[chk_walk] || ctx_kill[cur_slot];
+  wire cur_stale = wk_stale[chk_walk] || ctx_kill[cur_slot] || fe_walk_cancel[chk_walk];
 
   // check cycle
   wire [PAGE_W-1:0] chk_glk_gpn;
@@ -443,7 +443,7 @@ module vt_ptw (
   wire [PPN_W-1:0] fill_ppn = fill_res_tr[TR_PPN_LSB+:PPN_W];
   wire [P1_WIDTH-1:0] fill_p1 = fill_res_tr[TR_P1_LSB+:P1_WIDTH];
   wire [SF_W-1:0] fill_sf = fill_res_tr[TR_SF_LSB+:SF_W];
-  wire fill_kill = ctx_kill[wk_slot[fill_walk]];
+  wire fill_kill = ctx_kill[wk_slot[fill_walk]] || fe_walk_cancel[fill_walk];
   wire fill_take = ptw_fill_vld && fill_rdy;
 
   assign ptw_fill_vld = fill_lock || fill_found;
@@ -486,8 +486,8 @@ module vt_ptw (
       for (walk = 0; walk < WALKS; walk = walk + 1) begin
         filled[walk] <= 1'b0;
 
-        // kill
-        if (ctx_kill[wk_slot[walk]]) begin
+        // kill or cancel
+        if (ctx_kill[wk_slot[walk]] || fe_walk_cancel[walk]) begin
           wk_stale[walk] <= 1'b1;
           if (wk_fill_pend[walk] && !(fill_take && fill_walk == walk[WALK_W-1:0])) begin
             wk_fill_pend[walk] <= 1'b0;
@@ -578,22 +578,15 @@ module vt_ptw (
     end
   end
 
+  // results and first-stage levels for the front end
   genvar slice;
   generate
     for (slice = 0; slice < WALKS; slice = slice + 1) begin : g_res
       assign ptw_res_all[slice*RS_W+:RS_W] = wk_res[slice];
+      assign ptw_lvl_all[slice*LEVEL_W+:LEVEL_W] = wk_s1_lvl[slice];
+      assign ptw_s1_all[slice] = wk_has_s1[slice];
     end
   endgenerate
-
-  // Every walk shows the widest first-stage level, so an address fence
-  // compares each walk of its targets at 512 GiB and cancels every walk that
-  // the precise level could catch.
-  assign ptw_lvl_all = {WALKS{LVL_TOP48}};
-  assign ptw_s1_all  = {WALKS{1'b1}};
-
-  /* verilator lint_off UNUSEDSIGNAL */  // a cancelled walk is left to run, and the arrays drop its fill
-  wire unused_cancel = |fe_walk_cancel;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   /* verilator lint_off UNUSEDSIGNAL */  // a result stays until the walk next finishes, so a free needs no action
   wire unused_free = fe_wfree_vld ^ (|fe_wfree_walk);

@@ -168,7 +168,11 @@ module vt_ptw_step (
   wire [1:0] glk_comb_lvl = (cur_s1_lvl < glk_lvl) ? cur_s1_lvl : glk_lvl;
 
   // walk again from the root
+  // The restart is decoded from the PTE checks alone, without the G-stage TLB
+  // lookup, so that the first-stage level register stays off the deepest path.
   wire restart_wide = cur_has_g && gpa_wide(cur_s2_mode, cur_root_addr);
+  wire s1_fault = !cur_stale && !chk_self && !chk_err && !cur_gstep && pte_bad;
+  wire restart = s1_fault && cur_cached && !restart_wide;
   wire [PA_W-1:0] restart_addr = cur_has_g ? groot_addr(
       cur_s2_ppn, cur_s2_mode, cur_root_addr
   ) : cur_root_addr;
@@ -322,7 +326,7 @@ module vt_ptw_step (
     // A first-stage fault after a start from the walk caches can come from a
     // table that changed without a fence. We walk once more from the root so
     // that such a fault is reported only if the current tables have it too.
-    if (c_fin && c_s1_st == WST_PF && cur_cached && !restart_wide) begin
+    if (restart) begin
       c_restart = 1'b1;
       c_fin = 1'b0;
       c_s1_st = WST_OK;

@@ -30,6 +30,13 @@ module vt_ptw_chk (
     ptw_filled,
     fe_wfree_vld,
     fe_wfree_walk,
+    ptw_lvl_all,
+    ptw_s1_all,
+    fe_walk_cancel,
+    chk_vld,
+    chk_walk,
+    chk_nfill_vld,
+    chk_gfill_vld,
     ptw_fill_vld,
     fill_rdy,
     ptw_fill_walk,
@@ -91,6 +98,17 @@ module vt_ptw_chk (
   input [WALKS-1:0] ptw_filled;
   input fe_wfree_vld;
   input [WALK_W-1:0] fe_wfree_walk;
+
+  // address-fence walk compare and cancel
+  input [LEVEL_W*WALKS-1:0] ptw_lvl_all;
+  input [WALKS-1:0] ptw_s1_all;
+  input [WALKS-1:0] fe_walk_cancel;
+
+  // check cycle and walk-cache fills
+  input chk_vld;
+  input [WALK_W-1:0] chk_walk;
+  input chk_nfill_vld;
+  input chk_gfill_vld;
 
   // fill
   input ptw_fill_vld;
@@ -239,7 +257,8 @@ module vt_ptw_chk (
   assert property (@(posedge clk) disable iff (!rst_n) ptw_fill_vld |-> fill_owed[ptw_fill_walk]);
   p_fill_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ptw_fill_vld && !fill_rdy && !ctx_kill[ptw_fill_slot] |=> ptw_fill_vld &&
+      ptw_fill_vld && !fill_rdy && !ctx_kill[ptw_fill_slot] && !fe_walk_cancel[ptw_fill_walk] |=>
+      ptw_fill_vld &&
       $stable(
       ptw_fill_walk
   ) && $stable(
@@ -329,6 +348,99 @@ module vt_ptw_chk (
     end
   end
 
+  // walk cancel
+  // A cancel in the start cycle of its walk loses to the start. From the
+  // cycle after a cancel the walk presents no fill, and from the cancel cycle
+  // on its check cycles write neither walk cache.
+  wire [WALKS-1:0] start_hot = fe_wst_vld ? (WALKS'(1) << fe_wst_walk) : '0;
+  reg  [WALKS-1:0] cancelled;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cancelled <= '0;
+    end else begin
+      cancelled <= (cancelled | fe_walk_cancel) & ~start_hot;
+    end
+  end
+
+  wire [WALKS-1:0] cancel_now = cancelled | (fe_walk_cancel & ~start_hot);
+
+  p_cancel_no_fill :
+  assert property (@(posedge clk) disable iff (!rst_n) ptw_fill_vld |-> !cancelled[ptw_fill_walk]);
+  p_cancel_no_cache_fill :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_vld && (chk_nfill_vld || chk_gfill_vld) |-> !cancel_now[chk_walk]);
+  p_cancel_fin_retry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ptw_fin_vld && cancel_now[ptw_fin_walk] |-> ptw_fin_res[RS_RETRY_BIT]);
+
+  // first-stage level
+  // The level is set at a start. After that it changes only in the cycle
+  // after a check cycle of its walk, which follows the walk's R beat: down by
+  // one for a first-stage non-leaf PTE, or up to the top level for a walk
+  // from the root after a fault on a cached start. A walk without a first
+  // stage keeps its level.
+  reg [WALKS-1:0] started_q;
+  reg [WALKS-1:0] beat_q;
+  reg [WALKS-1:0] beat_qq;
+  reg [WALKS-1:0] seen;
+  reg [LEVEL_W*WALKS-1:0] lvl_q;
+  reg [WALKS-1:0] s1_q;
+  reg [1:0] top_q[0:WALKS-1];
+  reg [1:0] first_q;
+  reg cached_q[0:WALKS-1];
+
+  wire [WALKS-1:0] beat_hot = axi_rsp_vld ? (WALKS'(1) << axi_rsp_walk) : '0;
+  wire [1:0] start_first = start_cached ? start_lvl : start_top;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      started_q <= '0;
+      beat_q <= '0;
+      beat_qq <= '0;
+      seen <= '0;
+    end else begin
+      started_q <= start_hot;
+      beat_q <= beat_hot;
+      beat_qq <= beat_q;
+      seen <= seen | start_hot;
+    end
+  end
+
+  always @(posedge clk) begin : level_data
+    integer index;
+    lvl_q <= ptw_lvl_all;
+    s1_q <= ptw_s1_all;
+    first_q <= start_first;
+    for (index = 0; index < WALKS; index = index + 1) begin
+      if (start_hot[index]) begin
+        top_q[index] <= start_top;
+        cached_q[index] <= start_cached;
+      end
+    end
+  end
+
+  genvar slice;
+  generate
+    for (slice = 0; slice < WALKS; slice = slice + 1) begin : g_level
+      wire [1:0] lvl = ptw_lvl_all[slice*LEVEL_W+:LEVEL_W];
+      wire [1:0] lvl_past = lvl_q[slice*LEVEL_W+:LEVEL_W];
+      wire kept = seen[slice] && !started_q[slice];
+
+      p_level_start :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          started_q[slice] && ptw_s1_all[slice] |-> lvl == first_q);
+      p_level_moves :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          kept && s1_q[slice] && lvl != lvl_past |-> beat_qq[slice] &&
+          ({1'b0, lvl} + 3'd1 == {1'b0, lvl_past} ||
+          (cached_q[slice] && lvl == top_q[slice] && lvl_past != top_q[slice])));
+      p_level_no_s1 :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          kept |-> ptw_s1_all[slice] == s1_q[slice] && (s1_q[slice] || lvl == lvl_past));
+    end
+  endgenerate
+
 endmodule
 
 bind vt_ptw vt_ptw_chk #(
@@ -372,6 +484,13 @@ bind vt_ptw vt_ptw_chk #(
     .ptw_filled(ptw_filled),
     .fe_wfree_vld(fe_wfree_vld),
     .fe_wfree_walk(fe_wfree_walk),
+    .ptw_lvl_all(ptw_lvl_all),
+    .ptw_s1_all(ptw_s1_all),
+    .fe_walk_cancel(fe_walk_cancel),
+    .chk_vld(chk_vld),
+    .chk_walk(chk_walk),
+    .chk_nfill_vld(chk_nfill_vld),
+    .chk_gfill_vld(chk_gfill_vld),
     .ptw_fill_vld(ptw_fill_vld),
     .fill_rdy(fill_rdy),
     .ptw_fill_walk(ptw_fill_walk),

@@ -61,6 +61,11 @@ module tb_ptw;
   logic [WALKS-1:0] ptw_filled;
   logic fe_wfree_vld;
   logic [WALK_W-1:0] fe_wfree_walk;
+  logic [2*WALKS-1:0] ptw_lvl_all;
+  logic [WALKS-1:0] ptw_s1_all;
+  logic [WALKS-1:0] fe_walk_cancel;
+  logic [WALKS-1:0] cancel_held;
+  logic [WALKS-1:0] cancel_pulse;
   logic ptw_fill_vld;
   logic fill_rdy;
   logic [WALK_W-1:0] ptw_fill_walk;
@@ -127,9 +132,9 @@ module tb_ptw;
       .ptw_filled(ptw_filled),
       .fe_wfree_vld(fe_wfree_vld),
       .fe_wfree_walk(fe_wfree_walk),
-      .ptw_lvl_all(),
-      .ptw_s1_all(),
-      .fe_walk_cancel('0),
+      .ptw_lvl_all(ptw_lvl_all),
+      .ptw_s1_all(ptw_s1_all),
+      .fe_walk_cancel(fe_walk_cancel),
       .ptw_fill_vld(ptw_fill_vld),
       .fill_rdy(fill_rdy),
       .ptw_fill_walk(ptw_fill_walk),
@@ -151,6 +156,10 @@ module tb_ptw;
 
   // a walk started from L3 takes the descriptor of that cycle, as the front end does
   assign fe_wst_ws = start_from_l3 ? ptw_ws_l3 : '0;
+
+  // Random cancels are held until the walk is freed, as the front end holds
+  // them. Directed tests drive one-cycle pulses from the falling edge.
+  assign fe_walk_cancel = cancel_held | cancel_pulse;
 
   vt_axi #(
       .HYP(HYP)
@@ -187,7 +196,9 @@ module tb_ptw;
   // test knobs
   int ar_stall_pct;
   int fill_stall_pct;
+  bit fill_block;
   int kill_rate;
+  int cancel_rate;
   int start_pct;
   bit traffic_on;
 
@@ -332,6 +343,27 @@ module tb_ptw;
   int warm_reads[string];
   int warm_walks[string];
 
+  // First-stage level as the specification gives it: the top level or the
+  // descriptor level at the start, one level down in the cycle after the
+  // check of a first-stage non-leaf PTE, the top level again after a restart
+  // from the root, and no change for a G-stage PTE or a cancelled walk.
+  int lvl_expect[WALKS];
+  bit lvl_known[WALKS];
+  bit walk_s1[WALKS];
+  bit walk_busy[WALKS];
+
+  // check cycles of every walk, for the directed tests: cycle and PTE kind
+  // (0 G-stage, 1 first-stage non-leaf, 2 first-stage other)
+  longint check_at[WALKS][$];
+  int check_kind[WALKS][$];
+
+  // directed walk start
+  bit dir_start;
+  int dir_walk;
+  int dir_slot;
+  bit [37:0] dir_page;
+  bit dir_via_l1;
+
   function automatic int vmid_of(int slot);
     return (HYP != 0 && key_s2_mode[slot] != MODE_BARE) ? slot : 0;
   endfunction
@@ -432,6 +464,31 @@ module tb_ptw;
     end
     if (pos[w] >= e.reads.size()) return $sformatf("read at %h beyond the reference walk", addr);
     return $sformatf("read at %h, expected %h (reference read %0d)", addr, e.reads[pos[w]], pos[w]);
+  endfunction
+
+  // 1 for a well-formed first-stage non-leaf PTE, 2 for a first-stage page
+  // fault, 0 otherwise
+  function automatic int vs_pte_kind(bit [63:0] pte, int level);
+    bit bad_any = !pte[0] || (pte[2] && !pte[1]) || pte[63:54] != 0;
+    bit leaf = pte[1] || pte[3];
+    bit misaligned = level > 0 && (pte[53:10] & ((44'(1) << (9 * level)) - 1)) != 0;
+    if (bad_any) return 2;
+    if (!leaf) return (pte[4] || pte[6] || pte[7] || level == 0) ? 2 : 1;
+    return (misaligned || !pte[6]) ? 2 : 0;
+  endfunction
+
+  // the level after the check cycle of reference read k
+  function automatic void level_step(int w, int k);
+    automatic walk_result_t e = expect_res[w];
+    automatic segment_t sg = e.segs[e.read_seg[k]];
+    automatic int kind = 0;
+    if (!sg.g && !mem.resp.exists(e.reads[k]))
+      kind = vs_pte_kind(mem.words[e.reads[k]], sg.vs_level);
+    check_at[w].push_back(cycle);
+    check_kind[w].push_back(sg.g ? 0 : (kind == 1 ? 1 : 2));
+    if (sg.g) return;
+    if (kind == 1) lvl_expect[w] = sg.vs_level - 1;
+    if (kind == 2 && cached_start[w] && !restarted[w]) lvl_expect[w] = s1_top(walk_slot[w]);
   endfunction
 
   // learning in the check cycle of a read
@@ -628,9 +685,12 @@ module tb_ptw;
       spa_fill_done <= 1'b0;
       fill_delay_walk.delete();
       fill_delay_due.delete();
+      cancel_held <= '0;
       foreach (phase[w]) begin
         phase[w] = W_IDLE;
         filled_due[w] = -1;
+        lvl_known[w] = 0;
+        walk_busy[w] = 0;
       end
     end else begin
       int running;
@@ -640,9 +700,37 @@ module tb_ptw;
       bit forgetting;
       bit [SLOTS-1:0] kill_next;
 
+      // first-stage levels of this cycle
+      foreach (lvl_known[w]) begin
+        automatic int shown = int'(ptw_lvl_all[2*w+:2]);
+        if (!lvl_known[w]) continue;
+        if (lvl_expect[w] < 0) lvl_expect[w] = shown;
+        if (ptw_s1_all[w] != walk_s1[w])
+          fail($sformatf(
+               "walk %0d shows first stage %0d, expected %0d", w, ptw_s1_all[w], walk_s1[w]));
+        else if (shown != lvl_expect[w])
+          fail($sformatf(
+               "walk %0d slot %0d page %h shows level %0d, expected %0d",
+               w,
+               walk_slot[w],
+               walk_page[w],
+               shown,
+               lvl_expect[w]
+               ));
+      end
+
       // starts seen this cycle
       if (fe_wst_vld) begin
         automatic int w = fe_wst_walk;
+        automatic int slot = walk_slot[w];
+        walk_busy[w] = 1;
+        walk_s1[w]   = key_s1_mode[slot] != MODE_BARE;
+        lvl_known[w] = 1;
+        if (!walk_s1[w]) lvl_expect[w] = -1;
+        else if (fe_wst_ws[WS_W-1]) lvl_expect[w] = int'(fe_wst_ws[WS_W-2-:2]);
+        else lvl_expect[w] = s1_top(slot);
+        check_at[w].delete();
+        check_kind[w].delete();
         phase[w] = W_RUN;
         start_cycle[w] = cycle;
         read_count[w] = 0;
@@ -689,6 +777,10 @@ module tb_ptw;
       foreach (ctx_kill[slot]) if (ctx_kill[slot]) kill_at[slot].push_back(cycle);
       foreach (phase[w]) begin
         if (phase[w] != W_IDLE && ctx_kill[walk_slot[w]]) killed[w] = 1;
+        if (phase[w] != W_IDLE && fe_walk_cancel[w] && !(fe_wst_vld && fe_wst_walk == w)) begin
+          if (!killed[w]) covered[phase[w]==W_RUN?"cancel running" : "cancel finished"]++;
+          killed[w] = 1;
+        end
       end
       if (fnc_gfl_vld) begin
         flush_at.push_back(cycle);
@@ -701,8 +793,10 @@ module tb_ptw;
         automatic int w = beat_walk;
         last_check[w] = cycle;
         if (!killed[w] && phase[w] == W_RUN && read_count[w] > 0 &&
-            ref_of_read[w].size() == read_count[w])
+            ref_of_read[w].size() == read_count[w]) begin
           learn(w, ref_of_read[w][read_count[w]-1]);
+          level_step(w, ref_of_read[w][read_count[w]-1]);
+        end
       end
       beat_seen = axi_rsp_vld;
       beat_walk = axi_rsp_walk;
@@ -831,11 +925,13 @@ module tb_ptw;
         covered[ptw_fill_size==0?"fill 4k" : "fill super"]++;
       end else if (ptw_fill_vld && ctx_kill[ptw_fill_slot]) begin
         covered["fill cancelled"]++;
+      end else if (ptw_fill_vld && fe_walk_cancel[ptw_fill_walk]) begin
+        covered["held fill of a cancelled walk"]++;
       end
 
-      // a pending fill is cancelled by a kill
+      // a pending fill is dropped by a kill or a cancel
       foreach (phase[w]) begin
-        if (phase[w] == W_FILL && ctx_kill[walk_slot[w]] &&
+        if (phase[w] == W_FILL && (ctx_kill[walk_slot[w]] || fe_walk_cancel[w]) &&
             !(ptw_fill_vld && fill_rdy && ptw_fill_walk == w)) begin
           phase[w] = W_DONE;
           filled_due[w] = cycle + 1;
@@ -872,15 +968,19 @@ module tb_ptw;
       fe_wfree_vld <= 1'b0;
       arr_fill_done <= 1'b0;
       spa_fill_done <= 1'b0;
-      fill_rdy <= ($urandom_range(99) >= fill_stall_pct);
+      fill_rdy <= ($urandom_range(99) >= fill_stall_pct) && !fill_block;
 
-      if (fe_wfree_vld) phase[fe_wfree_walk] = W_IDLE;
+      if (fe_wfree_vld) begin
+        phase[fe_wfree_walk] = W_IDLE;
+        walk_busy[fe_wfree_walk] = 0;
+      end
       freeing = 0;
       foreach (phase[w]) begin
         if (phase[w] == W_DONE && filled_due[w] < 0 && free_due[w] <= cycle && !freeing) begin
           freeing = 1;
-          fe_wfree_vld  <= 1'b1;
-          fe_wfree_walk <= 3'(w);
+          fe_wfree_vld   <= 1'b1;
+          fe_wfree_walk  <= 3'(w);
+          cancel_held[w] <= 1'b0;
           free_due[w] = 1 << 30;
         end
       end
@@ -944,7 +1044,44 @@ module tb_ptw;
         end
       end
 
-      if (traffic_on && $urandom_range(99) < start_pct) begin
+      // address-fence cancels of started walks, held until the free, and
+      // now and then of the walk whose fill is shown
+      if (cancel_rate > 0 && $urandom_range(999) < cancel_rate) begin
+        automatic int w = $urandom_range(WALKS - 1);
+        if (walk_busy[w] && !(fe_wfree_vld && fe_wfree_walk == w)) cancel_held[w] <= 1'b1;
+      end else if (cancel_rate > 0 && ptw_fill_vld && $urandom_range(99) < 10) begin
+        cancel_held[ptw_fill_walk] <= 1'b1;
+      end
+
+      if (dir_start && !start_busy) begin
+        automatic int w = dir_walk;
+        automatic int slot = dir_slot;
+        expect_res[w] = walk(mem, key_s1_mode[slot], key_s1_root[slot], key_s2_mode[slot],
+                             key_s2_root[slot], dir_page);
+        walk_slot[w] = slot;
+        walk_page[w] = dir_page;
+        walk_epoch[w] = epoch[slot];
+        phase[w] = W_RUN;
+        if (dir_via_l1) begin
+          automatic lookup_t lk;
+          lk.walk = w;
+          lk.slot = slot;
+          lk.page = dir_page;
+          lk.l1   = cycle + 1;
+          lk.dead = 0;
+          lookups.push_back(lk);
+          fe_vld_l1  <= 1'b1;
+          fe_page_l1 <= dir_page;
+          fe_slot_l1 <= 4'(slot);
+        end else begin
+          fe_wst_vld   <= 1'b1;
+          fe_wst_walk  <= 3'(w);
+          fe_wst_page  <= dir_page;
+          fe_wst_slot  <= 4'(slot);
+          fe_wst_epoch <= epoch[slot];
+        end
+        dir_start = 0;
+      end else if (traffic_on && $urandom_range(99) < start_pct) begin
         automatic int candidates[$];
         foreach (phase[w]) if (phase[w] == W_IDLE) candidates.push_back(w);
         if (candidates.size() > 0) begin
@@ -1035,9 +1172,330 @@ module tb_ptw;
     rst_n = 1;
   endtask
 
+
+  // Observation for the directed tests, on the falling edge. A start of a
+  // walk clears its records.
+  longint start_at[WALKS];
+  longint ar_at[WALKS][$];
+  longint beat_at[WALKS][$];
+  longint fin_at[WALKS];
+  bit [RS_W-1:0] fin_res[WALKS];
+  longint fill_shown[WALKS][$];
+  int lvl_trace[WALKS][$];
+  longint lvl_change_at[WALKS][$];
+  int lvl_last[WALKS];
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      if (fe_wst_vld) begin
+        automatic int w = fe_wst_walk;
+        start_at[w] = cycle;
+        ar_at[w].delete();
+        beat_at[w].delete();
+        fin_at[w] = -1;
+        fill_shown[w].delete();
+        lvl_trace[w].delete();
+        lvl_change_at[w].delete();
+        lvl_last[w] = -1;
+      end
+      if (ptw_rd_vld && axi_rd_rdy) ar_at[ptw_rd_walk].push_back(cycle);
+      if (axi_rsp_vld) beat_at[axi_rsp_walk].push_back(cycle);
+      if (ptw_fin_vld) begin
+        fin_at[ptw_fin_walk]  = cycle;
+        fin_res[ptw_fin_walk] = ptw_fin_res;
+      end
+      if (ptw_fill_vld) fill_shown[ptw_fill_walk].push_back(cycle);
+      foreach (lvl_last[w]) begin
+        automatic int shown = int'(ptw_lvl_all[2*w+:2]);
+        if (fe_wst_vld && fe_wst_walk == w) continue;
+        if (shown != lvl_last[w]) begin
+          lvl_trace[w].push_back(shown);
+          lvl_change_at[w].push_back(cycle);
+          lvl_last[w] = shown;
+        end
+      end
+    end
+  end
+
+  // A page of the slot whose reference walk is OK, non-global, and ends in a
+  // first-stage leaf at the given level. With keep above zero, the page
+  // number above bit keep is that of base.
+  task automatic find_page(int slot, int level, bit [37:0] base, int keep, output bit [37:0] page);
+    for (int n = 0; n < 4000; n++) begin
+      automatic bit [37:0] raw = {$urandom(), $urandom()};
+      automatic walk_result_t e;
+      if (keep > 0) raw = (base & ~((38'(1) << keep) - 1)) | (raw & ((38'(1) << keep) - 1));
+      page = canonical(key_s1_mode[slot], key_s2_mode[slot], raw);
+      if (keep > 0 && (page >> keep) != (base >> keep)) continue;
+      if (keep > 9 && (((page ^ base) >> 9) & ((38'(1) << (keep - 9)) - 1)) == 0) continue;
+      e = walk(mem, key_s1_mode[slot], key_s1_root[slot], key_s2_mode[slot], key_s2_root[slot],
+               page);
+      if (ok(e) && e.s1_level == level && !e.s1_perm[4]) return;
+    end
+    fail($sformatf("no page with a level-%0d leaf for slot %0d", level, slot));
+  endtask
+
+  // start a walk and return in its start cycle, on the falling edge
+  task automatic start_walk(int w, int slot, bit [37:0] page, bit via_l1);
+    @(negedge clk);
+    dir_walk   = w;
+    dir_slot   = slot;
+    dir_page   = page;
+    dir_via_l1 = via_l1;
+    dir_start  = 1;
+    for (int n = 0; n < 20; n++) begin
+      @(negedge clk);
+      if (fe_wst_vld && fe_wst_walk == w) return;
+    end
+    fail($sformatf("walk %0d did not start", w));
+  endtask
+
+  task automatic wait_free(int w);
+    for (int n = 0; n < 20000; n++) begin
+      if (phase[w] == W_IDLE) return;
+      @(negedge clk);
+    end
+    fail($sformatf("walk %0d not freed", w));
+  endtask
+
+  task automatic pulse_cancel(int w);
+    cancel_pulse[w] = 1'b1;
+    @(negedge clk);
+    cancel_pulse[w] = 1'b0;
+  endtask
+
+  // The level trace of a walk from the cycle after its start: the levels it
+  // showed, each change one cycle after the check of a first-stage non-leaf
+  // PTE, and every such check followed by a change.
+  task automatic check_levels(int w, string name, int expect_levels[$]);
+    automatic int narrowing = 0;
+    automatic bit same = lvl_trace[w].size() == expect_levels.size();
+    foreach (expect_levels[n]) if (same && lvl_trace[w][n] != expect_levels[n]) same = 0;
+    if (!same) begin
+      automatic string got = "";
+      automatic string want = "";
+      foreach (lvl_trace[w][n]) got = {got, $sformatf(" %0d", lvl_trace[w][n])};
+      foreach (expect_levels[n]) want = {want, $sformatf(" %0d", expect_levels[n])};
+      fail($sformatf("%s: walk %0d showed levels%s, expected%s", name, w, got, want));
+      return;
+    end
+    if (lvl_change_at[w][0] != start_at[w] + 1)
+      fail($sformatf(
+           "%s: first level shown at %0d, start at %0d", name, lvl_change_at[w][0], start_at[w]));
+    foreach (check_kind[w][n]) if (check_kind[w][n] == 1) narrowing++;
+    if (narrowing != lvl_trace[w].size() - 1)
+      fail($sformatf(
+           "%s: %0d first-stage non-leaf checks, %0d level changes",
+           name,
+           narrowing,
+           lvl_trace[w].size() - 1
+           ));
+    for (int n = 1; n < lvl_change_at[w].size(); n++) begin
+      automatic bit found = 0;
+      foreach (check_at[w][k])
+      if (check_kind[w][k] == 1 && check_at[w][k] + 1 == lvl_change_at[w][n]) found = 1;
+      if (!found)
+        fail($sformatf(
+             "%s: level change at %0d not after a first-stage non-leaf check",
+             name,
+             lvl_change_at[w][n]
+             ));
+    end
+  endtask
+
+  // the walk finished with RETRY at the check of its last R beat, after no
+  // further read, and showed no fill after the cancel
+  task automatic check_cancelled(int w, string name, longint cancel_at, int beats);
+    if (beat_at[w].size() != beats || ar_at[w].size() != beats)
+      fail($sformatf(
+           "%s: %0d reads and %0d beats, expected %0d",
+           name,
+           ar_at[w].size(),
+           beat_at[w].size(),
+           beats
+           ));
+    else if (fin_at[w] != beat_at[w][beats-1] + 1)
+      fail($sformatf("%s: finish at %0d, last beat at %0d", name, fin_at[w], beat_at[w][beats-1]));
+    if (!fin_res[w][RS_W-1]) fail($sformatf("%s: finished without the retry bit", name));
+    foreach (fill_shown[w][n])
+      if (fill_shown[w][n] > cancel_at)
+        fail($sformatf("%s: fill shown at %0d after the cancel", name, fill_shown[w][n]));
+  endtask
+
+  // A walk of the same page from L3 starts at the deepest table that walks
+  // which were not cancelled put into the non-leaf cache.
+  task automatic check_descriptor(int w, int slot, bit [37:0] page, string name, int level);
+    start_walk(w, slot, page, 1);
+    if (!fe_wst_ws[WS_W-1] || int'(fe_wst_ws[WS_W-2-:2]) != level)
+      fail($sformatf(
+           "%s: descriptor hit %0d level %0d, expected level %0d",
+           name,
+           fe_wst_ws[WS_W-1],
+           int'(fe_wst_ws[WS_W-2-:2]),
+           level
+           ));
+    wait_free(w);
+  endtask
+
+  task automatic directed_setup();
+    new_keys();
+    mem.fault_rate = 0;
+    mem.error_rate = 0;
+    mem.wide_rate = 0;
+    ar_stall_pct = 0;
+    fill_stall_pct = 0;
+    kill_rate = 0;
+    gfl_rate = 0;
+    cancel_rate = 0;
+  endtask
+
+  task automatic test_levels();
+    bit [37:0] page;
+    bit [37:0] near;
+    int first_error = errors;
+
+    directed_setup();
+    find_page(0, 0, '0, 0, page);
+    start_walk(0, 0, page, 0);
+    wait_free(0);
+    check_levels(0, "sv39", '{2, 1, 0});
+
+    find_page(1, 0, '0, 0, page);
+    start_walk(0, 1, page, 0);
+    wait_free(0);
+    check_levels(0, "sv48", '{3, 2, 1, 0});
+
+    find_page(1, 3, '0, 0, page);
+    start_walk(1, 1, page, 0);
+    wait_free(1);
+    check_levels(1, "sv48 terapage", '{3});
+    if (fill_shown[1].size() == 0 || int'(ptw_lvl_all[2+:2]) != 3)
+      fail("sv48 terapage: no fill, or the level moved after the free");
+
+    // A first walk fills the non-leaf cache. A walk in another 2 MiB of the
+    // same 1 GiB starts at the level-1 table, one in the same 2 MiB at the
+    // level-0 table.
+    find_page(0, 0, '0, 0, page);
+    start_walk(2, 0, page, 0);
+    wait_free(2);
+    find_page(0, 0, page, 18, near);
+    check_descriptor(2, 0, near, "sv39 level-1 start", 1);
+    check_levels(2, "sv39 level-1 start", '{1, 0});
+    find_page(0, 0, page, 9, near);
+    check_descriptor(3, 0, near, "sv39 level-0 start", 0);
+    check_levels(3, "sv39 level-0 start", '{0});
+
+    // nested: the G-stage reads for the tables and the final address leave
+    // the level
+    if (HYP != 0) begin
+      int g_checks = 0;
+      directed_setup();
+      find_page(2, 0, '0, 0, page);
+      start_walk(4, 2, page, 0);
+      wait_free(4);
+      check_levels(4, "sv39 over sv39x4", '{2, 1, 0});
+      foreach (check_kind[4][n]) if (check_kind[4][n] == 0) g_checks++;
+      if (g_checks < 3) fail($sformatf("sv39 over sv39x4: only %0d G-stage checks", g_checks));
+      $display("nested walk: %0d reads, %0d of them G-stage", check_kind[4].size(), g_checks);
+    end
+    finish_test("first-stage level: sv39, sv48, terapage, non-leaf cache starts, nested",
+                first_error);
+  endtask
+
+  task automatic test_cancels();
+    bit [37:0] page;
+    bit [37:0] other;
+    longint cancel_at;
+    int first_error = errors;
+    int held;
+    int next;
+
+    // between reads: no read follows the cancel, the outstanding read's
+    // check retries, and that check fills no walk cache
+    directed_setup();
+    find_page(1, 0, '0, 0, page);
+    start_walk(3, 1, page, 0);
+    while (ar_at[3].size() < 2) @(negedge clk);
+    repeat (3) @(negedge clk);
+    if (axi_rsp_vld && axi_rsp_walk == 3) fail("between reads: an R beat in the cancel cycle");
+    cancel_at = cycle;
+    pulse_cancel(3);
+    wait_free(3);
+    check_cancelled(3, "between reads", cancel_at, 2);
+    check_descriptor(3, 1, page, "between reads", 2);
+    check_levels(3, "walk after a cancel", '{2, 1, 0});
+    finish_test("cancel between reads", first_error);
+
+    // in the cycle of the second R beat, and in its check cycle
+    for (int in_check = 0; in_check < 2; in_check++) begin
+      automatic int beats = 0;
+      first_error = errors;
+      directed_setup();
+      find_page(1, 0, '0, 0, page);
+      start_walk(3, 1, page, 0);
+      while (beats < 2) begin
+        @(negedge clk);
+        if (axi_rsp_vld && axi_rsp_walk == 3) beats++;
+      end
+      if (in_check) @(negedge clk);
+      cancel_at = cycle;
+      pulse_cancel(3);
+      wait_free(3);
+      check_cancelled(3, in_check ? "check cycle" : "R beat", cancel_at, 2);
+      check_descriptor(3, 1, page, in_check ? "check cycle" : "R beat", 2);
+      finish_test(in_check ? "cancel in the check cycle" : "cancel in the cycle of an R beat",
+                  first_error);
+    end
+
+    // A finished walk holds its fill while fill_rdy is low. The cancel drops
+    // it with ptw_filled in the next cycle, and the other walk's fill is
+    // shown from that cycle.
+    first_error = errors;
+    directed_setup();
+    fill_block = 1;
+    find_page(0, 0, '0, 0, page);
+    find_page(0, 0, '0, 0, other);
+    start_walk(4, 0, page, 0);
+    start_walk(5, 0, other, 0);
+    while (!(phase[4] == W_FILL && phase[5] == W_FILL)) @(negedge clk);
+    repeat (2) @(negedge clk);
+    held = ptw_fill_walk;
+    next = held == 4 ? 5 : 4;
+    if (!ptw_fill_vld) fail("held fill: no fill shown");
+    cancel_at = cycle;
+    pulse_cancel(held);
+    if (!ptw_filled[held]) fail("held fill: no filled pulse in the cycle after the cancel");
+    if (!(ptw_fill_vld && ptw_fill_walk == next))
+      fail("held fill: the other fill is not shown in the cycle after the cancel");
+    repeat (5) @(negedge clk);
+    fill_block = 0;
+    wait_free(held);
+    wait_free(next);
+    foreach (fill_shown[held][n])
+      if (fill_shown[held][n] > cancel_at) fail("held fill: shown again after the cancel");
+    if (fin_res[held][RS_W-1] || fin_res[next][RS_W-1])
+      fail("held fill: a walk finished with retry");
+    finish_test("cancel of a finished walk holding its fill", first_error);
+
+    // in the start cycle the start wins, also over an earlier cancel
+    first_error = errors;
+    directed_setup();
+    find_page(0, 0, '0, 0, page);
+    start_walk(3, 0, page, 0);
+    pulse_cancel(3);
+    wait_free(3);
+    if (fin_at[3] < 0 || fin_res[3][RS_W-1]) fail("start cycle: the walk did not finish OK");
+    if (fill_shown[3].size() == 0) fail("start cycle: no fill");
+    check_levels(3, "start cycle", '{2, 1, 0});
+    finish_test("cancel in the start cycle", first_error);
+  endtask
+
+  string need_cancel[$] = '{"cancel running", "cancel finished", "held fill of a cancelled walk"};
+
   initial begin
     int first_error;
     int seed = SEED;
+    cancel_pulse = '0;
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
     $display("seed %0d", seed);
@@ -1182,6 +1640,33 @@ module tb_ptw;
       foreach (need[n]) if (!covered.exists(need[n])) fail({"not covered: ", need[n]});
     end
     finish_test("coverage of walk kinds and outcomes", first_error);
+
+    // address-fence cancels, held until the free, among kills and flushes
+    first_error = errors;
+    ar_stall_pct = 30;
+    fill_stall_pct = 40;
+    mem.error_rate = 10;
+    start_pct = 50;
+    lookup_pct = 60;
+    cancel_rate = 20;
+    kill_rate = 4;
+    gfl_rate = 5;
+    repeat (2) begin
+      new_keys();
+      run_walks(1000, 200000);
+    end
+    cancel_rate = 0;
+    kill_rate = 0;
+    gfl_rate = 0;
+    foreach (covered[name])
+    if (name.substr(0, 5) == "cancel" || name.substr(0, 3) == "held")
+      $display("  cover %-30s %0d", name, covered[name]);
+    foreach (need_cancel[n])
+    if (!covered.exists(need_cancel[n])) fail({"not covered: ", need_cancel[n]});
+    finish_test("walk cancels in flight", first_error);
+
+    test_levels();
+    test_cancels();
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "walker unit test failed");

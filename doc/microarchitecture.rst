@@ -333,6 +333,31 @@ in the cycle after its slot is killed. Otherwise the fill's fields are stable
 until it is accepted. If the kill comes in the cycle the fill is accepted, the
 array drops the fill by its epoch.
 
+The walker is built from three modules, with ``vt_ptw`` as its top. The PTE
+fields and the page-table arithmetic that they share are in
+``vt_ptw_defs.vh``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - module
+     - contents
+   * - ``vt_ptw``
+     - The walk table (each walk's page, slot, epoch, modes, levels, next read
+       address and result), the walk start, the check-stage registers that
+       take the R beat, the read issue and the fill presentation.
+   * - ``vt_ptw_step``
+     - The check cycle, all combinational: the PTE checks, the next address in
+       either stage, the use of the G-stage TLB lookup of the address that the
+       PTE leads to, the choice between the next read, a finish and a walk from
+       the root, the walk result and the walk-cache fills. Its path from the
+       check-stage registers through the G-stage TLB compare to the next read
+       address and to the walk-cache fills is the walker's deepest.
+   * - ``vt_ptw_cache``
+     - The non-leaf cache, the G-stage TLB and the lookup pipeline that turns
+       their L1 and L2 lookups into the walk start descriptor in L3.
+
 Retirement rules
 ~~~~~~~~~~~~~~~~
 

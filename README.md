@@ -124,8 +124,6 @@ the full-size design (107,171 before them).
   reduced sizes tried are over it too. The walk caches are the largest single
   cost (about 72,000 cells in flops and compare logic). `make pnr` does not
   exist yet.
-- `rtl/vt_ptw.v` holds about 830 lines of logic, more than the 600 at which a
-  module should be split.
 - The formal proofs cover the slot table, the fence engine, the main array (at
   4 ways), the front end and the AXI master. The walker, the superpage array
   and the response unit have no proof, and the front end's answer bound is a

@@ -528,6 +528,11 @@ context may hold a split page and loses its slot. The table is
 still what a testbench must accept, because the level a walk has reached
 when the fence arrives is not visible at the ports.
 
+A walk that an address fence cancels can still answer a waiter with its
+result in P+1 and P+2 at the ports, because the walk may finish in P+1 as
+usual, before the cancel takes effect. Every waiter of such a walk that is
+answered from P+3 on gets RETRY. Both answers come before ``fence_ack``.
+
 Ordering between requests
 -------------------------
 

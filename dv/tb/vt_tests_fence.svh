@@ -305,7 +305,8 @@
       accept_cycle = core.accept_cycle;
       wait_done(PORT_D, t);
       a = answer(PORT_D, t);
-      if (must_retry || a.cycle > accept_cycle)
+      // an answer seen up to P+2 comes from a check cycle no later than P+1
+      if (must_retry || a.cycle > accept_cycle + 2)
         check(a.retries >= 1, $sformatf(
               "%s: the waiter was answered %s %0d cycles after the fence was accepted, with no RETRY",
               what, rsp_text(a.rsp), longint'(a.cycle) - longint'(accept_cycle)));
@@ -383,7 +384,7 @@
         a = answer(k % 2, tags[k]);
         if (a.retries == 0) begin
           early++;
-          check(a.cycle < core.accept_cycle + 2, $sformatf(
+          check(a.cycle <= core.accept_cycle + 2, $sformatf(
                 "fence %0d cycles after the last R beat: a waiter was answered %s %0d cycles after the fence, with no RETRY",
                 delta, rsp_text(a.rsp), a.cycle - core.accept_cycle));
         end else begin

@@ -213,7 +213,8 @@
           if (walks[id].reads > max_reads) max_reads = walks[id].reads;
         end
 
-        // every walk filled
+        // every walk filled, once the last fill must have been written
+        wait_cycles(50);
         for (int k = 0; k < WAVE; k++)
           expect_hit(k % 2, sp.ctx, pages[p + k], frames[p + k], SIZE_4K, $sformatf(
                      "wave %0d page %0d after its walk", waves, k));

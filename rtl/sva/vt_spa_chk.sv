@@ -25,6 +25,7 @@ module vt_spa_chk (
     ptw_fill_epoch,
     ptw_fill_glob,
     ptw_fill_splinter,
+    fe_walk_cancel,
     spa_fill_rdy,
     spa_fill_done,
     spa_fill_done_walk,
@@ -75,6 +76,7 @@ module vt_spa_chk (
   input [EPOCH_W-1:0] ptw_fill_epoch;
   input ptw_fill_glob;
   input ptw_fill_splinter;
+  input [WALKS-1:0] fe_walk_cancel;
   input spa_fill_rdy;
   input spa_fill_done;
   input [WALK_W-1:0] spa_fill_done_walk;
@@ -97,14 +99,14 @@ module vt_spa_chk (
   input [SP_ENTRIES-1:0] hit_l1;
   input [SP_ENTRIES-1:0] ent_write;
 
-  // Checks start once a reset has been seen, because before it the
-  // synchronized reset and every flop hold random values.
-  logic armed;
-  initial armed = 1'b0;
+  // Checks start at the first clock edge seen in reset, because before it
+  // every flop, the reset synchronizer included, holds a random value.
+  logic reset_seen;
+  initial reset_seen = 1'b0;
   always @(posedge clk) begin
-    if (!rst_n) armed <= 1'b1;
+    if (!rst_n) reset_seen <= 1'b1;
   end
-  wire check_on = rst_n && armed;
+  wire check_on = rst_n && reset_seen;
 
   // A kill clears a column only for a slot that is no longer LIVE, because
   // an address fence kills its targets and leaves them LIVE.
@@ -195,10 +197,16 @@ module vt_spa_chk (
     ) & ent_valid) == '0);
   end
 
+  // at most one entry matches any (page, slot), so a lookup finds one
+  a_one_match :
+  assert property (@(posedge clk) disable iff (!check_on) entries_ok);
+  a_one_hit :
+  assert property (@(posedge clk) disable iff (!check_on) fe_vld_l1 && fe_live_l1 |-> $onehot0(
+      hit_l1
+  ));
+
   always @(posedge clk) begin
     if (check_on) begin
-      a_entries_ok_imm : assert (entries_ok);
-      a_one_hit_imm : assert (!(fe_vld_l1 && fe_live_l1) || $onehot0(hit_l1));
       a_fill_current_imm : assert (!fill_write || fill_current);
     end
   end
@@ -230,6 +238,17 @@ module vt_spa_chk (
       ptw_fill_page, ptw_fill_tr, ptw_fill_glob, ptw_fill_splinter, fnc_spc_vld, fnc_spc_page,
       fnc_spc_mask, ent_valid, ent_write};
   /* verilator lint_on UNUSEDSIGNAL */
+
+
+  // A fill of a cancelled walk, or one that covers the page of an address
+  // clear in the same cycle, is taken and not written.
+  wire [PAGE_W-1:0] clear_differ = ptw_fill_page ^ fnc_spc_page;
+  wire clear_covers = fnc_spc_vld && (ptw_fill_size == SIZE_1G ?
+      clear_differ[PAGE_W-1:2*LEVEL_INDEX_W] == '0 : clear_differ[PAGE_W-1:LEVEL_INDEX_W] == '0);
+
+  assert property (@(posedge clk) disable iff (!check_on)
+      spa_fill_rdy && (fe_walk_cancel[ptw_fill_walk] || clear_covers) |->
+      !spa_ev_alloc && !spa_ev_merge && spa_splinter_set == '0);
 
 endmodule
 

@@ -395,8 +395,12 @@
       if (late != 0) retried++;
       l1[0].stop_random();
       wait_idle();
-      $display("fence %0d cycles after the last R beat%s: %0d waiters answered before P+2, %0d answered RETRY",
-               delta, (hot.size() != 0) ? ", hits on the other port" : "", early, late);
+      if (hot.size() != 0)
+        $display("fence %0d cycles after the last R beat, hits on the other port: %0d waiters answered before P+2, %0d answered RETRY",
+                 delta, early, late);
+      else
+        $display("fence %0d cycles after the last R beat: %0d waiters answered before P+2, %0d answered RETRY",
+                 delta, early, late);
       // the walk must not have filled: the next access walks unless a reissue did
       access(PORT_D, sp.ctx, vpn, load_u(), a);
       expect_ok(a, new_frame, SIZE_4K, "access after the fence");

@@ -265,7 +265,9 @@ the block still shows.
    * - ``rev_super_replace``
      - A 1 GiB leaf replaces the 2 MiB leaf under it with no fence. Every
        answer for the old range is the old or the new frame with its size,
-       and after the fence only the new one.
+       also after an address fence (the replaced entry was a pointer, which
+       an address fence does not order), and after a fence without an
+       address only the new one.
    * - ``afence_exact``
      - A V=0 and a nested context cache eight pages each. One page is moved
        and sfence.vma or hfence.vvma with its address is sent, with and

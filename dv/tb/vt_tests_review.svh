@@ -312,9 +312,21 @@
                 "page outside the old leaf: %s", rsp_text(a.rsp)));
       end
 
+      // The level-2 entry was a pointer, and an address fence does not order a
+      // pointer, so a walk may still use the cached level-1 table until a fence
+      // without an address.
       fence_now(make_fence(FT_SFENCE, 1, vpn, 1, 16'd1));
       for (int k = 0; k < 8; k++) begin
         access(k % 2, ctx, vpn + VPN_W'(k), load_u(), a);
-        expect_ok(a, f1 + PPN_W'(k), SIZE_1G, "1 GiB leaf after the fence");
+        check(a.rsp.status == ST_OK &&
+              ((a.rsp.ppn == f2 + PPN_W'(k) && a.rsp.size == SIZE_2M) ||
+               (a.rsp.ppn == f1 + PPN_W'(k) && a.rsp.size == SIZE_1G)),
+              $sformatf("page %0d after the address fence: %s, expected ppn %h or %h", k,
+                        rsp_text(a.rsp), f2 + PPN_W'(k), f1 + PPN_W'(k)));
+      end
+      fence_now(make_fence(FT_SFENCE, 0, 0, 1, 16'd1));
+      for (int k = 0; k < 8; k++) begin
+        access(k % 2, ctx, vpn + VPN_W'(k), load_u(), a);
+        expect_ok(a, f1 + PPN_W'(k), SIZE_1G, "1 GiB leaf after the fence without an address");
       end
     endtask

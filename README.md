@@ -187,8 +187,6 @@ used 4 threads on a shared 8-core machine.
 - The full-size design is 4.5 times the 40,000-cell layout limit, so it is
   laid out only unit by unit, and the G-stage TLB and the walker only at
   reduced sizes (see Layout). No layout of the whole block has been run.
-- `rtl/vt_ptw.v` holds about 830 lines of logic, more than the 600 at which a
-  module should be split.
 - The front end's answer bound is a bounded check of depth 24 from reset, the
   main array is proved at 4 ways and the superpage array at 4 entries. The
   walker proof shows that a running walk always has its next step in hand and

@@ -413,7 +413,7 @@ the block still shows.
        its first AR and after each R beat, of another 4 KiB page under its
        2 MiB leaf, and, with six waiters, from 1 cycle before to 6 cycles
        after the last R beat, each after the leaf changed. Waiters answered
-       in P+2 or later must get RETRY, a walk must start again, and the page
+       in P+3 or later must get RETRY, a walk must start again, and the page
        must end with the new frame, cached.
    * - ``afence_terapage``
      - A walk under an Sv48 512 GiB first-stage leaf, and an address fence

@@ -277,7 +277,7 @@
 
     // One request from cold caches, and an address fence while its walk runs
     // (see wait_progress, then delay cycles), with the leaf changed just
-    // before the fence. A waiter answered after the fence was accepted must
+    // before the fence. A waiter answered after P+2 (P the accept cycle) must
     // have been answered RETRY, the cancelled walk must not fill, and the
     // page must end with the new frame, cached.
     task fence_hit_case(string what, test_space_t sp, bit [VPN_W-1:0] vpn, int after, int delay,
@@ -327,7 +327,7 @@
     // Six requests for one page share a walk, and an address fence of the
     // page is presented `delta` cycles after the R beat of the walk's last
     // read, with the leaf changed just before it. The memory latency is
-    // fixed, so the beat is known from the last AR. A waiter answered in P+2
+    // fixed, so the beat is known from the last AR. A waiter answered in P+3
     // or later (P the accept cycle) must get RETRY, and the walk must not fill.
     task fence_after_last_read(test_space_t sp, bit [VPN_W-1:0] vpn, int delta,
                                bit [PPN_W-1:0] new_frame, inout int retried,
@@ -397,10 +397,10 @@
       l1[0].stop_random();
       wait_idle();
       if (hot.size() != 0)
-        $display("fence %0d cycles after the last R beat, hits on the other port: %0d waiters answered before P+2, %0d answered RETRY",
+        $display("fence %0d cycles after the last R beat, hits on the other port: %0d waiters answered by P+2, %0d answered RETRY",
                  delta, early, late);
       else
-        $display("fence %0d cycles after the last R beat: %0d waiters answered before P+2, %0d answered RETRY",
+        $display("fence %0d cycles after the last R beat: %0d waiters answered by P+2, %0d answered RETRY",
                  delta, early, late);
       // the walk must not have filled: the next access walks unless a reissue did
       access(PORT_D, sp.ctx, vpn, load_u(), a);

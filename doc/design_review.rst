@@ -112,8 +112,8 @@ First review
        no way to shrink it.
      - medium
      - Every table size is a parameter, with the required sizes as defaults.
-     - ``make synth`` at full size, and a synthesis at reduced sizes (see
-       the README)
+     - ``make synth`` at full size, ``make synth-units`` and the unit
+       layouts of ``make pnr`` (see the README)
    * - 13
      - Two superpage fills for different 4 KiB pages of one 2 MiB page used
        different main-array sets, so the set lock did not order them.

@@ -43,6 +43,7 @@ export GDS_ALLOW_EMPTY = fake.*
 VT_UTIL_vt_rsp = 8
 VT_UTIL_vt_ctx = 15
 VT_UTIL_vt_fnc = 15
+VT_UTIL_vt_spa = 20
 export CORE_UTILIZATION = $(or $(VT_UTIL_$(VT_UNIT)),40)
 export PLACE_DENSITY = 0.55
 

@@ -6,7 +6,7 @@ PNR_WORK := $(abspath $(BUILD))/pnr
 LAYOUT_UNITS := vt_axi vt_rsp vt_gtlb vt_nlc vt_arr vt_spa vt_fe vt_ctx vt_fnc vt_ptw
 PNR_UNITS ?= $(LAYOUT_UNITS)
 PNR_CORES ?= 4
-PNR_FLOW = $(MAKE) -C $(PNR_WORK) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(VT_ROOT)/syn/config.mk \
+PNR_FLOW = $(MAKE) -j1 -C $(PNR_WORK) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(VT_ROOT)/syn/config.mk \
   WORK_HOME=$(PNR_WORK) TMPDIR=/tmp
 
 .PHONY: synth synth-units pnr flow-home

@@ -129,7 +129,7 @@ a negative slack.
 | vt_gtlb | 44,971 | `GTLB_ENTRIES` 32 | over the budget at 64 entries |
 | vt_nlc | 18,819 | full | |
 | vt_arr | 29,266 | full | |
-| vt_spa | not yet measured | full | |
+| vt_spa | 24,636 | full | |
 | vt_fe | 15,499 | full | |
 | vt_ctx | 15,544 | full | |
 | vt_fnc | 846 | full | |
@@ -149,7 +149,7 @@ SDC has no false or multicycle path, and `rst_n` is timed like data because
 inside the block it comes from the reset synchronizer. Hold is repaired with
 10 ps to spare (`HOLD_SLACK_MARGIN`), since the repair sees estimated wires
 and the final check sees extracted ones. The units with many ports for their
-logic (vt_rsp, vt_ctx, vt_fnc) get a lower core utilization so that their pins
+logic (vt_rsp, vt_ctx, vt_fnc, vt_spa) get a lower core utilization so that their pins
 can be routed.
 
 The slacks below are the worst of each corner on the extracted final layout,
@@ -160,8 +160,8 @@ used 4 threads on a shared 8-core machine.
 | unit | size | cells | area (um2) | utilization | WNS WC | WHS WC | WNS BC | WHS BC | DRC | make target |
 |---|---|---|---|---|---|---|---|---|---|---|
 | vt_axi | full | 2,605 | 340 | 44.3% | +1,362.9 ps | +20.0 ps | +1,611.8 ps | +14.9 ps | 0 | `make pnr PNR_UNITS=vt_axi` |
-| vt_rsp | full | | | | | | | | | running |
-| vt_gtlb | `GTLB_ENTRIES` 32 | | | | | | | | | not yet run |
+| vt_rsp | full | 6,329 | 637 | 10.1% | +1,535.4 ps | +34.0 ps | +1,996.9 ps | +10.3 ps | 0 | `make pnr PNR_UNITS=vt_rsp` |
+| vt_gtlb | `GTLB_ENTRIES` 32 | | | | | | | | | running |
 | vt_nlc | full | | | | | | | | | running |
 | vt_arr | full | | | | | | | | | not yet run |
 | vt_spa | full | | | | | | | | | not yet run |

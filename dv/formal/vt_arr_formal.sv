@@ -14,6 +14,7 @@ module vt_arr_formal (
     ctx_gmask_all,
     ptw_fill_vld,
     ptw_fill_walk,
+    fe_walk_cancel,
     ptw_fill_page,
     ptw_fill_size,
     ptw_fill_tr,
@@ -48,6 +49,7 @@ module vt_arr_formal (
   input [SLOTS*SLOTS-1:0] ctx_gmask_all;
   input ptw_fill_vld;
   input [WALK_W-1:0] ptw_fill_walk;
+  input [WALKS-1:0] fe_walk_cancel;
   input [PAGE_W-1:0] ptw_fill_page;
   input [SIZE_W-1:0] ptw_fill_size;
   input [TR_W-1:0] ptw_fill_tr;
@@ -132,7 +134,7 @@ module vt_arr_formal (
       .ptw_fill_epoch(ptw_fill_epoch),
       .ptw_fill_glob(ptw_fill_glob),
       .ptw_fill_splinter(ptw_fill_splinter),
-      .fe_walk_cancel({WALKS{1'b0}}),
+      .fe_walk_cancel(fe_walk_cancel),
       .arr_fill_rdy(arr_fill_rdy),
       .arr_fill_done(arr_fill_done),
       .arr_fill_done_walk(arr_fill_done_walk),
@@ -245,6 +247,9 @@ module vt_arr_formal (
       assert (!(fe_vld_l1 && fe_live_l1) || (u_arr.way_hit_l1 & (u_arr.way_hit_l1 - 1'b1)) == '0);
       a_set_lock : assert (!u_arr.rd_go || rd_locked == '0);
       a_one_in_three : assert (!(fe_req_present && op_cycle) || (lkp_rdy_d1_q && lkp_rdy_d2_q));
+      a_cancel_drop :
+      assert (!(arr_fill_done && fe_walk_cancel[arr_fill_done_walk]) || (!u_arr.ram_ce &&
+          !arr_ev_alloc && !arr_ev_merge && arr_splinter_set == '0));
     end
   end
 

@@ -46,7 +46,12 @@ module vt_fe_formal (
     ptw_ws_l3,
     ptw_fin_vld,
     ptw_fin_walk,
-    ptw_filled
+    ptw_filled,
+    fnc_afence_vld,
+    fnc_afence_page,
+    fnc_afence_mask,
+    ptw_lvl_all,
+    ptw_s1_all
 );
 
   `include "vt_defs.vh"
@@ -108,6 +113,11 @@ module vt_fe_formal (
   input ptw_fin_vld;
   input [WALK_W-1:0] ptw_fin_walk;
   input [WALKS-1:0] ptw_filled;
+  input fnc_afence_vld;
+  input [PAGE_W-1:0] fnc_afence_page;
+  input [SLOTS-1:0] fnc_afence_mask;
+  input [LEVEL_W*WALKS-1:0] ptw_lvl_all;
+  input [WALKS-1:0] ptw_s1_all;
 
   wire ireq_ready;
   wire dreq_ready;
@@ -143,6 +153,7 @@ module vt_fe_formal (
   wire [PORTS-1:0] fe_ans_retry;
   wire [PORTS-1:0] fe_ans_fin;
   wire fe_ev_walk;
+  wire [WALKS-1:0] fe_walk_cancel;
 
   // kill pulses, registered from the epoch advance as the slot table does
   reg [EPOCH_W*SLOTS-1:0] epoch_prev_q;
@@ -250,12 +261,12 @@ module vt_fe_formal (
       .ptw_filled(ptw_filled),
       .fe_wfree_vld(fe_wfree_vld),
       .fe_wfree_walk(fe_wfree_walk),
-      .fnc_afence_vld(1'b0),
-      .fnc_afence_page({PAGE_W{1'b0}}),
-      .fnc_afence_mask({SLOTS{1'b0}}),
-      .ptw_lvl_all({(LEVEL_W * WALKS) {1'b0}}),
-      .ptw_s1_all({WALKS{1'b0}}),
-      .fe_walk_cancel(),
+      .fnc_afence_vld(fnc_afence_vld),
+      .fnc_afence_page(fnc_afence_page),
+      .fnc_afence_mask(fnc_afence_mask),
+      .ptw_lvl_all(ptw_lvl_all),
+      .ptw_s1_all(ptw_s1_all),
+      .fe_walk_cancel(fe_walk_cancel),
       .fe_ans_vld(fe_ans_vld),
       .fe_ans_id(fe_ans_id),
       .fe_ans_attr(fe_ans_attr),
@@ -441,9 +452,80 @@ module vt_fe_formal (
     end
   end
 
+  // Address fence: valid for one cycle at a time, at most every other
+  // cycle. Levels and first-stage flags are free. The answer bound needs
+  // only some fence pages that match and some that do not, and takes the
+  // four request pages to save time.
+  reg afence_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) afence_q <= 1'b0;
+    else afence_q <= fnc_afence_vld;
+  end
+
+  always @* begin
+    if (afence_q) assume (!fnc_afence_vld);
+    if (LIVENESS != 0) assume (fnc_afence_page < 4);
+  end
+
+  // Cancel model. A walk busy in P+1 and not freed then is compared at its
+  // level, and a match cancels it from P+2 until it is freed. A kill of its
+  // slot cancels it from the next cycle.
+  reg [WALKS*PAGE_W-1:0] walk_page_q;
+  reg [WALKS*SLOT_W-1:0] walk_slot_q;
+  reg [WALKS-1:0] fence_hit_q;
+  reg [WALKS-1:0] walk_dead_q;
+  reg [WALKS-1:0] fence_match;
+  reg [PAGE_W-1:0] fence_differ;
+
+  always @* begin
+    for (w = 0; w < WALKS; w = w + 1) begin
+      fence_differ = (walk_page_q[w*PAGE_W+:PAGE_W] ^ fnc_afence_page) >>
+          (LEVEL_INDEX_W * ptw_lvl_all[w*LEVEL_W+:LEVEL_W]);
+      fence_match[w] = fnc_afence_vld && fnc_afence_mask[walk_slot_q[w*SLOT_W+:SLOT_W]] &&
+          ptw_s1_all[w] && walk_busy_q[w] && !(fe_wfree_vld && fe_wfree_walk == w) &&
+          fence_differ == {PAGE_W{1'b0}};
+    end
+  end
+
+  always @(posedge clk) begin
+    for (w = 0; w < WALKS; w = w + 1) begin
+      if (fe_wst_vld && fe_wst_walk == w) begin
+        walk_page_q[w*PAGE_W+:PAGE_W] <= fe_wst_page;
+        walk_slot_q[w*SLOT_W+:SLOT_W] <= fe_wst_slot;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fence_hit_q <= {WALKS{1'b0}};
+      walk_dead_q <= {WALKS{1'b0}};
+    end else begin
+      fence_hit_q <= fence_match;
+      for (w = 0; w < WALKS; w = w + 1) begin
+        if (fe_wst_vld && fe_wst_walk == w) walk_dead_q[w] <= 1'b0;
+        else if (walk_busy_q[w] && (fence_hit_q[w] || ctx_kill[walk_slot_q[w*SLOT_W+:SLOT_W]]))
+          walk_dead_q[w] <= 1'b1;
+      end
+    end
+  end
+
+  wire [WALKS-1:0] cancel_model = walk_busy_q & (walk_dead_q | fence_hit_q);
+  reg  [PORTS-1:0] answer_retry_ok;
+
+  always @* begin
+    for (e = 0; e < PORTS; e = e + 1) begin
+      answer_retry_ok[e] = !fe_ans_vld[e] || fe_ans_retry[e] ||
+          !cancel_model[fe_ans_walk[e*WALK_W+:WALK_W]];
+    end
+  end
+
   // properties
   always @(posedge clk) begin
     if (rst_n) begin
+      a_cancel : assert (fe_walk_cancel == cancel_model);
+      a_cancel_retry : assert (&answer_retry_ok);
       a_one_accept : assert (!(ireq_valid && ireq_ready && dreq_valid && dreq_ready));
       a_pend_free : assert (!miss_l3 || (pending_q & entry_l3_hot_q) == {(PORTS * IDS) {1'b0}});
       a_answer_pending : assert ((answer_hot & ~pending_q) == {(PORTS * IDS) {1'b0}});

@@ -26,6 +26,7 @@ module vt_fnc_formal (
     ctx_gmask_all,
     ptw_fill_vld,
     ptw_fill_walk,
+    fe_walk_cancel,
     ptw_fill_page,
     ptw_fill_size,
     ptw_fill_tr,
@@ -64,6 +65,7 @@ module vt_fnc_formal (
   input [SLOTS*SLOTS-1:0] ctx_gmask_all;
   input ptw_fill_vld;
   input [WALK_W-1:0] ptw_fill_walk;
+  input [WALKS-1:0] fe_walk_cancel;
   input [PAGE_W-1:0] ptw_fill_page;
   input [SIZE_W-1:0] ptw_fill_size;
   input [TR_W-1:0] ptw_fill_tr;
@@ -148,6 +150,7 @@ module vt_fnc_formal (
       .ctx_gmask_all(ctx_gmask_all),
       .ptw_fill_vld(ptw_fill_vld),
       .ptw_fill_walk(ptw_fill_walk),
+      .fe_walk_cancel(fe_walk_cancel),
       .ptw_fill_page(ptw_fill_page),
       .ptw_fill_size(ptw_fill_size),
       .ptw_fill_tr(ptw_fill_tr),

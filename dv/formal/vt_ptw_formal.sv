@@ -26,6 +26,7 @@ module vt_ptw_formal (
     arr_fill_done_walk,
     spa_fill_done,
     spa_fill_done_walk,
+    fe_walk_cancel,
     fnc_gfl_vld,
     fnc_gfl_all,
     fnc_gfl_vmid
@@ -59,6 +60,7 @@ module vt_ptw_formal (
   input [WALK_W-1:0] arr_fill_done_walk;
   input spa_fill_done;
   input [WALK_W-1:0] spa_fill_done_walk;
+  input [WALKS-1:0] fe_walk_cancel;
   input fnc_gfl_vld;
   input fnc_gfl_all;
   input [VMID_W-1:0] fnc_gfl_vmid;
@@ -81,6 +83,8 @@ module vt_ptw_formal (
   wire [EPOCH_W-1:0] ptw_fill_epoch;
   wire ptw_fill_glob;
   wire ptw_fill_splinter;
+  wire [LEVEL_W*WALKS-1:0] ptw_lvl_all;
+  wire [WALKS-1:0] ptw_s1_all;
 
   vt_ptw #(
       .DEDUP(DEDUP),
@@ -123,6 +127,9 @@ module vt_ptw_formal (
       .ptw_filled(ptw_filled),
       .fe_wfree_vld(fe_wfree_vld),
       .fe_wfree_walk(fe_wfree_walk),
+      .ptw_lvl_all(ptw_lvl_all),
+      .ptw_s1_all(ptw_s1_all),
+      .fe_walk_cancel(fe_walk_cancel),
       .ptw_fill_vld(ptw_fill_vld),
       .fill_rdy(fill_rdy),
       .ptw_fill_walk(ptw_fill_walk),
@@ -230,7 +237,7 @@ module vt_ptw_formal (
           wait_filled_q[w] <= 1'b0;
           fill_owed_q[w]   <= 1'b0;
         end
-        if (ctx_kill[slot_q[w*SLOT_W+:SLOT_W]]) killed_q[w] <= 1'b1;
+        if (ctx_kill[slot_q[w*SLOT_W+:SLOT_W]] || fe_walk_cancel[w]) killed_q[w] <= 1'b1;
         if (fe_wfree_vld && fe_wfree_walk == w) busy_q[w] <= 1'b0;
         if (fe_wst_vld && fe_wst_walk == w) begin
           busy_q[w] <= 1'b1;
@@ -270,6 +277,21 @@ module vt_ptw_formal (
       assume (fe_wfree_walk < WALKS);
       assume (busy_q[fe_wfree_walk] && !running_q[fe_wfree_walk] && !wait_filled_q[fe_wfree_walk]);
     end
+  end
+
+  // Front end: a walk is cancelled only while busy and not in its start
+  // cycle, and the cancel is held until the walk is freed.
+  wire [WALKS-1:0] start_hot = fe_wst_vld ? ({{(WALKS - 1) {1'b0}}, 1'b1} << fe_wst_walk) : '0;
+  reg  [WALKS-1:0] cancel_held_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cancel_held_q <= {WALKS{1'b0}};
+    else cancel_held_q <= (cancel_held_q | fe_walk_cancel) & ~start_hot;
+  end
+
+  always @* begin
+    assume ((fe_walk_cancel & (~busy_q | start_hot)) == '0);
+    assume ((cancel_held_q & busy_q & ~start_hot & ~fe_walk_cancel) == '0);
   end
 
   // slot table: translation modes take their defined values
@@ -331,6 +353,12 @@ module vt_ptw_formal (
                                 ptw_fill_slot == slot_q[ptw_fill_walk*SLOT_W+:SLOT_W] &&
                                 ptw_fill_epoch == epoch_q[ptw_fill_walk*EPOCH_W+:EPOCH_W]));
       a_filled_once : assert ((ptw_filled & ~wait_filled_q) == '0);
+      a_cache_fill_live :
+      assert (!(u_ptw.chk_nfill_vld || u_ptw.chk_gfill_vld) || !(killed_q[u_ptw.chk_walk] ||
+          fe_walk_cancel[u_ptw.chk_walk] || ctx_kill[slot_q[u_ptw.chk_walk*SLOT_W+:SLOT_W]]));
+      a_stale_retry :
+      assert (!ptw_fin_vld || ptw_fin_res[RS_RETRY_BIT] || !(killed_q[ptw_fin_walk] ||
+          fe_walk_cancel[ptw_fin_walk] || ctx_kill[slot_q[ptw_fin_walk*SLOT_W+:SLOT_W]]));
     end
   end
 
@@ -399,10 +427,95 @@ module vt_ptw_formal (
     end
   end
 
-  // a walk of three reads or more can end with a fill that the array takes
+  // First-stage level. It is set at the start and then changes only two
+  // cycles after an R beat of its walk: down by one for a first-stage
+  // non-leaf PTE, or back to the top for a walk from the root after a
+  // cached start. A walk without a first stage keeps its level.
+  reg [WALKS-1:0] started_q;
+  reg [WALKS-1:0] beat_q;
+  reg [WALKS-1:0] beat_qq;
+  reg [WALKS-1:0] seen_q;
+  reg [WALKS-1:0] s1_q;
+  reg [WALKS-1:0] cached_q;
+  reg [LEVEL_W*WALKS-1:0] lvl_q;
+  reg [LEVEL_W*WALKS-1:0] top_q;
+  reg [1:0] lvl_first_q;
+
+  wire [WALKS-1:0] beat_hot = axi_rsp_vld ? ({{(WALKS - 1) {1'b0}}, 1'b1} << axi_rsp_walk) : '0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      started_q <= {WALKS{1'b0}};
+      beat_q <= {WALKS{1'b0}};
+      beat_qq <= {WALKS{1'b0}};
+      seen_q <= {WALKS{1'b0}};
+    end else begin
+      started_q <= start_hot;
+      beat_q <= beat_hot;
+      beat_qq <= beat_q;
+      seen_q <= seen_q | start_hot;
+    end
+  end
+
+  always @(posedge clk) begin
+    lvl_q <= ptw_lvl_all;
+    s1_q <= ptw_s1_all;
+    lvl_first_q <= start_cached ? start_lvl : start_top;
+    for (w = 0; w < WALKS; w = w + 1) begin
+      if (start_hot[w]) begin
+        top_q[w*LEVEL_W+:LEVEL_W] <= start_top;
+        cached_q[w] <= start_cached;
+      end
+    end
+  end
+
+  reg [WALKS-1:0] level_ok;
+  reg [1:0] lvl_now;
+  reg [1:0] lvl_past;
+  reg [1:0] lvl_top;
+
+  always @* begin
+    for (w = 0; w < WALKS; w = w + 1) begin
+      lvl_now  = ptw_lvl_all[w*LEVEL_W+:LEVEL_W];
+      lvl_past = lvl_q[w*LEVEL_W+:LEVEL_W];
+      lvl_top  = top_q[w*LEVEL_W+:LEVEL_W];
+      if (started_q[w]) level_ok[w] = !ptw_s1_all[w] || lvl_now == lvl_first_q;
+      else if (!seen_q[w]) level_ok[w] = 1'b1;
+      else if (ptw_s1_all[w] != s1_q[w]) level_ok[w] = 1'b0;
+      else if (!s1_q[w]) level_ok[w] = lvl_now == lvl_past;
+      else
+        level_ok[w] = lvl_now == lvl_past || (beat_qq[w] &&
+          ({1'b0, lvl_now} + 3'd1 == {1'b0, lvl_past} ||
+          (cached_q[w] && lvl_now == lvl_top && lvl_past != lvl_top)));
+    end
+  end
+
+  // The walker's view of a busy walk agrees with its start, and a check
+  // cycle with a read follows an R beat of its walk.
+  reg [WALKS-1:0] level_books;
+
+  always @* begin
+    for (w = 0; w < WALKS; w = w + 1) begin
+      level_books[w] = !busy_q[w] || ((!u_ptw.wk_cached[w] || cached_q[w]) &&
+          (!u_ptw.wk_has_s1[w] || u_ptw.wk_s1_top[w] == top_q[w*LEVEL_W+:LEVEL_W]));
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      a_level : assert (&level_ok);
+      a_level_books : assert (&level_books);
+      a_check_beat : assert (!u_ptw.chk_vld || u_ptw.chk_self || beat_q[u_ptw.chk_walk]);
+    end
+  end
+
+  // A walk of three reads or more can end with a fill that the array takes,
+  // and a cancelled walk can end after two reads.
   always @(posedge clk) begin
     if (rst_n) begin
       c_fill : cover (fill_take && reads_q[ptw_fill_walk*CNT_W+:CNT_W] >= 6'd3);
+      c_cancel :
+      cover (ptw_fin_vld && fe_walk_cancel[ptw_fin_walk] && reads_q[ptw_fin_walk*CNT_W+:CNT_W] >= 6'd2);
     end
   end
 

@@ -15,6 +15,7 @@ module vt_spa_formal (
     ctx_kill,
     ptw_fill_vld,
     ptw_fill_walk,
+    fe_walk_cancel,
     ptw_fill_page,
     ptw_fill_size,
     ptw_fill_tr,
@@ -46,6 +47,7 @@ module vt_spa_formal (
   input [SLOTS-1:0] ctx_kill;
   input ptw_fill_vld;
   input [WALK_W-1:0] ptw_fill_walk;
+  input [WALKS-1:0] fe_walk_cancel;
   input [PAGE_W-1:0] ptw_fill_page;
   input [SIZE_W-1:0] ptw_fill_size;
   input [TR_W-1:0] ptw_fill_tr;
@@ -96,6 +98,7 @@ module vt_spa_formal (
       .ctx_kill(ctx_kill),
       .ptw_fill_vld(ptw_fill_vld),
       .ptw_fill_walk(ptw_fill_walk),
+      .fe_walk_cancel(fe_walk_cancel),
       .ptw_fill_page(ptw_fill_page),
       .ptw_fill_size(ptw_fill_size),
       .ptw_fill_tr(ptw_fill_tr),
@@ -197,6 +200,9 @@ module vt_spa_formal (
     if (rst_n) begin
       a_one_match : assert (one_match);
       a_one_hit : assert (!(fe_vld_l1 && fe_live_l1) || (hit & (hit - 1'b1)) == '0);
+      a_cancel_drop :
+      assert (!(spa_fill_rdy && ptw_fill_vld && fe_walk_cancel[ptw_fill_walk]) ||
+              (!spa_ev_alloc && !spa_ev_merge && spa_splinter_set == '0));
     end
   end
 

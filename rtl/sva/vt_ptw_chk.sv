@@ -404,8 +404,9 @@ module vt_ptw_chk (
 
   // walk cancel
   // A cancel in the start cycle of its walk loses to the start. From the
-  // cycle after a cancel the walk presents no fill, and from the cancel cycle
-  // on its check cycles write neither walk cache.
+  // cycle after a cancel the walk presents no fill. From the cycle of a
+  // cancel or a kill on, its check cycles write neither walk cache and a
+  // finish carries the retry bit.
   wire [WALKS-1:0] start_hot = fe_wst_vld ? (WALKS'(1) << fe_wst_walk) : '0;
   reg  [WALKS-1:0] cancelled;
 
@@ -417,16 +418,23 @@ module vt_ptw_chk (
     end
   end
 
-  wire [WALKS-1:0] cancel_now = cancelled | (fe_walk_cancel & ~start_hot);
+  wire  [WALKS-1:0] cancel_now = cancelled | (fe_walk_cancel & ~start_hot);
+  logic [WALKS-1:0] stale_now;
+
+  always_comb begin
+    for (int w = 0; w < WALKS; w++) begin
+      stale_now[w] = cancel_now[w] || killed[w] || ctx_kill[start_slot[w]];
+    end
+  end
 
   p_cancel_no_fill :
   assert property (@(posedge clk) disable iff (!check_on) ptw_fill_vld |-> !cancelled[ptw_fill_walk]);
   p_cancel_no_cache_fill :
   assert property (@(posedge clk) disable iff (!check_on)
-      chk_vld && (chk_nfill_vld || chk_gfill_vld) |-> !cancel_now[chk_walk]);
+      chk_vld && (chk_nfill_vld || chk_gfill_vld) |-> !stale_now[chk_walk]);
   p_cancel_fin_retry :
   assert property (@(posedge clk) disable iff (!check_on)
-      ptw_fin_vld && cancel_now[ptw_fin_walk] |-> ptw_fin_res[RS_RETRY_BIT]);
+      ptw_fin_vld && stale_now[ptw_fin_walk] |-> ptw_fin_res[RS_RETRY_BIT]);
 
   // first-stage level
   // The level is set at a start. After that it changes only in the cycle

@@ -2,7 +2,6 @@
 // must cancel them, included in vt_test
 
     bit storm_hold;
-    vt_l1_answer_t a_scratch;
     bit storm_stop;
     bit storm_busy;
     int unsigned storm_fences;
@@ -621,6 +620,7 @@
     // from the non-leaf cache
     task test_afence_spare_walk();
       test_space_t sp;
+      vt_l1_answer_t neighbour;
       bit [PPN_W-1:0] frame[64];
       bit [VPN_W-1:0] vpn[64];
       int reads;
@@ -674,7 +674,7 @@
       for (int k = 56; k < 64; k++) begin
         wait_idle();
         cold_caches(sp);
-        access(PORT_I, sp.ctx, vpn[k] + 52'h400, load_u(), a_scratch);
+        access(PORT_I, sp.ctx, vpn[k] + 52'h400, load_u(), neighbour);
         fence_spare_case($sformatf("fence in another 2 MiB region, walk from the non-leaf cache, case %0d", k - 56),
                          sp, vpn[k], 0, vpn[k] + 52'h200 + 52'h11, frame[k], 0, reads, retries);
         $display("walk from the non-leaf cache: %0d reads (cold %0d), %0d RETRY", reads, cold, retries);

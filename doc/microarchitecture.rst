@@ -232,6 +232,27 @@ Walk answers
 A walk's first waiter on each port is answered in the walk's check cycle,
 which puts the walk-lane response two cycles after the last R beat.
 
+The front end is built from three modules, with ``vt_fe`` as its top.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - module
+     - contents
+   * - ``vt_fe``
+     - The port arbitration, the slot key and the lookup pipeline registers
+       from L0 to L3.
+   * - ``vt_fe_pend``
+     - The pending table, the miss queue with its age order, the choice in L3
+       between a merge, a walk start and the queue, the walk start fields and
+       the walk-lane answers.
+   * - ``vt_fe_walk``
+     - The walk table (each walk's page, slot, epoch and state from its start
+       to its free), the merge compare of the miss in L3, the pick of the free
+       walk for a start, the walk free, and the address-fence compare with the
+       per-walk cancel.
+
 Fills and array operations
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -1,6 +1,8 @@
 +incdir+${VT_ROOT}/rtl
 ${VT_ROOT}/rtl/vt_rst_sync.v
 ${VT_ROOT}/rtl/vt_ram_1rw.v
+${VT_ROOT}/rtl/vt_fe_walk.v
+${VT_ROOT}/rtl/vt_fe_pend.v
 ${VT_ROOT}/rtl/vt_fe.v
 ${VT_ROOT}/rtl/vt_ctx.v
 ${VT_ROOT}/rtl/vt_arr.v

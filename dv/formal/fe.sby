@@ -15,11 +15,13 @@ alloc: abc pdr
 answer: abc bmc3
 
 [script]
-alloc: read_slang -G WALKS=2 -G ID_W=1 -G SLOTS=4 --top vt_fe_formal vt_fe_formal.sv vt_fe.v
-answer: read_slang -G WALKS=2 -G ID_W=1 -G SLOTS=2 -G LIVENESS=1 --top vt_fe_formal vt_fe_formal.sv vt_fe.v
+alloc: read_slang -G WALKS=2 -G ID_W=1 -G SLOTS=4 --top vt_fe_formal vt_fe_formal.sv vt_fe.v vt_fe_pend.v vt_fe_walk.v
+answer: read_slang -G WALKS=2 -G ID_W=1 -G SLOTS=2 -G LIVENESS=1 --top vt_fe_formal vt_fe_formal.sv vt_fe.v vt_fe_pend.v vt_fe_walk.v
 prep -top vt_fe_formal
 
 [files]
 vt_fe_formal.sv
 ../../rtl/vt_fe.v
+../../rtl/vt_fe_pend.v
+../../rtl/vt_fe_walk.v
 ../../rtl/vt_defs.vh

@@ -640,4 +640,16 @@ bind vt_fe vt_fe_chk #(
     .GTLB_ENTRIES(GTLB_ENTRIES),
     .NLC_ENTRIES(NLC_ENTRIES),
     .ID_W(ID_W)
-) u_fe_chk (.*);
+) u_fe_chk (
+    .*,
+    .fe_pend_lead(u_pend.fe_pend_lead),
+    .fe_pend_follow(u_pend.fe_pend_follow),
+    .fe_pend_stale(u_pend.fe_pend_stale),
+    .fe_pend_wait(u_pend.fe_pend_wait),
+    .fe_pend_leader(u_pend.fe_pend_leader),
+    .fe_pend_write(u_pend.fe_pend_write),
+    .fe_queue_pick(u_pend.fe_queue_pick),
+    .fe_queue_any(u_pend.fe_queue_any),
+    .fe_queue_ready(u_pend.fe_queue_ready),
+    .fe_start_l3(u_pend.fe_start_l3)
+);

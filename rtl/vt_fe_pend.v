@@ -1,0 +1,499 @@
+// Front-end pending table and answers
+//
+// Every request that misses has a pending entry, indexed by its port and ID,
+// until it is answered. A miss in L3 waits on a walk that it matches, becomes
+// a follower of a queued leader with its page, starts a walk or queues as a
+// leader itself, and the oldest leader that can start takes a free walk ahead
+// of the miss. Every port gets one answer a cycle: a waiter on the walk that
+// finishes now, then one on a finished walk, then a stale entry.
+
+module vt_fe_pend (
+    clk,
+    rst_n,
+    fe_vld_l3,
+    fe_port_l3,
+    fe_id_l3,
+    fe_page_l3,
+    fe_attr_l3,
+    fe_lst_l3,
+    fe_slot_l3,
+    fe_epoch_l3,
+    rsp_miss_l3,
+    ctx_state_all,
+    ctx_epoch_all,
+    ctx_kill,
+    ptw_ws_l3,
+    fe_walk_busy,
+    fe_walk_hit_l3,
+    fe_start_walk,
+    fe_wst_vld,
+    fe_wst_page,
+    fe_wst_slot,
+    fe_wst_epoch,
+    fe_wst_ws,
+    ptw_fin_walk,
+    fe_fin_walk,
+    fe_walk_done,
+    fe_walk_kill,
+    fe_walk_cancel,
+    fe_walk_waited,
+    fe_ans_vld,
+    fe_ans_id,
+    fe_ans_attr,
+    fe_ans_walk,
+    fe_ans_retry,
+    fe_ans_fin
+);
+
+  /* verilator lint_off UNUSEDPARAM */  // shared definitions, of which this unit uses a part
+  `include "vt_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // clock and reset
+  input clk;
+  input rst_n;
+
+  // miss in L3
+  input fe_vld_l3;
+  input fe_port_l3;
+  input [ID_W-1:0] fe_id_l3;
+  input [PAGE_W-1:0] fe_page_l3;
+  input [ATTR_W-1:0] fe_attr_l3;
+  input [1:0] fe_lst_l3;
+  input [SLOT_W-1:0] fe_slot_l3;
+  input [EPOCH_W-1:0] fe_epoch_l3;
+  input rsp_miss_l3;
+
+  // slot state
+  input [2*SLOTS-1:0] ctx_state_all;
+  input [EPOCH_W*SLOTS-1:0] ctx_epoch_all;
+  input [SLOTS-1:0] ctx_kill;
+
+  // walk start
+  input [WS_W-1:0] ptw_ws_l3;
+  input [WALKS-1:0] fe_walk_busy;
+  input [WALKS-1:0] fe_walk_hit_l3;
+  input [WALKS-1:0] fe_start_walk;
+  output fe_wst_vld;
+  output [PAGE_W-1:0] fe_wst_page;
+  output [SLOT_W-1:0] fe_wst_slot;
+  output [EPOCH_W-1:0] fe_wst_epoch;
+  output [WS_W-1:0] fe_wst_ws;
+
+  // walk end
+  input [WALK_W-1:0] ptw_fin_walk;
+  input [WALKS-1:0] fe_fin_walk;
+  input [WALKS-1:0] fe_walk_done;
+  input [WALKS-1:0] fe_walk_kill;
+  input [WALKS-1:0] fe_walk_cancel;
+  output [WALKS-1:0] fe_walk_waited;
+
+  // walk-lane answers
+  output [PORTS-1:0] fe_ans_vld;
+  output [PORTS*ID_W-1:0] fe_ans_id;
+  output [PORTS*ATTR_W-1:0] fe_ans_attr;
+  output [PORTS*WALK_W-1:0] fe_ans_walk;
+  output [PORTS-1:0] fe_ans_retry;
+  output [PORTS-1:0] fe_ans_fin;
+
+  // table shapes
+  localparam IDS = 1 << ID_W;
+  localparam AGE_PAIRS = (PEND * (PEND - 1)) >> 1;
+
+  genvar gi;
+  genvar gj;
+  genvar gp;
+  genvar gw;
+
+  // lowest set bit of a port's ID mask
+  function [ID_W-1:0] lowest_id;
+    input [IDS-1:0] mask;
+    integer i;
+    begin
+      lowest_id = {ID_W{1'b0}};
+      for (i = IDS - 1; i >= 0; i = i - 1) begin
+        if (mask[i]) begin
+          lowest_id = i[ID_W-1:0];
+        end
+      end
+    end
+  endfunction
+
+  // lowest set bit of a walk mask
+  function [WALK_W-1:0] lowest_walk;
+    input [WALKS-1:0] mask;
+    integer i;
+    begin
+      lowest_walk = {WALK_W{1'b0}};
+      for (i = WALKS - 1; i >= 0; i = i - 1) begin
+        if (mask[i]) begin
+          lowest_walk = i[WALK_W-1:0];
+        end
+      end
+    end
+  endfunction
+
+  // lowest set bit of a pending-entry mask
+  function [PEND_W-1:0] lowest_entry;
+    input [PEND-1:0] mask;
+    integer i;
+    begin
+      lowest_entry = {PEND_W{1'b0}};
+      for (i = PEND - 1; i >= 0; i = i - 1) begin
+        if (mask[i]) begin
+          lowest_entry = i[PEND_W-1:0];
+        end
+      end
+    end
+  endfunction
+
+  // An entry is idle, a queued leader, a follower of a queued leader, a
+  // waiter on one walk (one-hot in fe_pend_wait) or stale. Followers have the
+  // page, slot and epoch of their leader and start with it.
+  reg [PEND-1:0] fe_pend_lead;
+  reg [PEND-1:0] fe_pend_follow;
+  reg [PEND-1:0] fe_pend_stale;
+  reg [PEND*WALKS-1:0] fe_pend_wait;
+  reg [PEND*PAGE_W-1:0] fe_pend_page;
+  reg [PEND*SLOT_W-1:0] fe_pend_slot;
+  reg [PEND*EPOCH_W-1:0] fe_pend_epoch;
+  reg [PEND*ATTR_W-1:0] fe_pend_attr;
+  reg [PEND*PEND_W-1:0] fe_pend_leader;
+
+  // Bit (i, j) with i < j is set when leader i was queued before leader j
+  reg [AGE_PAIRS-1:0] fe_queue_age;
+
+  // per-entry slot view
+  wire [PEND-1:0] fe_pend_queued;
+  wire [PEND-1:0] fe_pend_waiting;
+  wire [PEND-1:0] fe_pend_kill;
+  wire [PEND-1:0] fe_pend_live;
+  wire [PEND-1:0] fe_pend_epoch_ok;
+  wire [PEND-1:0] fe_pend_to_stale;
+  wire [PEND-1:0] fe_queue_ready;
+
+  generate
+    for (gi = 0; gi < PEND; gi = gi + 1) begin : g_pend
+      wire [ SLOT_W-1:0] slot = fe_pend_slot[gi*SLOT_W+:SLOT_W];
+      wire [EPOCH_W-1:0] epoch = fe_pend_epoch[gi*EPOCH_W+:EPOCH_W];
+
+      assign fe_pend_queued[gi] = fe_pend_lead[gi] | fe_pend_follow[gi];
+      assign fe_pend_waiting[gi] = |fe_pend_wait[gi*WALKS+:WALKS];
+      assign fe_pend_kill[gi] = ctx_kill[slot];
+      assign fe_pend_live[gi] = (ctx_state_all[2*slot+:2] == SLOT_LIVE);
+      assign fe_pend_epoch_ok[gi] = (ctx_epoch_all[EPOCH_W*slot+:EPOCH_W] == epoch);
+
+      // Compare a queued miss with its slot's epoch in every cycle. This
+      // covers the compare at walk start too, since a leader that fails it
+      // never starts.
+      assign fe_pend_to_stale[gi] = ((fe_pend_queued[gi] | fe_pend_waiting[gi]) & fe_pend_kill[gi])
+          | (fe_pend_queued[gi] & ~fe_pend_epoch_ok[gi])
+          | (|(fe_pend_wait[gi*WALKS+:WALKS] & fe_walk_cancel));
+      assign fe_queue_ready[gi] = fe_pend_lead[gi] & fe_pend_live[gi] & fe_pend_epoch_ok[gi]
+          & ~fe_pend_kill[gi];
+    end
+  endgenerate
+
+  // miss queue order, where older[j*PEND+i] is set when leader j was
+  // queued before leader i
+  wire [PEND*PEND-1:0] fe_queue_older;
+  wire [PEND-1:0] fe_queue_pick;
+  wire fe_queue_any;
+  wire [PEND_W-1:0] fe_queue_index;
+
+  generate
+    for (gi = 0; gi < PEND; gi = gi + 1) begin : g_older_row
+      for (gj = 0; gj < PEND; gj = gj + 1) begin : g_older_col
+        if (gj < gi) begin : g_below
+          localparam integer PAIR = ((gj * (2 * PEND - gj - 1)) >> 1) + gi - gj - 1;
+          assign fe_queue_older[gj*PEND+gi] = fe_queue_age[PAIR];
+        end else if (gj > gi) begin : g_above
+          localparam integer PAIR = ((gi * (2 * PEND - gi - 1)) >> 1) + gj - gi - 1;
+          assign fe_queue_older[gj*PEND+gi] = ~fe_queue_age[PAIR];
+        end else begin : g_self
+          assign fe_queue_older[gj*PEND+gi] = 1'b0;
+        end
+      end
+    end
+
+    for (gi = 0; gi < PEND; gi = gi + 1) begin : g_pick
+      wire [PEND-1:0] ahead;
+
+      for (gj = 0; gj < PEND; gj = gj + 1) begin : g_ahead
+        assign ahead[gj] = fe_queue_ready[gj] & fe_queue_older[gj*PEND+gi];
+      end
+
+      assign fe_queue_pick[gi] = fe_queue_ready[gi] & ~|ahead;
+    end
+  endgenerate
+
+  assign fe_queue_any   = |fe_queue_ready;
+  assign fe_queue_index = lowest_entry(fe_queue_pick);
+
+  // L3 merge, start or queue
+
+  wire fe_miss_l3;
+  wire [PEND_W-1:0] fe_entry_l3;
+  wire fe_stale_l3;
+  wire fe_live_l3;
+  wire [PEND-1:0] fe_lead_hit_l3;
+  wire fe_join_start_l3;
+  wire fe_start_l3;
+  wire fe_queue_start;
+
+  assign fe_miss_l3 = fe_vld_l3 & rsp_miss_l3 & (fe_lst_l3 != LST_NONE);
+  assign fe_entry_l3 = {fe_port_l3, fe_id_l3};
+  assign fe_stale_l3 = (ctx_epoch_all[EPOCH_W*fe_slot_l3+:EPOCH_W] != fe_epoch_l3)
+      | ctx_kill[fe_slot_l3];
+  assign fe_live_l3 = (ctx_state_all[2*fe_slot_l3+:2] == SLOT_LIVE);
+
+  generate
+    for (gi = 0; gi < PEND; gi = gi + 1) begin : g_lead_hit
+      assign fe_lead_hit_l3[gi] = fe_pend_lead[gi]
+          & (fe_pend_page[gi*PAGE_W+:PAGE_W] == fe_page_l3)
+          & (fe_pend_slot[gi*SLOT_W+:SLOT_W] == fe_slot_l3)
+          & (fe_pend_epoch[gi*EPOCH_W+:EPOCH_W] == fe_epoch_l3);
+    end
+  endgenerate
+
+  // walk start
+  wire fe_walk_idle;
+
+  assign fe_walk_idle = ~&fe_walk_busy;
+
+  // A queued leader that can start is older than the miss in L3. It takes
+  // the one start of the cycle and the miss queues behind it.
+  assign fe_queue_start = fe_queue_any & fe_walk_idle;
+  assign fe_start_l3 = fe_miss_l3 & ~fe_stale_l3 & ~|fe_walk_hit_l3 & ~|fe_lead_hit_l3
+      & fe_live_l3 & fe_walk_idle & ~fe_queue_any;
+
+  // The leader that starts now stops being a leader, so a miss that matches
+  // it joins the new walk directly.
+  assign fe_join_start_l3 = fe_queue_start & |(fe_lead_hit_l3 & fe_queue_pick);
+
+  assign fe_wst_vld = fe_queue_start | fe_start_l3;
+
+  reg [ PAGE_W-1:0] fe_queue_page;
+  reg [ SLOT_W-1:0] fe_queue_slot;
+  reg [EPOCH_W-1:0] fe_queue_epoch;
+
+  always @(*) begin : p_queue_mux
+    integer e;
+    fe_queue_page  = {PAGE_W{1'b0}};
+    fe_queue_slot  = {SLOT_W{1'b0}};
+    fe_queue_epoch = {EPOCH_W{1'b0}};
+    for (e = 0; e < PEND; e = e + 1) begin
+      fe_queue_page = fe_queue_page | ({PAGE_W{fe_queue_pick[e]}} & fe_pend_page[e*PAGE_W+:PAGE_W]);
+      fe_queue_slot = fe_queue_slot | ({SLOT_W{fe_queue_pick[e]}} & fe_pend_slot[e*SLOT_W+:SLOT_W]);
+      fe_queue_epoch = fe_queue_epoch
+          | ({EPOCH_W{fe_queue_pick[e]}} & fe_pend_epoch[e*EPOCH_W+:EPOCH_W]);
+    end
+  end
+
+  assign fe_wst_page = fe_queue_start ? fe_queue_page : fe_page_l3;
+  assign fe_wst_slot = fe_queue_start ? fe_queue_slot : fe_slot_l3;
+  assign fe_wst_epoch = fe_queue_start ? fe_queue_epoch : fe_epoch_l3;
+  assign fe_wst_ws = fe_queue_start ? {WS_W{1'b0}} : ptw_ws_l3;
+
+  // new entry state for the miss in L3
+  wire fe_new_stale;
+  wire fe_new_follow;
+  wire fe_new_lead;
+  wire [WALKS-1:0] fe_new_wait;
+  wire [PEND-1:0] fe_pend_write;
+  wire [PEND-1:0] fe_queue_push;
+
+  assign fe_new_stale = fe_stale_l3;
+  assign fe_new_wait = fe_stale_l3 ? {WALKS{1'b0}}
+      : (|fe_walk_hit_l3) ? fe_walk_hit_l3
+      : (fe_join_start_l3 | fe_start_l3) ? fe_start_walk
+      : {WALKS{1'b0}};
+  assign fe_new_follow = ~fe_stale_l3 & ~|fe_walk_hit_l3 & (|fe_lead_hit_l3) & ~fe_join_start_l3;
+  assign fe_new_lead = ~fe_stale_l3 & ~|fe_walk_hit_l3 & ~|fe_lead_hit_l3 & ~fe_start_l3;
+
+  generate
+    for (gi = 0; gi < PEND; gi = gi + 1) begin : g_write
+      assign fe_pend_write[gi] = fe_miss_l3 & (fe_entry_l3 == gi);
+      assign fe_queue_push[gi] = fe_pend_write[gi] & fe_new_lead;
+    end
+  endgenerate
+
+  // queued entries that join the walk started from the queue
+  wire [PEND-1:0] fe_pend_start;
+
+  generate
+    for (gi = 0; gi < PEND; gi = gi + 1) begin : g_start
+      assign fe_pend_start[gi] = fe_queue_start & (fe_queue_pick[gi]
+          | (fe_pend_follow[gi] & (fe_pend_leader[gi*PEND_W+:PEND_W] == fe_queue_index)));
+    end
+  endgenerate
+
+  // Walk-lane answers. The first waiter of each walk and port comes from
+  // flops only, and the late ptw_fin_walk just picks one of six.
+  wire [WALKS*PORTS-1:0] fe_first_any;
+  wire [WALKS*PORTS*ID_W-1:0] fe_first_id;
+  wire [WALKS*PORTS*ATTR_W-1:0] fe_first_attr;
+  wire [PEND-1:0] fe_answer_clear;
+
+  generate
+    for (gw = 0; gw < WALKS; gw = gw + 1) begin : g_first_walk
+      for (gp = 0; gp < PORTS; gp = gp + 1) begin : g_first_port
+        wire [ IDS-1:0] mask;
+        wire [ID_W-1:0] first;
+
+        for (gi = 0; gi < IDS; gi = gi + 1) begin : g_mask
+          assign mask[gi] = fe_pend_wait[(gp*IDS+gi)*WALKS+gw];
+        end
+
+        assign first = lowest_id(mask);
+        assign fe_first_any[gw*PORTS+gp] = |mask;
+        assign fe_first_id[(gw*PORTS+gp)*ID_W+:ID_W] = first;
+        assign fe_first_attr[(gw*PORTS+gp)*ATTR_W+:ATTR_W] =
+            fe_pend_attr[(gp*IDS+first)*ATTR_W+:ATTR_W];
+      end
+
+      assign fe_walk_waited[gw] = |fe_first_any[gw*PORTS+:PORTS];
+    end
+
+    for (gp = 0; gp < PORTS; gp = gp + 1) begin : g_answer
+      wire [WALKS-1:0] fin_hit;
+      wire [WALKS-1:0] held_hit;
+      wire [WALK_W-1:0] held_walk;
+      wire [IDS-1:0] stale;
+      wire [ID_W-1:0] stale_id;
+      reg [ID_W-1:0] fin_id;
+      reg [ATTR_W-1:0] fin_attr;
+      reg fin_kill;
+      reg [ID_W-1:0] id;
+      reg [ATTR_W-1:0] attr;
+      reg [WALK_W-1:0] walk;
+      reg retry;
+      reg fin;
+      reg valid;
+
+      for (gw = 0; gw < WALKS; gw = gw + 1) begin : g_hit
+        assign fin_hit[gw]  = fe_fin_walk[gw] & fe_first_any[gw*PORTS+gp];
+        assign held_hit[gw] = fe_walk_done[gw] & fe_first_any[gw*PORTS+gp];
+      end
+
+      assign held_walk = lowest_walk(held_hit);
+      assign stale = fe_pend_stale[gp*IDS+:IDS];
+      assign stale_id = lowest_id(stale);
+
+      always @(*) begin : p_fin
+        integer w;
+        fin_id   = {ID_W{1'b0}};
+        fin_attr = {ATTR_W{1'b0}};
+        fin_kill = 1'b0;
+        for (w = 0; w < WALKS; w = w + 1) begin
+          fin_id = fin_id | ({ID_W{fe_fin_walk[w]}} & fe_first_id[(w*PORTS+gp)*ID_W+:ID_W]);
+          fin_attr = fin_attr | ({ATTR_W{fe_fin_walk[w]}} & fe_first_attr[(w*PORTS+gp)*ATTR_W+:ATTR_W]);
+          fin_kill = fin_kill | (fe_fin_walk[w] & (fe_walk_kill[w] | fe_walk_cancel[w]));
+        end
+      end
+
+      // walk finishing now, then finished walks, then stale entries
+      always @(*) begin
+        valid = 1'b1;
+        id = {ID_W{1'b0}};
+        attr = {ATTR_W{1'b0}};
+        walk = {WALK_W{1'b0}};
+        retry = 1'b0;
+        fin = 1'b0;
+        if (|fin_hit) begin
+          id = fin_id;
+          attr = fin_attr;
+          walk = ptw_fin_walk;
+          retry = fin_kill;
+          fin = 1'b1;
+        end else if (|held_hit) begin
+          id = fe_first_id[(held_walk*PORTS+gp)*ID_W+:ID_W];
+          attr = fe_first_attr[(held_walk*PORTS+gp)*ATTR_W+:ATTR_W];
+          walk = held_walk;
+          retry = fe_walk_kill[held_walk] | fe_walk_cancel[held_walk];
+        end else if (|stale) begin
+          id = stale_id;
+          attr = fe_pend_attr[(gp*IDS+stale_id)*ATTR_W+:ATTR_W];
+          retry = 1'b1;
+        end else begin
+          valid = 1'b0;
+        end
+      end
+
+      assign fe_ans_vld[gp] = valid;
+      assign fe_ans_id[gp*ID_W+:ID_W] = id;
+      assign fe_ans_attr[gp*ATTR_W+:ATTR_W] = attr;
+      assign fe_ans_walk[gp*WALK_W+:WALK_W] = walk;
+      assign fe_ans_retry[gp] = retry;
+      assign fe_ans_fin[gp] = fin;
+
+      for (gi = 0; gi < IDS; gi = gi + 1) begin : g_clear
+        assign fe_answer_clear[gp*IDS+gi] = valid & (id == gi);
+      end
+    end
+  endgenerate
+
+  // pending-table state
+  generate
+    for (gi = 0; gi < PEND; gi = gi + 1) begin : g_pend_state
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          fe_pend_lead[gi] <= 1'b0;
+          fe_pend_follow[gi] <= 1'b0;
+          fe_pend_stale[gi] <= 1'b0;
+          fe_pend_wait[gi*WALKS+:WALKS] <= {WALKS{1'b0}};
+        end else if (fe_pend_write[gi]) begin
+          fe_pend_lead[gi] <= fe_new_lead;
+          fe_pend_follow[gi] <= fe_new_follow;
+          fe_pend_stale[gi] <= fe_new_stale;
+          fe_pend_wait[gi*WALKS+:WALKS] <= fe_new_wait;
+        end else if (fe_answer_clear[gi]) begin
+          fe_pend_stale[gi] <= 1'b0;
+          fe_pend_wait[gi*WALKS+:WALKS] <= {WALKS{1'b0}};
+        end else if (fe_pend_to_stale[gi]) begin
+          fe_pend_lead[gi] <= 1'b0;
+          fe_pend_follow[gi] <= 1'b0;
+          fe_pend_stale[gi] <= 1'b1;
+          fe_pend_wait[gi*WALKS+:WALKS] <= {WALKS{1'b0}};
+        end else if (fe_pend_start[gi]) begin
+          fe_pend_lead[gi] <= 1'b0;
+          fe_pend_follow[gi] <= 1'b0;
+          fe_pend_wait[gi*WALKS+:WALKS] <= fe_start_walk;
+        end
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin : p_pend_data
+    integer e;
+    for (e = 0; e < PEND; e = e + 1) begin
+      if (fe_pend_write[e]) begin
+        fe_pend_page[e*PAGE_W+:PAGE_W] <= fe_page_l3;
+        fe_pend_slot[e*SLOT_W+:SLOT_W] <= fe_slot_l3;
+        fe_pend_epoch[e*EPOCH_W+:EPOCH_W] <= fe_epoch_l3;
+        fe_pend_attr[e*ATTR_W+:ATTR_W] <= fe_attr_l3;
+        fe_pend_leader[e*PEND_W+:PEND_W] <= lowest_entry(fe_lead_hit_l3);
+      end
+    end
+  end
+
+  // queue age, written for every pair of a new leader
+  generate
+    for (gi = 0; gi < PEND; gi = gi + 1) begin : g_age_row
+      for (gj = gi + 1; gj < PEND; gj = gj + 1) begin : g_age_col
+        localparam integer PAIR = ((gi * (2 * PEND - gi - 1)) >> 1) + gj - gi - 1;
+
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            fe_queue_age[PAIR] <= 1'b0;
+          end else if (fe_queue_push[gj]) begin
+            fe_queue_age[PAIR] <= 1'b1;
+          end else if (fe_queue_push[gi]) begin
+            fe_queue_age[PAIR] <= 1'b0;
+          end
+        end
+      end
+    end
+  endgenerate
+
+endmodule

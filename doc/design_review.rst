@@ -274,6 +274,17 @@ still to be written from the specification, and none of them has run yet.
      - low
      - The rule says global mapping, with G on the leaf or a table above it.
      - ``afence_global_new_slot``
+   * - 28
+     - A fence without an address (or hfence.gvma) is accepted in P, and B's
+       first request takes a FREE slot in P. A global superpage fill of a
+       target A, written in P+1 with the sharers of P+1, adds B's new slot.
+       A is retired in P+1 and its column cleared, but B is no target, so B
+       hits the old leaf after the acknowledge. The fault predates the
+       address-fence change.
+     - high
+     - A slot joins the global rows (``ctx_gmask_all``) only from its second
+       LIVE cycle, so a fill in P+1 cannot add a slot that took its key in P.
+     - ``fence_global_new_slot``
 
 The review found no fault in the bounds. The acknowledge keeps its worst case
 of 14 cycles, the cancel acts from P+2, before the earliest acknowledge in

@@ -427,6 +427,20 @@ the block still shows.
        and in another 2 MiB region for a walk that started from the non-leaf
        cache. The waiter must be answered OK with no RETRY and the page must
        then hit.
+   * - ``fence_global_new_slot``
+     - Contexts A and B (ASIDs 1 and 2) of one V and VMID share a global
+       first-stage leaf of 512 GiB (Sv48) or 1 GiB (Sv39). From a fresh
+       reset and with the memory latency fixed at 40 cycles, A walks a page
+       of the leaf, the leaf changes in P-1, and a fence without an address
+       is accepted in P, from 2 cycles before to 6 after A's last R beat. The
+       fence is sfence.vma at V=0, and at V=1 hfence.vvma of the VMID or,
+       after a change of the G-stage leaf instead, hfence.gvma of the VMID.
+       B's first request is presented in P-1, P or P+1 and takes a FREE
+       slot. After the acknowledge B and then A must get the new frame on
+       both ports. Each case prints B's accept cycle and A's first walk-lane
+       answer relative to P. Each pass fails if no case had B accepted in P
+       with A answered in P+1 or P+2, or none of those with A's old frame.
+       The ``HYP=0`` build runs the V=0 passes only.
 
 Cover points
 ------------

@@ -254,6 +254,7 @@
         "afence_nlc_start": test_afence_nlc_start();
         "afence_piece_written": test_afence_piece_written();
         "afence_global_new_slot": test_afence_global_new_slot();
+        "fence_global_new_slot": test_fence_global_new_slot();
         "afence_split_window": test_afence_split_window();
         default: begin
           fail($sformatf("unknown test %s", name));

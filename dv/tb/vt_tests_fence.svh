@@ -966,6 +966,285 @@
       global_new_slot(AMODE_SV39);
     endtask
 
+    // Fences without an address against a global superpage fill and a new
+    // slot. Contexts A and B of one V and VMID share a global leaf (1 GiB, or
+    // 512 GiB under Sv48). The leaf changes (or, for hfence.gvma, the G-stage
+    // leaf under it) while A's walk runs, the fence is accepted in P at an
+    // offset from A's last R beat, and B's first request takes a FREE slot in
+    // P-1, P or P+1. After the acknowledge A and B must get the new frame.
+    localparam int NEW_SLOT_LATENCY = 40;
+    localparam int NEW_SLOT_SFENCE = 0;
+    localparam int NEW_SLOT_HVVMA = 1;
+    localparam int NEW_SLOT_HGVMA = 2;
+
+    typedef struct packed {
+      int kind;
+      bit [3:0] mode;
+      vt_context_t a;
+      vt_context_t b;
+      vt_table_t s1;
+      vt_table_t g;
+      int level;
+      bit [VPN_W-1:0] base;
+      bit [VPN_W-1:0] walked;
+      bit [VPN_W-1:0] b_page;
+      bit [1:0][VPN_W-1:0] guest;
+      bit [1:0][PPN_W-1:0] host;
+      int target;
+      bit [PPN_W-1:0] frame;
+      vt_fence_t fence;
+    } new_slot_pass_t;
+
+    new_slot_pass_t global_pass;
+
+    // first walk-lane answer on the data port and first fill event of a case
+    int unsigned new_slot_answers;
+    int unsigned new_slot_retries;
+    longint unsigned new_slot_fills;
+    bit new_slot_answer_seen;
+    bit new_slot_answer_retry;
+    longint unsigned new_slot_answer_cycle;
+    bit new_slot_fill_seen;
+    longint unsigned new_slot_fill_cycle;
+
+    task new_slot_tick();
+      #10;
+      if (!new_slot_answer_seen && l1[1].walk_answers != new_slot_answers) begin
+        new_slot_answer_seen = 1;
+        new_slot_answer_cycle = st.cycle;
+        new_slot_answer_retry = l1[1].retries != new_slot_retries;
+      end
+      if (!new_slot_fill_seen && st.events[EV_ALLOC] + st.events[EV_MERGE] != new_slot_fills) begin
+        new_slot_fill_seen = 1;
+        new_slot_fill_cycle = st.cycle;
+      end
+    endtask
+
+    task new_slot_until(longint unsigned at);
+      while (st.cycle < at) new_slot_tick();
+    endtask
+
+    function string p_offset(longint offset);
+      if (offset == 0) return "P";
+      return (offset > 0) ? $sformatf("P+%0d", offset) : $sformatf("P%0d", offset);
+    endfunction
+
+    function string cycle_from(longint unsigned at, longint unsigned p);
+      return p_offset(longint'(at) - longint'(p));
+    endfunction
+
+    function string new_slot_name();
+      string kind;
+      kind = (global_pass.kind == NEW_SLOT_SFENCE) ? "V=0 sfence.vma" :
+          (global_pass.kind == NEW_SLOT_HVVMA) ? "V=1 hfence.vvma" : "V=1 hfence.gvma";
+      return {(global_pass.mode == AMODE_SV48) ? "Sv48 " : "Sv39 ", kind};
+    endfunction
+
+    // Tables of one pass. Under V=1 the VS leaf points at one of two guest
+    // regions, each mapped by a G-stage leaf of the same size.
+    function void new_slot_setup(int kind, bit [3:0] mode);
+      bit sv48;
+      sv48 = mode == AMODE_SV48;
+      global_pass.kind = kind;
+      global_pass.mode = mode;
+      global_pass.level = sv48 ? PG_512G : PG_1G;
+      global_pass.base = sv48 ? 52'h0 : 52'h4_0000;
+      global_pass.walked = global_pass.base + (sv48 ? 52'h400_0123 : 52'h2_0123);
+      global_pass.b_page = sv48 ? (VPN_W'(1) << 27) + 52'h5 : 52'hc_0005;
+      global_pass.target = 0;
+      if (kind == NEW_SLOT_SFENCE) begin
+        global_pass.g = bare_table();
+        global_pass.s1 = builder.new_s1(mode);
+        global_pass.a = make_context(0, 0, 16'd1, global_pass.s1, global_pass.g);
+        global_pass.b = make_context(0, 0, 16'd2, global_pass.s1, global_pass.g);
+        global_pass.frame = builder.alloc_host(pages_of(global_pass.level), pages_of(global_pass.level));
+        builder.map(global_pass.s1, global_pass.base, global_pass.frame, F_URWX | FLAG_G, global_pass.level);
+        builder.map(global_pass.s1, global_pass.b_page, builder.alloc_host(), F_URWX);
+        global_pass.fence = make_fence(FT_SFENCE);
+      end else begin
+        global_pass.g = builder.new_g(mode);
+        global_pass.s1 = builder.new_vs(mode, global_pass.g);
+        global_pass.a = make_context(1, 14'd5, 16'd1, global_pass.s1, global_pass.g);
+        global_pass.b = make_context(1, 14'd5, 16'd2, global_pass.s1, global_pass.g);
+        for (int k = 0; k < 2; k++) begin
+          global_pass.guest[k] = sv48 ? (VPN_W'(k + 1) << 27) : (VPN_W'(k + 4) << 18);
+          global_pass.host[k] = builder.alloc_host(pages_of(global_pass.level), pages_of(global_pass.level));
+          builder.map(global_pass.g, global_pass.guest[k], global_pass.host[k], F_G_ALL, global_pass.level);
+        end
+        global_pass.frame = global_pass.host[0];
+        builder.map(global_pass.s1, global_pass.base, PPN_W'(global_pass.guest[0]), F_URWX | FLAG_G, global_pass.level);
+        builder.map(global_pass.g, 52'h6_0005, builder.alloc_host(), F_G_ALL);
+        builder.map(global_pass.s1, global_pass.b_page, 44'h6_0005, F_URWX);
+        global_pass.fence = make_fence((kind == NEW_SLOT_HVVMA) ? FT_HVVMA : FT_HGVMA, 0, 0, 0, 0, 1, 14'd5);
+      end
+    endfunction
+
+    // The change that the fence orders: a new frame for the first-stage
+    // leaf, the VS leaf moved to the other guest region, or a new frame for
+    // the G-stage leaf
+    function void new_slot_change();
+      case (global_pass.kind)
+        NEW_SLOT_SFENCE: begin
+          global_pass.frame = builder.alloc_host(pages_of(global_pass.level), pages_of(global_pass.level));
+          builder.map(global_pass.s1, global_pass.base, global_pass.frame, F_URWX | FLAG_G, global_pass.level);
+        end
+        NEW_SLOT_HVVMA: begin
+          global_pass.target = 1 - global_pass.target;
+          global_pass.frame = global_pass.host[global_pass.target];
+          builder.map(global_pass.s1, global_pass.base, PPN_W'(global_pass.guest[global_pass.target]), F_URWX | FLAG_G, global_pass.level);
+        end
+        default: begin
+          global_pass.frame = builder.alloc_host(pages_of(global_pass.level), pages_of(global_pass.level));
+          global_pass.host[global_pass.target] = global_pass.frame;
+          builder.map(global_pass.g, global_pass.guest[global_pass.target], global_pass.frame, F_G_ALL, global_pass.level);
+        end
+      endcase
+    endfunction
+
+    // One case from reset: the fence is accepted `offset` cycles after A's
+    // last R beat and B is presented `b_offset` cycles from P. The change is
+    // made in P-1, so A reads the old leaf when its R beat is no later than
+    // that.
+    task new_slot_case(int offset, int b_offset, inout int reached, inout int reached_old);
+      vt_expect e;
+      vt_l1_answer_t a;
+      bit [PA_W-1:0] leaf;
+      bit [PPN_W-1:0] old_ppn;
+      bit [PPN_W-1:0] new_ppn;
+      longint unsigned leaf_reads;
+      longint unsigned beat;
+      longint unsigned seen_beat;
+      longint unsigned p;
+      longint unsigned start;
+      int unsigned done;
+      int first;
+      int ta;
+      int tb;
+      string what;
+      string result;
+      string mark;
+      bit hit;
+
+      start_block();
+      what = $sformatf("%s, fence %0d cycles from A's last R beat, B presented at %s",
+                       new_slot_name(), offset, p_offset(b_offset));
+      old_ppn = global_pass.frame + PPN_W'(global_pass.walked - global_pass.base);
+      e = model.translate(global_pass.a, global_pass.walked, load_u());
+      check(e.rsp.status == ST_OK && e.rsp.ppn == old_ppn && e.rsp.size == SIZE_1G, $sformatf(
+            "%s: the model gives %s before the change, expected ppn %h", what, rsp_text(e.rsp), old_ppn));
+      leaf = e.path[e.path.size() - 1];
+      st.leaf_pte[leaf>>3] = 1;
+      leaf_reads = st.leaf_reads;
+      first = st.axi_log.size();
+      new_slot_answers = l1[1].walk_answers;
+      new_slot_retries = l1[1].retries;
+      new_slot_fills = st.events[EV_ALLOC] + st.events[EV_MERGE];
+      new_slot_answer_seen = 0;
+      new_slot_answer_retry = 0;
+      new_slot_fill_seen = 0;
+
+      ta = send(PORT_D, global_pass.a, global_pass.walked, load_u());
+      start = st.cycle;
+      while (st.leaf_reads == leaf_reads && st.cycle < start + 20000) new_slot_tick();
+      st.leaf_pte.delete(leaf>>3);
+      if (st.leaf_reads == leaf_reads) begin
+        fail($sformatf("%s: A's walk never read its last PTE", what));
+        return;
+      end
+      // the R beat of an AR in cycle n comes in n + latency + 1
+      beat = st.cycle + NEW_SLOT_LATENCY + 1;
+      p = beat + longint'(offset);
+
+      // B, the fence and the change in the order of their cycles
+      new_slot_until(p - 3);
+      if (b_offset < 0) tb = send(PORT_I, global_pass.b, global_pass.b_page, load_u());
+      new_slot_until(p - 2);
+      if (b_offset == 0) tb = send(PORT_I, global_pass.b, global_pass.b_page, load_u());
+      done = core.completed;
+      core.requests.push_back(global_pass.fence);
+      new_slot_until(p - 1);
+      new_slot_change();
+      if (b_offset > 0) tb = send(PORT_I, global_pass.b, global_pass.b_page, load_u());
+      while (core.completed == done) new_slot_tick();
+      start = st.cycle;
+      while ((!answer(PORT_D, ta).done || st.cycle < p + 8) && st.cycle < start + 20000) new_slot_tick();
+      wait_done(PORT_D, ta);
+      wait_done(PORT_I, tb);
+
+      check(core.accept_cycle == p, $sformatf("%s: fence accepted at %s", what, cycle_from(core.accept_cycle, p)));
+      seen_beat = 0;
+      for (int k = first; k < st.axi_log.size() && seen_beat == 0; k++)
+        if (st.axi_log[k].addr[PA_W-1:3] == leaf[PA_W-1:3]) seen_beat = st.axi_log[k].r_cycle + st.cycle - st.mem_cycle;
+      check(seen_beat == beat, $sformatf("%s: A's last R beat at %s, predicted %s", what,
+                                         cycle_from(seen_beat, p), cycle_from(beat, p)));
+
+      // what the case reached
+      a = answer(PORT_D, ta);
+      if (!new_slot_answer_seen) result = "no answer";
+      else if (new_slot_answer_retry) result = "RETRY";
+      else if (a.rsp.status == ST_OK && a.rsp.ppn == old_ppn) result = "OK old frame";
+      else if (a.rsp.status == ST_OK) result = "OK new frame";
+      else result = rsp_text(a.rsp);
+      hit = l1[0].accepted_at[tb] == p && new_slot_answer_seen && !new_slot_answer_retry &&
+          (new_slot_answer_cycle == p + 1 || new_slot_answer_cycle == p + 2);
+      mark = "";
+      if (hit) begin
+        mark = " (reached)";
+        reached++;
+        if (result == "OK old frame") reached_old++;
+      end
+      $display("%s: B accepted at %s, A's walk answered %s at %s, first fill at %s%s", what,
+               cycle_from(l1[0].accepted_at[tb], p), result,
+               new_slot_answer_seen ? cycle_from(new_slot_answer_cycle, p) : "-",
+               new_slot_fill_seen ? cycle_from(new_slot_fill_cycle, p) : "-",
+               mark);
+
+      // B first, so that no later fill of A takes B's bit off the old entry
+      new_ppn = global_pass.frame + PPN_W'(global_pass.walked - global_pass.base);
+      foreach (l1[q]) begin
+        access(q, global_pass.b, global_pass.walked, load_u(), a);
+        expect_ok(a, new_ppn, SIZE_1G, $sformatf("%s: B after the acknowledge, port %0d", what, q));
+        access(q, global_pass.a, global_pass.walked, load_u(), a);
+        expect_ok(a, new_ppn, SIZE_1G, $sformatf("%s: A after the acknowledge, port %0d", what, q));
+      end
+      wait_idle();
+    endtask
+
+    task new_slot_pass(int kind, bit [3:0] mode);
+      int reached;
+      int reached_old;
+      new_slot_setup(kind, mode);
+      image.seal();
+      mem_configure(NEW_SLOT_LATENCY, NEW_SLOT_LATENCY, 0, 0);
+      st.busy_hint = 1;
+      reached = 0;
+      reached_old = 0;
+      for (int offset = -2; offset <= 6; offset++)
+        for (int b_offset = -1; b_offset <= 1; b_offset++)
+          new_slot_case(offset, b_offset, reached, reached_old);
+      $display("%s: B accepted in P with A's walk answered in P+1 or P+2 in %0d of 27 cases, %0d of them with the old frame",
+               new_slot_name(), reached, reached_old);
+      check(reached != 0, $sformatf(
+            "%s: no case had B accepted in P with A's walk answered in P+1 or P+2", new_slot_name()));
+      check(reached_old != 0, $sformatf(
+            "%s: no case had B accepted in P with A's walk answered in P+1 or P+2 with the old frame",
+            new_slot_name()));
+    endtask
+
+    task test_fence_global_new_slot();
+      bit [3:0] modes[2];
+      modes = '{AMODE_SV48, AMODE_SV39};
+      foreach (modes[m]) begin
+        new_slot_pass(NEW_SLOT_SFENCE, modes[m]);
+        if (hyp == 0) begin
+          $display("%s: the V=1 passes need HYP=1, skipped", (modes[m] == AMODE_SV48) ? "Sv48" : "Sv39");
+          continue;
+        end
+        new_slot_pass(NEW_SLOT_HVVMA, modes[m]);
+        new_slot_pass(NEW_SLOT_HGVMA, modes[m]);
+      end
+    endtask
+
     // Split pages and address fences, for the scoreboard's split-page rule:
     // a 1 GiB or 2 MiB VS leaf over smaller G pages walks and fills around a
     // fence outside its region (or inside it), while another walk of the

@@ -191,8 +191,8 @@ An address fence no longer advances the epochs of its targets. It cancels
 only the walks whose first-stage leaf can map the fenced address, judged at
 the level each walk has reached. The specification of that change was
 reviewed before its RTL. The Murphi runs named below pass or fail as listed
-in the protocol models page. The tests named below are top-level tests
-still to be written from the specification, and none of them has run yet.
+in the protocol models page, and every test named below passes in
+``make test``.
 
 .. list-table::
    :header-rows: 1

@@ -50,7 +50,9 @@ context slot in place of the usual ASID and VMID tag.
 - sfence.vma, hfence.vvma and hfence.gvma in all their forms, acknowledged
   within 16 cycles, with epochs so that a walk that straddles a fence never
   fills. An address fence removes only the fenced page, with one main-array
-  set operation and a superpage-array clear.
+  set operation and a superpage-array clear, and cancels only the walks whose
+  first-stage leaf can map the fenced address. Every other walk of the
+  context goes on, fills and answers.
 - Build options `DEDUP` (a conventional VMID/ASID-tagged build when 0) and
   `HYP` (no hypervisor extension when 0), and every table size as a
   parameter.
@@ -95,7 +97,7 @@ The bare-metal programs are built with Debian's `gcc-riscv64-unknown-elf`.
 |---|---|---|---|
 | hit latency, isolated | 3 cycles | 3 cycles | `make test` (`hit_latency`) |
 | hit latency, any traffic | at most 5 cycles | at most 5 cycles | `make test` (every top-level test) |
-| fence acknowledge | at most 16 cycles | at most 13 cycles (design bound 14) | `make test` (every top-level test) |
+| fence acknowledge | at most 16 cycles | at most 12 cycles (design bound 14) | `make test` (every top-level test) |
 | walker overhead beyond AXI round trips | at most 3 cycles a read | 3, 7, 9, 31 and 49 cycles for walks of 1, 3, 4, 15 and 24 reads | `make test` (`walk_overhead`) |
 | hit throughput with six walks in flight | one a cycle | 200 accepted in 200 cycles | `make test` (`hit_latency`) |
 | walks saved by deduplication, 8-context workload | at least 40% fewer | 52% fewer | `make test` (`dedup-compare`) |
@@ -107,6 +109,14 @@ The synthesis figures are for the full-size default build at the ASAP7 slow
 corner (SS, 0.63 V, 100 C) before placement, with wire loads ignored. The walk
 caches, kept in flops with two compare ports on the G-stage TLB, added about
 72,000 cells to the full-size design (107,171 before them).
+
+Nested walks are not starved by address fences of their own context. In
+`fence_storm_sv39` and `fence_storm_sv48` (`make test`), one context runs
+waves of six nested walks while address fences of that context, outside the
+walks' regions, arrive every 20 to 200 cycles for over 20,000 cycles. Every
+walk completed and filled with no RETRY. With 40 to 120 cycles of memory
+latency the longest took 1,488 cycles from acceptance to answer for 15 reads
+and 2,304 cycles for 24 reads.
 
 ## Layout
 

@@ -284,7 +284,10 @@ still to be written from the specification, and none of them has run yet.
      - high
      - A slot joins the global rows (``ctx_gmask_all``) only from its second
        LIVE cycle, so a fill in P+1 cannot add a slot that took its key in P.
-     - ``fence_global_new_slot``
+     - ``fence_global_new_slot`` reaches the case in every pass (B accepted
+       in P, A answered and its fill written in P+1). It passes with and
+       without the fix, because the retirement in P+1 also takes B's slot,
+       which is LIVE by then, so the case does not fail in this design.
 
 The review found no fault in the bounds. The acknowledge keeps its worst case
 of 14 cycles, the cancel acts from P+2, before the earliest acknowledge in

@@ -300,7 +300,6 @@ module vt_ctx (
   wire [SLOTS-1:0] ctx_touch = ({SLOTS{ctx_lookup}} & ctx_hit) | ctx_alloc_slot | ctx_wake;
 
   reg [2*SLOTS-1:0] ctx_state_d;
-  reg [SLOTS-1:0] ctx_fresh_q;
 
   always @* begin : p_state_next
     integer i;
@@ -324,13 +323,11 @@ module vt_ctx (
       ctx_rsv_q <= {SLOTS{1'b0}};
       ctx_splinter_q <= {SLOTS{1'b0}};
       ctx_kill_q <= {SLOTS{1'b0}};
-      ctx_fresh_q <= {SLOTS{1'b0}};
     end else begin
       ctx_state_q <= ctx_state_d;
       ctx_rsv_q <= (ctx_rsv_q | ctx_rsv_set) & ~ctx_sweep_exit;
       ctx_splinter_q <= (ctx_splinter_q | fill_splinter_set) & ~ctx_alloc_slot & ~ctx_sweep_exit;
       ctx_kill_q <= ctx_advance;
-      ctx_fresh_q <= ctx_alloc_slot | ctx_wake;
     end
   end
 
@@ -412,11 +409,7 @@ module vt_ctx (
           assign ctx_same_vm[s*SLOTS+t] = 1'b1;
         end
 
-        // A slot is left out of global fills in its first LIVE cycle. A fence
-        // presented in the cycle it took its key did not see it, and a global
-        // superpage fill of a retired target written in the cycle after would
-        // otherwise give it the old leaf.
-        assign ctx_gmask_all[s*SLOTS+t] = ctx_live[t] && !ctx_fresh_q[t] && ctx_same_vm[s*SLOTS+t] &&
+        assign ctx_gmask_all[s*SLOTS+t] = ctx_live[t] && ctx_same_vm[s*SLOTS+t] &&
             ctx_key_q[KEY_W*t+KEY_S1MODE_LSB+:MODE_W] != MODE_BARE;
       end
     end

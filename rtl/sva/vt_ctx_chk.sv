@@ -200,7 +200,6 @@ module vt_ctx_chk (
       wire [1:0] state_before = prev_state[2*s+:2];
       wire [EPOCH_W-1:0] epoch = ctx_epoch_all[EPOCH_W*s+:EPOCH_W];
       wire [EPOCH_W-1:0] epoch_before = prev_epoch[EPOCH_W*s+:EPOCH_W];
-      wire [SLOTS*SLOTS-1:0] gmask_column = {SLOTS{{{(SLOTS - 1) {1'b0}}, 1'b1}}} << s;
 
       // no slot is reused before its sweep ends
       a_retired_hold :
@@ -265,11 +264,6 @@ module vt_ctx_chk (
       a_gmask_live :
       assert property (@(posedge clk) disable iff (!check_on)
           (ctx_gmask_all[s*SLOTS+:SLOTS] & ~live) == {SLOTS{1'b0}});
-
-      // a slot in its first LIVE cycle is in no global row
-      a_gmask_fresh :
-      assert property (@(posedge clk) disable iff (!check_on)
-          prev_vld && state_before != SLOT_LIVE |-> (ctx_gmask_all & gmask_column) == '0);
 
       // at most one LIVE slot per key
       for (t = s + 1; t < SLOTS; t = t + 1) begin : g_pair

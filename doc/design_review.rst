@@ -279,15 +279,17 @@ in the protocol models page, and every test named below passes in
        first request takes a FREE slot in P. A global superpage fill of a
        target A, written in P+1 with the sharers of P+1, adds B's new slot.
        A is retired in P+1 and its column cleared, but B is no target, so B
-       hits the old leaf after the acknowledge. The fault predates the
-       address-fence change.
+       hits the old leaf after the acknowledge. The review read only the
+       specification, which did not say in which cycle the targets are
+       matched.
      - high
-     - A slot joins the global rows (``ctx_gmask_all``) only from its second
-       LIVE cycle, so a fill in P+1 cannot add a slot that took its key in P.
+     - No change to the RTL. The retirement takes ``ctx_fmatch`` in P+1,
+       when B's slot is LIVE, so B is retired with A and its column is
+       cleared. The specification now says that the targets are matched in
+       P+1.
      - ``fence_global_new_slot`` reaches the case in every pass (B accepted
-       in P, A answered and its fill written in P+1). It passes with and
-       without the fix, because the retirement in P+1 also takes B's slot,
-       which is LIVE by then, so the case does not fail in this design.
+       in P, A answered and its fill written in P+1) and checks that B and A
+       get the new frame after the acknowledge.
 
 The review found no fault in the bounds. The acknowledge keeps its worst case
 of 14 cycles, the cancel acts from P+2, before the earliest acknowledge in

@@ -437,7 +437,9 @@ Fences
 without an address and every hfence.gvma retire their targets
 (``ctx_fmatch``) in P+1, and ``ctx_kill`` follows in P+2, so every walk,
 queued miss, waiting answer and held fill of a target is cancelled or answered
-RETRY. An address fence retires nothing in P+1 and advances no epoch. It
+RETRY. The targets are matched in P+1, not in P. A slot that took its key in P
+is LIVE in P+1 and is retired with the others, which matters because a global
+superpage fill written in P+1 takes the sharers of P+1 and can include it. An address fence retires nothing in P+1 and advances no epoch. It
 removes its page from both arrays and cancels only those walks of its targets
 whose first-stage leaf can map the fenced address (see the next section).
 

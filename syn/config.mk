@@ -17,7 +17,10 @@ endif
 export DESIGN_NAME = $(VT_UNIT)
 export DESIGN_NICKNAME = $(VT_UNIT)$(if $(strip $(VERILOG_TOP_PARAMS)),_reduced)
 
-export VT_ROOT ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+# taken once, because the flow includes more files after this one
+ifeq ($(VT_ROOT),)
+export VT_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+endif
 export VERILOG_FILES = $(filter-out %/vt_ram_1rw.v,$(sort $(wildcard $(VT_ROOT)/rtl/vt_*.v))) \
                        $(VT_ROOT)/syn/vt_ram_1rw.v
 export VERILOG_INCLUDE_DIRS = $(VT_ROOT)/rtl

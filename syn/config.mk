@@ -47,6 +47,7 @@ VT_UTIL_vt_rsp = 8
 VT_UTIL_vt_ctx = 15
 VT_UTIL_vt_fnc = 15
 VT_UTIL_vt_spa = 20
+VT_UTIL_vt_ptw = 18
 export CORE_UTILIZATION = $(or $(VT_UTIL_$(VT_UNIT)),40)
 export PLACE_DENSITY = 0.55
 

@@ -126,49 +126,57 @@ a negative slack.
 |---|---|---|---|
 | vt_axi | 2,112 | full | |
 | vt_rsp | 4,164 | full | |
-| vt_gtlb | 44,971 | `GTLB_ENTRIES` 32 | over the budget at 64 entries |
+| vt_gtlb | 44,971 | `GTLB_ENTRIES` 32 | over the budget at 64 entries, 22,504 cells at 32 |
 | vt_nlc | 18,819 | full | |
 | vt_arr | 29,266 | full | |
 | vt_spa | 24,636 | full | |
 | vt_fe | 15,499 | full | |
 | vt_ctx | 15,544 | full | |
 | vt_fnc | 846 | full | |
-| vt_ptw with both walk caches | not yet measured | `GTLB_ENTRIES` 16, `NLC_ENTRIES` 8 | the G-stage TLB alone is over the budget |
+| vt_ptw with both walk caches | not measured, about 87,000 | `GTLB_ENTRIES` 16, `NLC_ENTRIES` 8 | the G-stage TLB alone is over the budget, and at these sizes the walker synthesizes to 38,529 cells |
 
 The cell counts are from `make synth-units` (Yosys, before placement). The
-walker is laid out with its walk caches inside it, as in the block, and the
-two caches are also laid out alone.
+synthesis of the full-size walker had not finished when these figures were
+taken, so its figure is the full design's 179,349 cells less the other units
+(92,067). The walker is laid out with its walk caches inside it, as in the
+block, and the two caches are also laid out alone.
 
 The clock is 3,125 ps at the slow corner (WC: SS, 0.63 V, 100 C) and the fast
 corner (BC: FF, 0.77 V, 25 C). Every port other than `clk` has a maximum delay
 of 625 ps and a minimum delay of 20 ps. The port delays are measured from the
 clock at one of the unit's own flops rather than from the ideal edge, because
-the neighbouring units sit on the same clock tree; measured from the ideal
-edge, every input would need one tree insertion delay of hold buffers. The
+the neighbouring units sit on the same clock tree. Measured from the ideal
+edge, every input would need a tree insertion delay of hold buffers. The
 SDC has no false or multicycle path, and `rst_n` is timed like data because
 inside the block it comes from the reset synchronizer. Hold is repaired with
 10 ps to spare (`HOLD_SLACK_MARGIN`), since the repair sees estimated wires
 and the final check sees extracted ones. The units with many ports for their
-logic (vt_rsp, vt_ctx, vt_fnc, vt_spa) get a lower core utilization so that their pins
-can be routed.
+logic (vt_rsp, vt_ctx, vt_fnc, vt_spa, vt_ptw) get a lower core utilization so
+that their pins can be routed.
 
 The slacks below are the worst of each corner on the extracted final layout,
 from the flow's own final report step. Cells are the standard cells after
 layout, tap cells and repair buffers included and fillers excluded. Each run
-used 4 threads on a shared 8-core machine.
+used 4 threads on a shared 8-core machine. The vt_axi run took 40 minutes with
+a peak of 2.0 GB, and the vt_rsp run 59 minutes with 5.0 GB, synthesis
+included. After global routing, vt_nlc (19,222 cells) and vt_gtlb at 32 entries
+(22,706 cells) had worst slacks over both corners of +602 ps and +464 ps for
+setup and +11.9 ps and +12.6 ps for hold. Their detailed routing needed 7.5 GB
+and 6.3 GB. vt_nlc still had 3,701 violations in its second pass after an hour,
+and vt_gtlb was stopped in its first pass to leave memory on the shared machine.
 
 | unit | size | cells | area (um2) | utilization | WNS WC | WHS WC | WNS BC | WHS BC | DRC | make target |
 |---|---|---|---|---|---|---|---|---|---|---|
 | vt_axi | full | 2,605 | 340 | 44.3% | +1,362.9 ps | +20.0 ps | +1,611.8 ps | +14.9 ps | 0 | `make pnr PNR_UNITS=vt_axi` |
 | vt_rsp | full | 6,329 | 637 | 10.1% | +1,535.4 ps | +34.0 ps | +1,996.9 ps | +10.3 ps | 0 | `make pnr PNR_UNITS=vt_rsp` |
-| vt_gtlb | `GTLB_ENTRIES` 32 | | | | | | | | | running |
-| vt_nlc | full | | | | | | | | | running |
-| vt_arr | full | | | | | | | | | not yet run |
-| vt_spa | full | | | | | | | | | not yet run |
-| vt_fe | full | | | | | | | | | not yet run |
-| vt_ctx | full | | | | | | | | | not yet run |
-| vt_fnc | full | | | | | | | | | not yet run |
-| vt_ptw | `GTLB_ENTRIES` 16, `NLC_ENTRIES` 8 | | | | | | | | | not yet run |
+| vt_gtlb | `GTLB_ENTRIES` 32 | | | | | | | | | stopped in detailed routing |
+| vt_nlc | full | | | | | | | | | detailed routing had not finished |
+| vt_arr | full | | | | | | | | | not run |
+| vt_spa | full | | | | | | | | | not run |
+| vt_fe | full | | | | | | | | | not run, RTL not final |
+| vt_ctx | full | | | | | | | | | not run, RTL not final |
+| vt_fnc | full | | | | | | | | | not run, RTL not final |
+| vt_ptw | `GTLB_ENTRIES` 16, `NLC_ENTRIES` 8 | | | | | | | | | not run, RTL not final |
 
 ## Known issues
 
@@ -181,6 +189,8 @@ used 4 threads on a shared 8-core machine.
 - The full-size design is 4.5 times the 40,000-cell layout limit, so it is
   laid out only unit by unit, and the G-stage TLB and the walker only at
   reduced sizes (see Layout). No layout of the whole block has been run.
+- `make pnr` has finished only for vt_axi and vt_rsp. The other units have no
+  layout figures yet, so the layout targets are not shown to be met for them.
 - `rtl/vt_ptw.v` holds about 830 lines of logic, more than the 600 at which a
   module should be split.
 - The formal proofs cover the slot table, the fence engine, the main array (at

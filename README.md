@@ -133,13 +133,11 @@ a negative slack.
 | vt_fe | 15,499 | full | |
 | vt_ctx | 15,544 | full | |
 | vt_fnc | 846 | full | |
-| vt_ptw with both walk caches | not measured, about 87,000 | `GTLB_ENTRIES` 16, `NLC_ENTRIES` 8 | the G-stage TLB alone is over the budget, and at these sizes the walker synthesizes to 38,529 cells |
+| vt_ptw with both walk caches | 88,844 | `GTLB_ENTRIES` 16, `NLC_ENTRIES` 8 | the G-stage TLB alone is over the budget, and at these sizes the walker synthesizes to 38,529 cells |
 
 The cell counts are from `make synth-units` (Yosys, before placement). The
-synthesis of the full-size walker had not finished when these figures were
-taken, so its figure is the full design's 179,349 cells less the other units
-(92,067). The walker is laid out with its walk caches inside it, as in the
-block, and the two caches are also laid out alone.
+walker is laid out with its walk caches inside it, as in the block, and the
+two caches are also laid out alone.
 
 The clock is 3,125 ps at the slow corner (WC: SS, 0.63 V, 100 C) and the fast
 corner (BC: FF, 0.77 V, 25 C). Every port other than `clk` has a maximum delay

@@ -28,6 +28,7 @@ module vt_arr_chk (
     ptw_fill_epoch,
     ptw_fill_glob,
     ptw_fill_splinter,
+    fe_walk_cancel,
     arr_fill_rdy,
     arr_fill_done,
     arr_fill_done_walk,
@@ -93,6 +94,7 @@ module vt_arr_chk (
   input [EPOCH_W-1:0] ptw_fill_epoch;
   input ptw_fill_glob;
   input ptw_fill_splinter;
+  input [WALKS-1:0] fe_walk_cancel;
   input arr_fill_rdy;
   input arr_fill_done;
   input [WALK_W-1:0] arr_fill_done_walk;
@@ -135,6 +137,15 @@ module vt_arr_chk (
   input [OPS*SET_W-1:0] op_set_q;
   input [WAYS-1:0] way_hit_l1;
 
+  // Checks start at the first clock edge seen in reset, because before it
+  // every flop, the reset synchronizer included, holds a random value.
+  logic reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+  wire check_on = rst_n && reset_seen;
+
   // One entry at most may match any (page, slot). For sharer entries two
   // valid ways with one tag must not share a sharer bit, for tag entries they
   // must not match one context.
@@ -169,15 +180,6 @@ module vt_arr_chk (
     return vm_eq && a[EN_S1_BIT] == b[EN_S1_BIT] &&
         (a[EN_ASID_LSB+:ASID_W] == b[EN_ASID_LSB+:ASID_W] || a[EN_G_BIT] || b[EN_G_BIT]);
   endfunction
-
-  // Checks start once a reset has been seen, because before it the
-  // synchronized reset and every flop hold random values.
-  logic armed;
-  initial armed = 1'b0;
-  always @(posedge clk) begin
-    if (!rst_n) armed <= 1'b1;
-  end
-  wire check_on = rst_n && armed;
 
   // set lock
   logic [OPS-1:0] rd_locked;
@@ -322,6 +324,12 @@ module vt_arr_chk (
       ctx_key_all, ctx_gmask_all, arr_fill_done_walk,
       fnc_fop_page, fnc_fop_mask, fnc_sop_set, fnc_sop_mask, ram_addr};
   /* verilator lint_on UNUSEDSIGNAL */
+
+
+  // a fill of a cancelled walk is dropped at its write
+  assert property (@(posedge clk) disable iff (!check_on)
+      arr_fill_done && fe_walk_cancel[arr_fill_done_walk] |->
+      !ram_ce && !arr_ev_alloc && !arr_ev_merge && arr_splinter_set == '0);
 
 endmodule
 

@@ -30,6 +30,13 @@ module vt_ptw_chk (
     ptw_filled,
     fe_wfree_vld,
     fe_wfree_walk,
+    ptw_lvl_all,
+    ptw_s1_all,
+    fe_walk_cancel,
+    chk_vld,
+    chk_walk,
+    chk_nfill_vld,
+    chk_gfill_vld,
     ptw_fill_vld,
     fill_rdy,
     ptw_fill_walk,
@@ -92,6 +99,17 @@ module vt_ptw_chk (
   input fe_wfree_vld;
   input [WALK_W-1:0] fe_wfree_walk;
 
+  // address-fence walk compare and cancel
+  input [LEVEL_W*WALKS-1:0] ptw_lvl_all;
+  input [WALKS-1:0] ptw_s1_all;
+  input [WALKS-1:0] fe_walk_cancel;
+
+  // check cycle and walk-cache fills
+  input chk_vld;
+  input [WALK_W-1:0] chk_walk;
+  input chk_nfill_vld;
+  input chk_gfill_vld;
+
   // fill
   input ptw_fill_vld;
   input fill_rdy;
@@ -112,6 +130,15 @@ module vt_ptw_chk (
   input fnc_gfl_vld;
   input fnc_gfl_all;
   input [VMID_W-1:0] fnc_gfl_vmid;
+
+  // Checks start at the first clock edge seen in reset, because before it
+  // every flop, the reset synchronizer included, holds a random value.
+  logic reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+  wire check_on = rst_n && reset_seen;
 
   localparam MAX_READS = 48;
   localparam CNT_W = 6;
@@ -200,7 +227,7 @@ module vt_ptw_chk (
 
   // read bound, also as one expression for the formal flow
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (check_on) begin
       for (walk = 0; walk < WALKS; walk = walk + 1) begin
         a_read_bound : assert (reads[walk] <= bound[walk] && bound[walk] <= MAX_READS);
       end
@@ -209,37 +236,83 @@ module vt_ptw_chk (
 
   // every walk finishes or faults within its bound
   p_walk_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_taken |-> rd_count < rd_bound);
+  assert property (@(posedge clk) disable iff (!check_on) rd_taken |-> rd_count < rd_bound);
 
   // one read in flight per walk, only for a running walk
   p_one_read :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       rd_taken |-> !outstanding[ptw_rd_walk] && (running[ptw_rd_walk] || rd_starting));
   p_rsp_owed :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       axi_rsp_vld |-> outstanding[axi_rsp_walk] && running[axi_rsp_walk]);
 
   // start, finish and free
   p_start_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       fe_wst_vld |-> !busy[fe_wst_walk] || (fe_wfree_vld && fe_wfree_walk == fe_wst_walk));
   p_fin_running :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       ptw_fin_vld |-> running[ptw_fin_walk] && !outstanding[ptw_fin_walk]);
   p_free_filled :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       fe_wfree_vld |-> busy[fe_wfree_walk] && !running[fe_wfree_walk] && !wait_filled[fe_wfree_walk]);
 
   // one filled pulse per finished walk
   p_filled_once :
-  assert property (@(posedge clk) disable iff (!rst_n) (ptw_filled & ~wait_filled) == '0);
+  assert property (@(posedge clk) disable iff (!check_on) (ptw_filled & ~wait_filled) == '0);
+
+  // A running walk is in exactly one place: its read in flight, a read
+  // waiting for issue, a check without a read, or the check stage.
+  logic [WALKS-1:0] placed_once;
+  always_comb begin
+    for (int w = 0; w < WALKS; w++) begin
+      placed_once[w] = 3'(outstanding[w]) + 3'(vt_ptw.wk_rd_pend[w]) + 3'(vt_ptw.wk_self[w]) +
+          3'(vt_ptw.chk_vld && vt_ptw.chk_walk == w) == 3'(running[w]);
+    end
+  end
+
+  p_placed :
+  assert property (@(posedge clk) disable iff (!check_on) &placed_once);
+
+  // A walk whose slot was killed after its start, or in its start cycle,
+  // presents no fill. A fill carries the slot and epoch of its start, so
+  // the arrays drop a fill presented in the kill cycle itself.
+  logic [  WALKS-1:0] killed;
+  logic [ SLOT_W-1:0] start_slot [WALKS];
+  logic [EPOCH_W-1:0] start_epoch[WALKS];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      killed <= '0;
+    end else begin
+      for (int w = 0; w < WALKS; w++) begin
+        if (ctx_kill[start_slot[w]]) killed[w] <= 1'b1;
+        if (fe_wst_vld && fe_wst_walk == w) killed[w] <= ctx_kill[fe_wst_slot];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (int w = 0; w < WALKS; w++) begin
+      if (fe_wst_vld && fe_wst_walk == w) begin
+        start_slot[w]  <= fe_wst_slot;
+        start_epoch[w] <= fe_wst_epoch;
+      end
+    end
+  end
+
+  p_fill_live :
+  assert property (@(posedge clk) disable iff (!check_on)
+      ptw_fill_vld |-> !killed[ptw_fill_walk] && ptw_fill_slot == start_slot[ptw_fill_walk] &&
+      ptw_fill_epoch == start_epoch[ptw_fill_walk]);
 
   // fill handshake
   p_fill_owed :
-  assert property (@(posedge clk) disable iff (!rst_n) ptw_fill_vld |-> fill_owed[ptw_fill_walk]);
+  assert property (@(posedge clk) disable iff (!check_on) ptw_fill_vld |-> fill_owed[ptw_fill_walk]);
   p_fill_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ptw_fill_vld && !fill_rdy && !ctx_kill[ptw_fill_slot] |=> ptw_fill_vld &&
+  assert property (@(posedge clk) disable iff (!check_on)
+      ptw_fill_vld && !fill_rdy && !ctx_kill[ptw_fill_slot] && !fe_walk_cancel[ptw_fill_walk] |=>
+      ptw_fill_vld &&
       $stable(
       ptw_fill_walk
   ) && $stable(
@@ -258,7 +331,7 @@ module vt_ptw_chk (
       ptw_fill_splinter
   ));
   p_fill_size :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       ptw_fill_vld |-> ptw_fill_size == SIZE_4K || ptw_fill_size == SIZE_2M ||
       ptw_fill_size == SIZE_1G);
 
@@ -305,29 +378,130 @@ module vt_ptw_chk (
   // below the root from the non-leaf cache, or the root itself when the
   // G-stage TLB translated the vsatp root of a nested context.
   p_ws_lookup :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       ptw_ws_l3[WS_HIT_BIT] |-> lkp_vld_q[1] && (l3_nlc_ok || l3_root_ok));
   p_ws_level :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       ptw_ws_l3[WS_HIT_BIT] |-> (l3_nlc_ok && ws_lvl < l3_nlc_top) ||
       (l3_root_ok && ws_lvl == l3_root_top));
   p_ws_start_level :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       fe_wst_vld && fe_wst_ws[WS_HIT_BIT] && start_s1_mode != MODE_BARE |->
       start_lvl < start_top || (start_lvl == start_top && start_s2_mode != MODE_BARE));
 
   // the first read of a cached start is in the table the descriptor names
   p_ws_first_read :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       fe_wst_vld && fe_wst_ws[WS_HIT_BIT] && start_s1_mode != MODE_BARE |->
       ptw_rd_vld && ptw_rd_walk == fe_wst_walk &&
       ptw_rd_addr == {fe_wst_ws[WS_PPN_LSB+:PPN_W], start_index, 3'b000});
 
   always @(posedge clk) begin
-    if (rst_n && ptw_ws_l3[WS_HIT_BIT]) begin
+    if (check_on && ptw_ws_l3[WS_HIT_BIT]) begin
       a_ws_lookup : assert (lkp_vld_q[1] && (l3_nlc_ok || l3_root_ok));
     end
   end
+
+  // walk cancel
+  // A cancel in the start cycle of its walk loses to the start. From the
+  // cycle after a cancel the walk presents no fill. From the cycle of a
+  // cancel or a kill on, its check cycles write neither walk cache and a
+  // finish carries the retry bit.
+  wire [WALKS-1:0] start_hot = fe_wst_vld ? (WALKS'(1) << fe_wst_walk) : '0;
+  reg  [WALKS-1:0] cancelled;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cancelled <= '0;
+    end else begin
+      cancelled <= (cancelled | fe_walk_cancel) & ~start_hot;
+    end
+  end
+
+  wire  [WALKS-1:0] cancel_now = cancelled | (fe_walk_cancel & ~start_hot);
+  logic [WALKS-1:0] stale_now;
+
+  always_comb begin
+    for (int w = 0; w < WALKS; w++) begin
+      stale_now[w] = cancel_now[w] || killed[w] || ctx_kill[start_slot[w]];
+    end
+  end
+
+  p_cancel_no_fill :
+  assert property (@(posedge clk) disable iff (!check_on) ptw_fill_vld |-> !cancelled[ptw_fill_walk]);
+  p_cancel_no_cache_fill :
+  assert property (@(posedge clk) disable iff (!check_on)
+      chk_vld && (chk_nfill_vld || chk_gfill_vld) |-> !stale_now[chk_walk]);
+  p_cancel_fin_retry :
+  assert property (@(posedge clk) disable iff (!check_on)
+      ptw_fin_vld && stale_now[ptw_fin_walk] |-> ptw_fin_res[RS_RETRY_BIT]);
+
+  // first-stage level
+  // The level is set at a start. After that it changes only in the cycle
+  // after a check cycle of its walk, which follows the walk's R beat: down by
+  // one for a first-stage non-leaf PTE, or up to the top level for a walk
+  // from the root after a fault on a cached start. A walk without a first
+  // stage keeps its level.
+  reg [WALKS-1:0] started_q;
+  reg [WALKS-1:0] beat_q;
+  reg [WALKS-1:0] beat_qq;
+  reg [WALKS-1:0] seen;
+  reg [LEVEL_W*WALKS-1:0] lvl_q;
+  reg [WALKS-1:0] s1_q;
+  reg [1:0] top_q[0:WALKS-1];
+  reg [1:0] first_q;
+  reg cached_q[0:WALKS-1];
+
+  wire [WALKS-1:0] beat_hot = axi_rsp_vld ? (WALKS'(1) << axi_rsp_walk) : '0;
+  wire [1:0] start_first = start_cached ? start_lvl : start_top;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      started_q <= '0;
+      beat_q <= '0;
+      beat_qq <= '0;
+      seen <= '0;
+    end else begin
+      started_q <= start_hot;
+      beat_q <= beat_hot;
+      beat_qq <= beat_q;
+      seen <= seen | start_hot;
+    end
+  end
+
+  always @(posedge clk) begin : level_data
+    integer index;
+    lvl_q <= ptw_lvl_all;
+    s1_q <= ptw_s1_all;
+    first_q <= start_first;
+    for (index = 0; index < WALKS; index = index + 1) begin
+      if (start_hot[index]) begin
+        top_q[index] <= start_top;
+        cached_q[index] <= start_cached;
+      end
+    end
+  end
+
+  genvar slice;
+  generate
+    for (slice = 0; slice < WALKS; slice = slice + 1) begin : g_level
+      wire [1:0] lvl = ptw_lvl_all[slice*LEVEL_W+:LEVEL_W];
+      wire [1:0] lvl_past = lvl_q[slice*LEVEL_W+:LEVEL_W];
+      wire kept = seen[slice] && !started_q[slice];
+
+      p_level_start :
+      assert property (@(posedge clk) disable iff (!check_on)
+          started_q[slice] && ptw_s1_all[slice] |-> lvl == first_q);
+      p_level_moves :
+      assert property (@(posedge clk) disable iff (!check_on)
+          kept && s1_q[slice] && lvl != lvl_past |-> beat_qq[slice] &&
+          ({1'b0, lvl} + 3'd1 == {1'b0, lvl_past} ||
+          (cached_q[slice] && lvl == top_q[slice] && lvl_past != top_q[slice])));
+      p_level_no_s1 :
+      assert property (@(posedge clk) disable iff (!check_on)
+          kept |-> ptw_s1_all[slice] == s1_q[slice] && (s1_q[slice] || lvl == lvl_past));
+    end
+  endgenerate
 
 endmodule
 
@@ -372,6 +546,13 @@ bind vt_ptw vt_ptw_chk #(
     .ptw_filled(ptw_filled),
     .fe_wfree_vld(fe_wfree_vld),
     .fe_wfree_walk(fe_wfree_walk),
+    .ptw_lvl_all(ptw_lvl_all),
+    .ptw_s1_all(ptw_s1_all),
+    .fe_walk_cancel(fe_walk_cancel),
+    .chk_vld(chk_vld),
+    .chk_walk(chk_walk),
+    .chk_nfill_vld(chk_nfill_vld),
+    .chk_gfill_vld(chk_gfill_vld),
     .ptw_fill_vld(ptw_fill_vld),
     .fill_rdy(fill_rdy),
     .ptw_fill_walk(ptw_fill_walk),

@@ -50,7 +50,9 @@ context slot in place of the usual ASID and VMID tag.
 - sfence.vma, hfence.vvma and hfence.gvma in all their forms, acknowledged
   within 16 cycles, with epochs so that a walk that straddles a fence never
   fills. An address fence removes only the fenced page, with one main-array
-  set operation and a superpage-array clear.
+  set operation and a superpage-array clear, and cancels only the walks whose
+  first-stage leaf can map the fenced address. Every other walk of the
+  context goes on, fills and answers.
 - Build options `DEDUP` (a conventional VMID/ASID-tagged build when 0) and
   `HYP` (no hypervisor extension when 0), and every table size as a
   parameter.
@@ -100,7 +102,7 @@ The bare-metal programs are built with Debian's `gcc-riscv64-unknown-elf`.
 |---|---|---|---|
 | hit latency, isolated | 3 cycles | 3 cycles | `make test` (`hit_latency`) |
 | hit latency, any traffic | at most 5 cycles | at most 5 cycles | `make test` (every top-level test) |
-| fence acknowledge | at most 16 cycles | at most 13 cycles (design bound 14) | `make test` (every top-level test) |
+| fence acknowledge | at most 16 cycles | at most 12 cycles (design bound 14) | `make test` (every top-level test) |
 | walker overhead beyond AXI round trips | at most 3 cycles a read | 3, 7, 9, 31 and 49 cycles for walks of 1, 3, 4, 15 and 24 reads | `make test` (`walk_overhead`) |
 | hit throughput with six walks in flight | one a cycle | 200 accepted in 200 cycles | `make test` (`hit_latency`) |
 | walks saved by deduplication, 8-context workload | at least 40% fewer | 52% fewer | `make test` (`dedup-compare`) |
@@ -109,13 +111,85 @@ The bare-metal programs are built with Debian's `gcc-riscv64-unknown-elf`.
 | cells, full size | layout limit 40,000 | 179,349 (35,343 um2) | `make synth` |
 
 The synthesis figures are for the full-size default build at the ASAP7 slow
-corner (SS, 0.63 V, 100 C) before placement, with wire loads ignored. At
-reduced sizes (`SETS` 64, `SP_ENTRIES` 8, `SLOTS` 8, `GTLB_ENTRIES` 16,
-`NLC_ENTRIES` 8, `ID_W` 2, set by `VT_SIZE=reduced` in `syn/config.mk`) the
-design before the walk caches synthesized to 58,485 cells, still over the
-layout limit, so layout will have to go unit by unit. The walk caches, kept in
-flops with two compare ports on the G-stage TLB, added about 72,000 cells to
-the full-size design (107,171 before them).
+corner (SS, 0.63 V, 100 C) before placement, with wire loads ignored. The walk
+caches, kept in flops with two compare ports on the G-stage TLB, added about
+72,000 cells to the full-size design (107,171 before them).
+
+Nested walks are not starved by address fences of their own context. In
+`fence_storm_sv39` and `fence_storm_sv48` (`make test`), one context runs
+waves of six nested walks while address fences of that context, outside the
+walks' regions, arrive every 20 to 200 cycles for over 20,000 cycles. Every
+walk completed and filled with no RETRY. With 40 to 120 cycles of memory
+latency the longest took 1,488 cycles from acceptance to answer for 15 reads
+and 2,304 cycles for 24 reads.
+
+## Layout
+
+The full design is 4.5 times the 40,000-cell budget of the layout flow on our
+machines, so `make pnr` lays it out unit by unit with the stock OpenROAD flow
+scripts for ASAP7. Every run reads the same `syn/config.mk` and
+`syn/vt_tlb.sdc`. `VT_UNIT` selects the top, and the size table in
+`syn/config.mk` gives the parameters of a unit that does not fit at full size.
+`make synth-units` synthesizes every unit alone at full size, which is where
+the choice of sizes comes from. `make pnr PNR_UNITS="vt_axi vt_rsp"` lays out
+the named units (all ten by default, with `PNR_CORES=4` threads each) and ends
+with `scripts/layout_report.py`, which prints the figures below. It fails on a
+missing report, an unparsed figure, an unrouted net, a router DRC violation or
+a negative slack.
+
+| unit | cells at full size | layout size | reason |
+|---|---|---|---|
+| vt_axi | 2,112 | full | |
+| vt_rsp | 4,164 | full | |
+| vt_gtlb | 44,971 | `GTLB_ENTRIES` 32 | over the budget at 64 entries, 22,504 cells at 32 |
+| vt_nlc | 18,819 | full | |
+| vt_arr | 29,266 | full | |
+| vt_spa | 24,636 | full | |
+| vt_fe | 15,499 | full | |
+| vt_ctx | 15,544 | full | |
+| vt_fnc | 846 | full | |
+| vt_ptw with both walk caches | 88,844 | `GTLB_ENTRIES` 16, `NLC_ENTRIES` 8 | the G-stage TLB alone is over the budget, and at these sizes the walker synthesizes to 38,529 cells |
+
+The cell counts are from `make synth-units` (Yosys, before placement). The
+walker is laid out with its walk caches inside it, as in the block, and the
+two caches are also laid out alone.
+
+The clock is 3,125 ps at the slow corner (WC: SS, 0.63 V, 100 C) and the fast
+corner (BC: FF, 0.77 V, 25 C). Every port other than `clk` has a maximum delay
+of 625 ps and a minimum delay of 20 ps. The port delays are measured from the
+clock at one of the unit's own flops rather than from the ideal edge, because
+the neighbouring units sit on the same clock tree. Measured from the ideal
+edge, every input would need a tree insertion delay of hold buffers. The
+SDC has no false or multicycle path, and `rst_n` is timed like data because
+inside the block it comes from the reset synchronizer. Hold is repaired with
+10 ps to spare (`HOLD_SLACK_MARGIN`), since the repair sees estimated wires
+and the final check sees extracted ones. The units with many ports for their
+logic (vt_rsp, vt_ctx, vt_fnc, vt_spa, vt_ptw) get a lower core utilization so
+that their pins can be routed.
+
+The slacks below are the worst of each corner on the extracted final layout,
+from the flow's own final report step. Cells are the standard cells after
+layout, tap cells and repair buffers included and fillers excluded. Each run
+used 4 threads on a shared 8-core machine. The vt_axi run took 40 minutes with
+a peak of 2.0 GB, and the vt_rsp run 59 minutes with 5.0 GB, synthesis
+included. After global routing, vt_nlc (19,222 cells) and vt_gtlb at 32 entries
+(22,706 cells) had worst slacks over both corners of +602 ps and +464 ps for
+setup and +11.9 ps and +12.6 ps for hold. Their detailed routing needed 7.5 GB
+and 6.3 GB. vt_nlc still had 3,701 violations in its second pass after an hour,
+and vt_gtlb was stopped in its first pass to leave memory on the shared machine.
+
+| unit | size | cells | area (um2) | utilization | WNS WC | WHS WC | WNS BC | WHS BC | DRC | make target |
+|---|---|---|---|---|---|---|---|---|---|---|
+| vt_axi | full | 2,605 | 340 | 44.3% | +1,362.9 ps | +20.0 ps | +1,611.8 ps | +14.9 ps | 0 | `make pnr PNR_UNITS=vt_axi` |
+| vt_rsp | full | 6,329 | 637 | 10.1% | +1,535.4 ps | +34.0 ps | +1,996.9 ps | +10.3 ps | 0 | `make pnr PNR_UNITS=vt_rsp` |
+| vt_gtlb | `GTLB_ENTRIES` 32 | | | | | | | | | stopped in detailed routing |
+| vt_nlc | full | | | | | | | | | detailed routing had not finished |
+| vt_arr | full | | | | | | | | | not run |
+| vt_spa | full | | | | | | | | | not run |
+| vt_fe | full | | | | | | | | | not run, RTL not final |
+| vt_ctx | full | | | | | | | | | not run, RTL not final |
+| vt_fnc | full | | | | | | | | | not run, RTL not final |
+| vt_ptw | `GTLB_ENTRIES` 16, `NLC_ENTRIES` 8 | | | | | | | | | not run, RTL not final |
 
 ### Gate level
 
@@ -161,21 +235,23 @@ gl-reset`, and only through reset and idle, not under traffic.
   or more) never finishes. The tests keep such fences at least 300 cycles
   apart. An address fence should cancel only the walks that can read the
   fenced page's leaf.
-- The full-size design is 4.5 times the 40,000-cell layout limit, and the
-  reduced sizes tried are over it too. The walk caches are the largest single
-  cost (about 72,000 cells in flops and compare logic). `make pnr` does not
-  exist yet.
-- `rtl/vt_ptw.v` holds about 830 lines of logic, more than the 600 at which a
-  module should be split.
-- The formal proofs cover the slot table, the fence engine, the main array (at
-  4 ways), the front end and the AXI master. The walker, the superpage array
-  and the response unit have no proof, and the front end's answer bound is a
-  bounded check of depth 24.
+- The walker does not yet show each walk's first-stage level (`ptw_lvl_all`)
+  or act on `fe_walk_cancel`. It reports level 3 for every walk, so an
+  address fence compares every walk of its targets at 512 GiB. That is safe
+  but answers RETRY where the specification does not allow it (Sv39 walks in
+  another 1 GiB of the same 512 GiB, and contexts without a first stage), and
+  a cancelled walk runs to its end while the arrays drop its fill.
+- The full-size design is 4.5 times the 40,000-cell layout limit, so it is
+  laid out only unit by unit, and the G-stage TLB and the walker only at
+  reduced sizes (see Layout). No layout of the whole block has been run.
+- `make pnr` has finished only for vt_axi and vt_rsp. The other units have no
+  layout figures yet, so the layout targets are not shown to be met for them.
+- The front end's answer bound is a bounded check of depth 24 from reset, the
+  main array is proved at 4 ways and the superpage array at 4 entries. The
+  walker proof shows that a running walk always has its next step in hand and
+  stays within its read bound, but it gives no bound in cycles.
 - Two mutants (m11, m15) are waived as equivalent by a written argument; no
   equivalence checker was run on them.
 - The Spike cross-check covers loads only, in S-mode, VS-mode and through
   HLV.D; stores, fetches, HLVX, SUM and MXR are checked only against the
   reference model.
-- The bound checkers can fire at the first clock edge if `rst_n` is low from
-  time zero with no falling edge, because the flops start from random values
-  before the first reset edge. The testbench drops `rst_n` at 1 ns.

@@ -191,14 +191,17 @@ and vt_gtlb was stopped in its first pass to leave memory on the shared machine.
 | vt_fnc | full | | | | | | | | | not run, RTL not final |
 | vt_ptw | `GTLB_ENTRIES` 16, `NLC_ENTRIES` 8 | | | | | | | | | not run, RTL not final |
 
-### Gate level
+## Gate-level runs
 
 The gate-level runs use the full-size netlist of `make synth`, 179,341
-standard cells and 8 `fakeram_256x128` macros (179,349 cells). The platform
-has no simulation model of the fakeram macros, so `dv/gl/vt_fakeram.v` models
-them with the behavior of `rtl/vt_ram_1rw.v`. The bound checkers are left out
-because the internals they bind to are gone, and the testbench's scoreboard
-checks every answer.
+standard cells and 8 `fakeram_256x128` macros (179,349 cells). This netlist
+is of the RTL before the final changes to vt_fe, vt_ctx, vt_fnc and vt_ptw
+(among them the split of the front end and the walker). The runs below have
+not been repeated on the final RTL, whose synthesis takes about an hour here.
+The platform has no simulation model of the fakeram macros, so
+`dv/gl/vt_fakeram.v` models them with the behavior of `rtl/vt_ram_1rw.v`. The
+bound checkers are left out because the internals they bind to are gone, and
+the testbench's scoreboard checks every answer.
 
 | target | run | result | wall time |
 |---|---|---|---|
@@ -214,9 +217,8 @@ output except `m_axi_rready` is X. From the first cycle with `rst_n` low,
 through the release and the 1,000 idle cycles after it, with no valid,
 acknowledge or AR request and RREADY high. The ready outputs rise 258 cycles
 after the release, at the end of the init pass, as they do when the same
-testbench runs on the RTL. The payload
-outputs of the response lanes and of the AR channel stay X while idle, since
-they are not reset.
+testbench runs on the RTL. The payload outputs of the response lanes and of
+the AR channel stay X while idle, since they are not reset.
 
 The Verilator build of `make gl-test` uses the platform's combinational cell
 models with the two flop cells of the netlist (`DFFHQx4`, `DFFASRHQNx1`)
@@ -255,3 +257,7 @@ gl-reset`, and only through reset and idle, not under traffic.
 - The Spike cross-check covers loads only, in S-mode, VS-mode and through
   HLV.D; stores, fetches, HLVX, SUM and MXR are checked only against the
   reference model.
+- `make gl-test` and `make gl-reset` ran on the netlist of the RTL before the
+  final changes to vt_fe, vt_ctx, vt_fnc and vt_ptw and have not been run on
+  the final netlist. Only the reset testbench was run on the final RTL (in
+  Icarus, RTL not netlist), with the same result.

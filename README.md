@@ -231,33 +231,40 @@ gl-reset`, and only through reset and idle, not under traffic.
 
 ## Known issues
 
-- Every fence answers RETRY to each waiting request of the contexts it
-  covers, whatever the page, and cancels their walks. With address fences on
-  one context every 20 to 200 cycles, a nested walk of that context (15 reads
-  or more) never finishes. The tests keep such fences at least 300 cycles
-  apart. An address fence should cancel only the walks that can read the
-  fenced page's leaf.
-- The walker does not yet show each walk's first-stage level (`ptw_lvl_all`)
-  or act on `fe_walk_cancel`. It reports level 3 for every walk, so an
-  address fence compares every walk of its targets at 512 GiB. That is safe
-  but answers RETRY where the specification does not allow it (Sv39 walks in
-  another 1 GiB of the same 512 GiB, and contexts without a first stage), and
-  a cancelled walk runs to its end while the arrays drop its fill.
 - The full-size design is 4.5 times the 40,000-cell layout limit, so it is
   laid out only unit by unit, and the G-stage TLB and the walker only at
   reduced sizes (see Layout). No layout of the whole block has been run.
 - `make pnr` has finished only for vt_axi and vt_rsp. The other units have no
   layout figures yet, so the layout targets are not shown to be met for them.
-- The front end's answer bound is a bounded check of depth 24 from reset, the
-  main array is proved at 4 ways and the superpage array at 4 entries. The
-  walker proof shows that a running walk always has its next step in hand and
-  stays within its read bound, but it gives no bound in cycles.
+  vt_nlc and vt_gtlb (32 entries) met timing after global routing but their
+  detailed routing did not finish.
+- `make gl-test` and `make gl-reset` ran on the netlist of the RTL before the
+  address-fence change and the splits of the walker and the front end, and
+  have not been run on the final netlist. Only the reset testbench was run on
+  the final RTL (in Icarus, RTL not netlist), with the same result. The
+  `make synth` figures in the results table are of that earlier RTL too.
+- The formal proofs are bounded or small. The front end's answer bound is
+  checked to depth 24 from reset, the main array at 4 ways and the superpage
+  array at 4 entries. The walker proof shows that a running walk always has
+  its next step in hand and stays within its read bound, but gives no bound
+  in cycles, and a walk whose next check needs no read waits for a cycle
+  without an R beat. The front-end proof takes the walker's levels as free
+  inputs, and no proof covers end to end that an old leaf is never filled
+  after an address fence; the top-level tests check that.
+- The review case in which a new context's first request is accepted in the
+  cycle an address fence is accepted cannot be reached at the ports, because
+  the fence's set operation takes that SRAM cycle. `afence_global_new_slot`
+  covers the cycles on either side.
+- Once 15 or more contexts have taken a slot since reset, the scoreboard
+  accepts RETRY for any of them, because it cannot see slot evictions, so
+  the large-context tests have no strict RETRY check.
 - Two mutants (m11, m15) are waived as equivalent by a written argument; no
-  equivalence checker was run on them.
+  equivalence checker was run on them. No mutant has been drawn on the lines
+  added for address fences.
 - The Spike cross-check covers loads only, in S-mode, VS-mode and through
   HLV.D; stores, fetches, HLVX, SUM and MXR are checked only against the
   reference model.
-- `make gl-test` and `make gl-reset` ran on the netlist of the RTL before the
-  final changes to vt_fe, vt_ctx, vt_fnc and vt_ptw and have not been run on
-  the final netlist. Only the reset testbench was run on the final RTL (in
-  Icarus, RTL not netlist), with the same result.
+- One Murphi case (`case3_queue_keeps_desc`) took 283 seconds of `make
+  model` on a loaded machine, close to the five-minute limit for a model run.
+- `rtl/vt_tlb.v` has about 840 non-comment lines, nearly all wire
+  declarations and instance connections. It is not split.

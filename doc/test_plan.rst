@@ -441,6 +441,34 @@ the block still shows.
        answer relative to P. Each pass fails if no case had B accepted in P
        with A answered in P+1 or P+2, or none of those with A's old frame.
        The ``HYP=0`` build runs the V=0 passes only.
+   * - ``afence_split_twice``
+     - A V=1 Sv39 context C walks VA 0x4000_1000 under a 2 MiB VS leaf over
+       4 KiB G pages, with three waiters a port, while four walks from VA
+       0x1000 run. hfence.vvma of VA 0x8020_0000 is accepted in P, from 2
+       cycles before to 10 after the split walk's last R beat. A sixth walk
+       and a queued miss follow its acknowledge, then hfence.vvma of VA
+       0xC000_0000. The RETRY answers of the second fence must be allowed,
+       and the split page must walk again after it. The fill write is not
+       visible at the ports, so each case prints the split answer and the
+       first fill event (event 4 or 5) relative to P. The cases run once on
+       an idle block, where the event comes in P+1 or earlier, or in P+5
+       because the set operation holds the fill back, and once with hits of
+       another context on the instruction port every cycle, which reaches
+       P+2. A case whose event comes in P+2 or later must get no RETRY from
+       the first fence, and the test fails if no case answered the split
+       page by P+2, filled it from P+2 and got RETRY only from the second.
+   * - ``afence_flag_reuse``
+     - Context A splinters its slot (V=0 Sv48 512 GiB leaf, or V=1 2 MiB VS
+       leaf over 4 KiB G pages) and is retired by sfence.vma, hfence.vvma or
+       hfence.gvma without an address. After the sweep a new context K of
+       the same VMID takes a slot, and K walks while address fences outside
+       its region are presented. In a second run 14 contexts hold slots
+       when A is retired and two more take the FREE ones, so K's first
+       request reserves a slot, and an address fence covering K is accepted
+       around the end of the pass that sweeps A's slot. K must never get
+       RETRY. The slot index is not visible at the ports, so the test prints
+       the pass end and K's walk start relative to P and fails if no case had
+       the pass end in P+1 with K's walk starting after it.
 
 Cover points
 ------------

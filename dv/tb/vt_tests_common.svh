@@ -256,6 +256,8 @@
         "afence_global_new_slot": test_afence_global_new_slot();
         "fence_global_new_slot": test_fence_global_new_slot();
         "afence_split_window": test_afence_split_window();
+        "afence_split_twice": test_afence_split_twice();
+        "afence_flag_reuse": test_afence_flag_reuse();
         default: begin
           fail($sformatf("unknown test %s", name));
         end

@@ -1335,3 +1335,355 @@
         check(answer(k % 2, tw).retries == 0, "new context answered RETRY for a fence outside its region");
       end
     endtask
+
+    // Split page set too late for one address fence and seen by the next.
+    // Context C walks VA 0x4000_1000 under a 2 MiB VS leaf over 4 KiB G pages,
+    // and hfence.vvma of VA 0x8020_0000 is accepted in P at an offset from the
+    // walk's last R beat, optionally with hits of another context on the
+    // instruction port every cycle. After its acknowledge C waits on walks
+    // from VA 0x1000 with a queued miss behind them, and hfence.vvma of VA
+    // 0xC000_0000 follows. Each case prints the split answer and the first
+    // fill event relative to P, and the RETRY answers of both fences.
+    localparam int SPLIT_LATENCY = 60;
+    vt_l1_req_t split_hot[$];
+    longint split_nearest;
+
+    task split_twice_case(test_space_t sp, int offset, bit hot, bit [VPN_W-1:0] split_vpn,
+                          bit [PPN_W-1:0] split_frame, inout int reached);
+      vt_expect e;
+      vt_l1_answer_t a;
+      bit [PA_W-1:0] leaf;
+      longint unsigned leaf_reads;
+      longint unsigned beat;
+      longint unsigned p;
+      longint unsigned p2;
+      longint unsigned start;
+      longint unsigned walks;
+      longint unsigned walk_starts;
+      longint unsigned answered;
+      int unsigned done;
+      int unsigned retries_before;
+      int unsigned retries_first;
+      int unsigned retries_second;
+      int ts[6];
+      int tw[$];
+      int ports[$];
+      int tq;
+      string what;
+      bit hit;
+
+      wait_idle();
+      cold_caches(sp);
+      wait_cycles(20);
+      what = $sformatf("first fence %0d cycles from the split walk's last R beat", offset);
+      if (hot) what = {what, ", hits on the other port"};
+      e = model.translate(sp.ctx, split_vpn, load_u());
+      leaf = e.path[e.path.size() - 1];
+      st.leaf_pte[leaf>>3] = 1;
+      leaf_reads = st.leaf_reads;
+      new_slot_answers = l1[1].walk_answers;
+      new_slot_retries = l1[1].retries;
+      new_slot_fills = st.events[EV_ALLOC] + st.events[EV_MERGE];
+      new_slot_answer_seen = 0;
+      new_slot_answer_retry = 0;
+      new_slot_fill_seen = 0;
+      walk_starts = walks_seen();
+
+      // three waiters a port on the split page, then four slow walks
+      for (int k = 0; k < 6; k++) ts[k] = send(hot ? PORT_D : k % 2, sp.ctx, split_vpn, load_u());
+      tw.delete();
+      ports.delete();
+      start = st.cycle;
+      while (st.leaf_reads == leaf_reads && st.cycle < start + 20000) begin
+        new_slot_tick();
+        if (st.cycle == start + 150)
+          for (int k = 0; k < 4; k++) begin
+            ports.push_back(k % 2);
+            tw.push_back(send(k % 2, sp.ctx, 52'h1 + (VPN_W'(k) << 9), load_u()));
+          end
+      end
+      st.leaf_pte.delete(leaf>>3);
+      if (st.leaf_reads == leaf_reads || tw.size() == 0) begin
+        fail($sformatf("%s: the split walk read its last PTE too early or never", what));
+        return;
+      end
+      beat = st.cycle + SPLIT_LATENCY + 1;
+      p = beat + longint'(offset);
+
+      // first fence, outside the split leaf
+      if (hot) begin
+        new_slot_until(p - 12);
+        l1[0].set_targets(split_hot);
+        l1[0].issue_pct = 100;
+        l1[0].add_random(40);
+      end
+      new_slot_until(p - 2);
+      retries_before = l1[0].retries + l1[1].retries;
+      done = core.completed;
+      core.requests.push_back(make_fence(FT_HVVMA, 1, 52'h8_0200, offset[0], sp.ctx.asid, 1, sp.ctx.vmid));
+      while (core.completed == done) new_slot_tick();
+      check(core.accept_cycle == p, $sformatf("%s: accepted at %s", what, cycle_from(core.accept_cycle, p)));
+      p = core.accept_cycle;
+      new_slot_until(p + 12);
+      l1[0].stop_random();
+      foreach (ts[k]) wait_done(hot ? PORT_D : k % 2, ts[k]);
+
+      // a sixth walk and a queued miss, then the second fence
+      ports.push_back(PORT_D);
+      tw.push_back(send(PORT_D, sp.ctx, 52'h1 + (VPN_W'(4) << 9), load_u()));
+      tq = send(PORT_I, sp.ctx, 52'h1 + (VPN_W'(5) << 9), load_u());
+      wait_accepted(PORT_I, tq);
+      wait_cycles(4);
+      retries_first = l1[0].retries + l1[1].retries - retries_before;
+      answered = 0;
+      foreach (tw[k]) if (answer(ports[k], tw[k]).done) answered++;
+      fence_now(make_fence(FT_HVVMA, 1, 52'hc_0000, offset[1], sp.ctx.asid, 1, sp.ctx.vmid));
+      p2 = core.accept_cycle;
+      walk_starts = walks_seen() - walk_starts;
+      wait_idle();
+      retries_second = l1[0].retries + l1[1].retries - retries_before - retries_first;
+
+      // the second fence ends the split page: the page walks again
+      walks = walks_seen();
+      access(PORT_D, sp.ctx, split_vpn, load_u(), a);
+      expect_ok(a, split_frame, SIZE_4K, $sformatf("%s: split page after the second fence", what));
+      check(walks_seen() > walks, $sformatf("%s: the split page hit after the second fence", what));
+
+      // The set operation holds back fills that have not read by P, so the
+      // nearest fill event at or after P+2 stands for a fill in P+2.
+      hit = new_slot_answer_seen && new_slot_answer_cycle <= p + 2 && new_slot_fill_seen &&
+          new_slot_fill_cycle >= p + 2 && retries_first == 0 && retries_second != 0;
+      if (hit) begin
+        reached++;
+        if (split_nearest < 0 || longint'(new_slot_fill_cycle - p) < split_nearest)
+          split_nearest = longint'(new_slot_fill_cycle - p);
+      end
+      $display("%s: split answered at %s, first fill event at %s, first fence %0d RETRY, second fence (P+%0d) %0d RETRY with %0d of 6 walks answered and %0d walk starts for 8 misses, split page walked again%s",
+               what, new_slot_answer_seen ? cycle_from(new_slot_answer_cycle, p) : "-",
+               new_slot_fill_seen ? cycle_from(new_slot_fill_cycle, p) : "-", retries_first,
+               p2 - p, retries_second, answered, walk_starts, hit ? " (reached)" : "");
+      if (new_slot_fill_seen && new_slot_fill_cycle >= p + 2)
+        check(retries_first == 0, $sformatf(
+              "%s: first fill event at %s, and C answered RETRY %0d times for the first fence",
+              what, cycle_from(new_slot_fill_cycle, p), retries_first));
+    endtask
+
+    task test_afence_split_twice();
+      test_space_t sp;
+      test_space_t hot_space;
+      vt_l1_answer_t a;
+      bit [PPN_W-1:0] split_frame;
+      int reached;
+      if (hyp == 0) begin
+        $display("test %s needs HYP=1, skipped", test_name);
+        return;
+      end
+      sp = new_space(1, AMODE_SV39, 14'd14, 16'd3);
+      builder.map(sp.s1, 52'h4_0000, 44'h20_0000, F_URWX, PG_2M);
+      split_frame = builder.alloc_host();
+      builder.map(sp.g, 52'h20_0001, split_frame, F_G_ALL);
+      for (int k = 0; k < 6; k++) void'(space_map(sp, 52'h1 + (VPN_W'(k) << 9), 52'h30_0000 + VPN_W'(k)));
+      hot_space = new_space(0, AMODE_SV39, 0, 16'd9);
+      split_hot.delete();
+      for (int k = 0; k < 8; k++) begin
+        void'(space_map(hot_space, 52'h6000 + VPN_W'(k), 0));
+        split_hot.push_back(make_req(hot_space.ctx, 52'h6000 + VPN_W'(k), load_u()));
+      end
+      image.seal();
+      mem_configure(SPLIT_LATENCY, SPLIT_LATENCY, 0, 0);
+      st.busy_hint = 1;
+      start_block();
+      foreach (split_hot[k]) begin
+        access(k % 2, split_hot[k].ctx, split_hot[k].vpn, load_u(), a);
+      end
+      reached = 0;
+      split_nearest = -1;
+      for (int hot = 0; hot < 2; hot++)
+        for (int offset = -2; offset <= 10; offset++)
+          split_twice_case(sp, offset, hot[0], 52'h4_0001, split_frame, reached);
+      $display("split answered by P+2 and filled from P+2 of the first fence, RETRY only from the second: %0d of 26 cases, nearest fill event P+%0d",
+               reached, split_nearest);
+      check(reached != 0, "no case had the split page filled from P+2 of the first fence with RETRY only from the second");
+    endtask
+
+    // Splinter flag across a reuse of the slot. Context A splinters its slot
+    // and a fence without an address retires it. After the sweep a new
+    // context K of the same VMID (or, at V=0, the same table kind) takes a
+    // slot, and address fences outside K's region must never answer it RETRY.
+    typedef struct {
+      test_space_t a;
+      test_space_t k;
+      bit [VPN_W-1:0] split_vpn;
+      bit [VPN_W-1:0] away[2];
+      vt_fence_t retire;
+      vt_table_t filler;
+    } reuse_pass_t;
+
+    function vt_fence_t reuse_fence(reuse_pass_t rp, int n);
+      return space_fence(rp.k, 1, rp.away[n % 2] + VPN_W'(n * 7), n % 3 == 0);
+    endfunction
+
+    // K walks its pages under address fences outside its region
+    task reuse_walks(reuse_pass_t rp, string what, int first);
+      int t;
+      for (int n = 0; n < 6; n++) begin
+        t = send(n % 2, rp.k.ctx, 52'h1 + (VPN_W'(first + n) << 9), load_u());
+        wait_cycles($urandom_range(20, 250));
+        fence_now(reuse_fence(rp, n));
+        wait_done(n % 2, t);
+        check(answer(n % 2, t).retries == 0, $sformatf(
+              "%s: K answered RETRY for %s", what, fence_text(reuse_fence(rp, n))));
+      end
+    endtask
+
+    // The slot is FREE again when K's first request takes it
+    task reuse_allocated(reuse_pass_t rp, string what);
+      vt_l1_answer_t r;
+      longint unsigned sweeps;
+      start_block();
+      access(PORT_D, rp.a.ctx, rp.split_vpn, load_u(), r);
+      wait_cycles(20);
+      sweeps = st.events[EV_SWEEP];
+      fence_now(rp.retire);
+      wait_sweep(sweeps);
+      reuse_walks(rp, what, 0);
+      $display("%s: K took a FREE slot after the sweep", what);
+    endtask
+
+    // Thirteen V=0 contexts and A hold slots, A is retired, and two more
+    // contexts take the FREE slots, so that K's first request finds none and
+    // reserves a slot. The address fence is accepted `offset` cycles from the
+    // predicted end of the pass that A's slot is swept in. `expected` is 0 on
+    // the calibration run, which measures that end from A's retirement.
+    task reuse_reserved(reuse_pass_t rp, int offset, inout longint unsigned expected,
+                        inout int reached);
+      vt_l1_answer_t r;
+      vt_context_t filler;
+      longint unsigned sweeps;
+      longint unsigned retired;
+      longint unsigned sweep_end;
+      longint unsigned walk_start;
+      longint unsigned walks;
+      longint unsigned p;
+      int t;
+      int u;
+      string what;
+      bit hit;
+      what = $sformatf("reserved slot, fence %0d cycles from the pass end", offset);
+      start_block();
+      access(PORT_D, rp.a.ctx, rp.split_vpn, load_u(), r);
+      for (int c = 0; c < 13; c++) begin
+        filler = make_context(0, 0, 16'(c + 1), rp.filler, bare_table());
+        access(c % 2, filler, 52'h55, load_u(), r);
+      end
+      access(PORT_I, rp.a.ctx, rp.split_vpn, load_u(), r);
+      wait_idle();
+      sweeps = st.events[EV_SWEEP];
+      fence_now(rp.retire);
+      retired = core.accept_cycle;
+      for (int c = 13; c < 15; c++) begin
+        u = send(c % 2, make_context(0, 0, 16'(c + 1), rp.filler, bare_table()), 52'h55, load_u());
+        wait_accepted(c % 2, u);
+      end
+      wait_cycles(4);
+      walks = walks_seen();
+      t = send(PORT_D, rp.k.ctx, 52'h1, load_u());
+      wait_accepted(PORT_D, t);
+
+      sweep_end = 0;
+      walk_start = 0;
+      if (expected != 0) begin
+        p = retired + expected + longint'(offset) - 1;
+        if (p < st.cycle + 3) begin
+          fail($sformatf("%s: K's request came after the fence's cycle", what));
+          return;
+        end
+        fork
+          fence_at(reuse_fence(rp, offset + 8), p);
+        join_none
+      end
+      while (!answer(PORT_D, t).done) begin
+        #10;
+        if (sweep_end == 0 && st.events[EV_SWEEP] != sweeps) sweep_end = st.cycle;
+        if (walk_start == 0 && walks_seen() != walks) walk_start = st.cycle;
+      end
+      wait fork;
+      check(answer(PORT_D, t).retries == 0, $sformatf("%s: K's first request answered RETRY", what));
+      if (sweep_end == 0) begin
+        fail($sformatf("%s: no sweep pass ended before K was answered", what));
+        return;
+      end
+      if (expected == 0) begin
+        expected = sweep_end - retired;
+        $display("reserved slot, calibration: pass end %0d cycles after A's retirement, K's walk started %0d cycles after it",
+                 expected, longint'(walk_start) - longint'(sweep_end));
+        return;
+      end
+      hit = sweep_end == core.accept_cycle + 1 && walk_start > sweep_end && walk_start <= sweep_end + 8;
+      if (hit) reached++;
+      $display("%s: pass end at %s, K's walk started at %s%s", what,
+               cycle_from(sweep_end, core.accept_cycle),
+               walk_start == 0 ? "-" : cycle_from(walk_start, core.accept_cycle), hit ? " (reached)" : "");
+      reuse_walks(rp, what, 1);
+    endtask
+
+    task test_afence_flag_reuse();
+      reuse_pass_t rp;
+      vt_table_t vs;
+      test_space_t k_space;
+      longint unsigned expected;
+      int reached;
+
+      // V=0: a 512 GiB Sv48 leaf splits into 1 GiB pieces
+      rp.a = new_space(0, AMODE_SV48, 0, 16'd1);
+      builder.map(rp.a.s1, VPN_W'(1) << 27, builder.alloc_host(PAGES_512G, PAGES_512G), F_URWX, PG_512G);
+      rp.k = new_space(0, AMODE_SV48, 0, 16'd2);
+      for (int k = 0; k < 8; k++) void'(space_map(rp.k, 52'h1 + (VPN_W'(k) << 9), 0));
+      rp.split_vpn = (VPN_W'(1) << 27) + (VPN_W'(5) << 18) + 52'h9;
+      rp.away[0] = (VPN_W'(1) << 27) + 52'h3;
+      rp.away[1] = VPN_W'(2) << 27;
+      rp.retire = make_fence(FT_SFENCE, 0, 0, 1, 16'd1);
+      rp.filler = builder.new_s1(AMODE_SV39);
+      builder.map(rp.filler, 52'h55, builder.alloc_host(), F_URWX);
+      if (hyp == 0) begin
+        image.seal();
+        mem_configure(40, 40, 0, 0);
+        st.busy_hint = 1;
+        reuse_allocated(rp, "V=0 Sv48, sfence.vma");
+        $display("the V=1 passes need HYP=1, skipped");
+        return;
+      end
+
+      // V=1: a 2 MiB VS leaf over 4 KiB G pages, K on VS tables of its own
+      begin
+        reuse_pass_t v0;
+        v0 = rp;
+        rp.a = new_space(1, AMODE_SV39, 14'd9, 16'd1);
+        builder.map(rp.a.s1, 52'h4_0000, 44'h20_0000, F_URWX, PG_2M);
+        builder.map(rp.a.g, 52'h20_0009, builder.alloc_host(), F_G_ALL);
+        vs = builder.new_vs(AMODE_SV39, rp.a.g);
+        k_space = rp.a;
+        k_space.s1 = vs;
+        k_space.ctx = make_context(1, 14'd9, 16'd2, vs, rp.a.g);
+        rp.k = k_space;
+        for (int k = 0; k < 8; k++) void'(space_map(rp.k, 52'h1 + (VPN_W'(k) << 9), 52'h31_0000 + VPN_W'(k)));
+        rp.split_vpn = 52'h4_0009;
+        rp.away[0] = 52'h4_0003;
+        rp.away[1] = 52'hc_0000;
+        rp.retire = make_fence(FT_HVVMA, 0, 0, 1, 16'd1, 1, 14'd9);
+        image.seal();
+        mem_configure(40, 40, 0, 0);
+        st.busy_hint = 1;
+        reuse_allocated(v0, "V=0 Sv48, sfence.vma");
+      end
+      reuse_allocated(rp, "V=1 Sv39, hfence.vvma");
+      rp.retire = make_fence(FT_HGVMA, 0, 0, 0, 0, 1, 14'd9);
+      reuse_allocated(rp, "V=1 Sv39, hfence.gvma");
+
+      rp.retire = make_fence(FT_HVVMA, 0, 0, 1, 16'd1, 1, 14'd9);
+      expected = 0;
+      reached = 0;
+      for (int offset = -4; offset <= 4; offset++) reuse_reserved(rp, (offset == -4) ? 0 : offset, expected, reached);
+      $display("reserved slot: pass end in P+1 of the address fence with K's walk after it in %0d of 8 cases", reached);
+      check(reached != 0, "no case had the reserved slot's pass end in P+1 of an address fence");
+    endtask

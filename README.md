@@ -140,14 +140,16 @@ a negative slack.
 | vt_nlc | 18,819 | full | |
 | vt_arr | 29,266 | full | |
 | vt_spa | 24,636 | full | |
-| vt_fe | 15,499 | full | |
-| vt_ctx | 15,544 | full | |
-| vt_fnc | 846 | full | |
+| vt_fe | 15,861 | full | |
+| vt_ctx | 16,184 | full | |
+| vt_fnc | 903 | full | |
 | vt_ptw with both walk caches | 88,844 | `GTLB_ENTRIES` 16, `NLC_ENTRIES` 8 | the G-stage TLB alone is over the budget, and at these sizes the walker synthesizes to 38,529 cells |
 
-The cell counts are from `make synth-units` (Yosys, before placement). The
-walker is laid out with its walk caches inside it, as in the block, and the
-two caches are also laid out alone.
+The cell counts are from `make synth-units` (Yosys, before placement). Those
+of vt_arr, vt_spa and vt_ptw were taken before the walker and the front end
+were split into modules and the superpage array and the main array last
+changed, and have to be taken again. The walker is laid out with its walk
+caches inside it, as in the block, and the two caches are also laid out alone.
 
 The clock is 3,125 ps at the slow corner (WC: SS, 0.63 V, 100 C) and the fast
 corner (BC: FF, 0.77 V, 25 C). Every port other than `clk` has a maximum delay

@@ -143,12 +143,12 @@ a negative slack.
 | vt_fe | 15,861 | full | |
 | vt_ctx | 16,184 | full | |
 | vt_fnc | 903 | full | |
-| vt_ptw with both walk caches | 88,844 | `GTLB_ENTRIES` 16, `NLC_ENTRIES` 8 | the G-stage TLB alone is over the budget, and at these sizes the walker synthesizes to 38,529 cells |
+| vt_ptw with both walk caches | 88,844 | `GTLB_ENTRIES` 16, `NLC_ENTRIES` 8 | the G-stage TLB alone is over the budget, and at these sizes the walker synthesizes to 38,845 cells |
 
 The cell counts are from `make synth-units` (Yosys, before placement). Those
-of vt_arr, vt_spa and vt_ptw were taken before the walker and the front end
-were split into modules and the superpage array and the main array last
-changed, and have to be taken again. The walker is laid out with its walk
+of vt_arr, vt_spa and the full-size walker were taken before the walker and
+the front end were split into modules and the superpage array and the main
+array last changed, and have to be taken again. The walker is laid out with its walk
 caches inside it, as in the block, and the two caches are also laid out alone.
 
 The clock is 3,125 ps at the slow corner (WC: SS, 0.63 V, 100 C) and the fast

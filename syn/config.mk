@@ -48,8 +48,15 @@ VT_UTIL_vt_ctx = 15
 VT_UTIL_vt_fnc = 15
 VT_UTIL_vt_spa = 20
 VT_UTIL_vt_ptw = 18
+# The walk caches are flop arrays whose every entry feeds a wide compare, so
+# they get more room as well: at 40% and 0.55 their detailed routing was
+# still clearing thousands of violations after an hour.
+VT_UTIL_vt_nlc = 25
+VT_UTIL_vt_gtlb = 25
+VT_DENS_vt_nlc = 0.40
+VT_DENS_vt_gtlb = 0.40
 export CORE_UTILIZATION = $(or $(VT_UTIL_$(VT_UNIT)),40)
-export PLACE_DENSITY = 0.55
+export PLACE_DENSITY = $(or $(VT_DENS_$(VT_UNIT)),0.55)
 
 # Hold is repaired with 10 ps to spare, because the repair sees estimated
 # wires and the final check sees extracted ones.

@@ -1,19 +1,15 @@
-// Loads through the generated page tables in S, VS and HS mode on Spike
+// Loads, stores and fetches through the generated page tables on Spike
 
 #include <stdint.h>
 
-#define HOW_S 0
 #define HOW_VS 1
-#define HOW_HLV 2
 
-#define EXPECT_OK 0
-#define EXPECT_PF 1
-#define EXPECT_GPF 2
-
-#define CAUSE_ECALL_S 9
-#define CAUSE_ECALL_VS 10
+#define CAUSE_FETCH_PAGE_FAULT 12
 #define CAUSE_LOAD_PAGE_FAULT 13
+#define CAUSE_STORE_PAGE_FAULT 15
+#define CAUSE_FETCH_GUEST_PAGE_FAULT 20
 #define CAUSE_LOAD_GUEST_PAGE_FAULT 21
+#define CAUSE_STORE_GUEST_PAGE_FAULT 23
 
 #define MSTATUS_MPP (3UL << 11)
 #define MSTATUS_MPP_S (1UL << 11)
@@ -40,8 +36,16 @@ struct vt_case {
   uint64_t hgatp;
   uint64_t va;
   uint64_t how;
-  uint64_t expect_status;
-  uint64_t expect_value;
+  uint64_t probe;
+  uint64_t sstatus;
+  uint64_t vsstatus;
+  uint64_t check_pa;
+  uint64_t value;
+  uint64_t scause;
+  uint64_t htval;
+  uint64_t stval;
+  uint64_t mcause;
+  uint64_t changed;
 };
 
 struct vt_result {
@@ -51,6 +55,7 @@ struct vt_result {
   uint64_t stval;
   uint64_t mcause;
   uint64_t mtval;
+  uint64_t changed;
 };
 
 extern const struct vt_case vt_cases[];
@@ -61,15 +66,23 @@ extern struct vt_result vt_results[];
 
 extern void vt_enter(uint64_t va, uint64_t pc);
 extern char vt_probe_load[];
+extern char vt_probe_store[];
+extern char vt_probe_fetch[];
 extern char vt_probe_hlv[];
+extern char vt_probe_hsv[];
+extern char vt_probe_hlvx[];
 extern char vt_probe_trap[];
+
+// indexed by the probe number of vt_spike_gen.py
+static char *const vt_probes[] = {vt_probe_load, vt_probe_store, vt_probe_fetch,
+                                  vt_probe_hlv,  vt_probe_hsv,   vt_probe_hlvx};
 
 volatile struct vt_result vt_trap;
 volatile uint64_t tohost __attribute__((section(".tohost"), aligned(64)));
 volatile uint64_t fromhost __attribute__((section(".tohost"), aligned(64)));
 
 static volatile uint64_t syscall_block[8] __attribute__((aligned(64)));
-static char line[128];
+static char line[192];
 
 static void htif_write(const char *text, uint64_t length) {
   syscall_block[0] = SYS_WRITE;
@@ -94,27 +107,43 @@ static char *put_hex(char *out, uint64_t value) {
   return out;
 }
 
-static int case_passed(const struct vt_case *c, const struct vt_result *r) {
-  uint64_t ecall = CAUSE_ECALL_S;
+// "lui a0, frame" and "ecall", as frame_word() in vt_spike_gen.py
+static uint64_t frame_word(uint64_t frame) { return (0x73UL << 32) | (frame << 12) | 0x537; }
 
-  // a fault is taken in HS mode, whose handler makes the ecall
-  if (c->how == HOW_VS && c->expect_status == EXPECT_OK) ecall = CAUSE_ECALL_VS;
-  if (r->mcause != ecall) return 0;
-
-  switch (c->expect_status) {
-    case EXPECT_OK:
-      return r->scause == 0 && r->value == c->expect_value;
-    case EXPECT_PF:
-      return r->scause == CAUSE_LOAD_PAGE_FAULT && r->htval == 0 && r->stval == c->va;
-    default:
-      return r->scause == CAUSE_LOAD_GUEST_PAGE_FAULT && r->htval == c->expect_value &&
-             r->stval == c->va;
+static void fill_frames(void) {
+  for (uint64_t k = 0; k < vt_frame_count; k++) {
+    volatile uint64_t *page = (volatile uint64_t *)(uintptr_t)(vt_frames[k] << 12);
+    for (int word = 0; word < 512; word++) page[word] = frame_word(vt_frames[k]);
   }
+  __asm__ volatile("fence.i" ::: "memory");
+}
+
+// Count the data words a run changed and put them back, so that a store
+// that went to the wrong frame is seen and spoils no later case.
+static uint64_t restore_frames(void) {
+  uint64_t changed = 0;
+
+  for (uint64_t k = 0; k < vt_frame_count; k++) {
+    volatile uint64_t *page = (volatile uint64_t *)(uintptr_t)(vt_frames[k] << 12);
+    uint64_t word_value = frame_word(vt_frames[k]);
+    for (int word = 0; word < 512; word++) {
+      if (page[word] != word_value) {
+        page[word] = word_value;
+        changed++;
+      }
+    }
+  }
+  if (changed) __asm__ volatile("fence.i" ::: "memory");
+  return changed;
+}
+
+static int case_passed(const struct vt_case *c, const struct vt_result *r) {
+  return r->value == c->value && r->scause == c->scause && r->htval == c->htval &&
+         r->stval == c->stval && r->mcause == c->mcause && r->changed == c->changed;
 }
 
 static void run_case(const struct vt_case *c, struct vt_result *r) {
   uint64_t status;
-  uint64_t pc;
 
   csr_write(satp, c->satp);
   csr_write(vsatp, c->vsatp);
@@ -123,43 +152,46 @@ static void run_case(const struct vt_case *c, struct vt_result *r) {
   __asm__ volatile("hfence.gvma" ::: "memory");
   __asm__ volatile("hfence.vvma" ::: "memory");
 
+  status = csr_read(vsstatus);
+  status &= ~(MSTATUS_SUM | MSTATUS_MXR);
+  csr_write(vsstatus, status | c->vsstatus);
+
   status = csr_read(mstatus);
   status &= ~(MSTATUS_MPP | MSTATUS_MPV | MSTATUS_MPRV | MSTATUS_SUM | MSTATUS_MXR);
-  status |= MSTATUS_MPP_S;
+  status |= MSTATUS_MPP_S | c->sstatus;
   if (c->how == HOW_VS) status |= MSTATUS_MPV;
   csr_write(mstatus, status);
 
-  pc = (uint64_t)(uintptr_t)(c->how == HOW_HLV ? vt_probe_hlv : vt_probe_load);
-  vt_enter(c->va, pc);
+  vt_enter(c->va, (uint64_t)(uintptr_t)vt_probes[c->probe]);
 
   r->value = vt_trap.value;
+  if (c->check_pa) r->value = *(volatile uint64_t *)(uintptr_t)c->check_pa;
   r->scause = vt_trap.scause;
   r->htval = vt_trap.htval;
   r->stval = vt_trap.stval;
   r->mcause = vt_trap.mcause;
   r->mtval = vt_trap.mtval;
+  r->changed = restore_frames();
 }
 
 int vt_main(void) {
   int failed = 0;
 
-  // every data page holds its own frame number
-  for (uint64_t k = 0; k < vt_frame_count; k++) {
-    volatile uint64_t *page = (volatile uint64_t *)(uintptr_t)(vt_frames[k] << 12);
-    for (int word = 0; word < 512; word++) page[word] = vt_frames[k];
-  }
+  fill_frames();
 
-  // open PMP for S and U, delegate load faults to HS
+  // open PMP for S and U, delegate page and guest-page faults to HS
   csr_write(pmpaddr0, ~0UL);
   csr_write(pmpcfg0, PMP_NAPOT_RWX);
-  csr_write(medeleg, (1UL << CAUSE_LOAD_PAGE_FAULT) | (1UL << CAUSE_LOAD_GUEST_PAGE_FAULT));
+  csr_write(medeleg, (1UL << CAUSE_FETCH_PAGE_FAULT) | (1UL << CAUSE_LOAD_PAGE_FAULT) |
+                         (1UL << CAUSE_STORE_PAGE_FAULT) | (1UL << CAUSE_FETCH_GUEST_PAGE_FAULT) |
+                         (1UL << CAUSE_LOAD_GUEST_PAGE_FAULT) |
+                         (1UL << CAUSE_STORE_GUEST_PAGE_FAULT));
   csr_write(mideleg, 0);
   csr_write(mie, 0);
   csr_write(stvec, (uint64_t)(uintptr_t)vt_probe_trap);
   csr_write(hedeleg, 0);
   csr_write(hideleg, 0);
   csr_write(hstatus, csr_read(hstatus) | HSTATUS_SPVP);
-  csr_write(vsstatus, csr_read(vsstatus) & ~(MSTATUS_SUM | MSTATUS_MXR));
 
   for (uint64_t k = 0; k < vt_case_count; k++) {
     const struct vt_case *c = &vt_cases[k];
@@ -177,6 +209,7 @@ int vt_main(void) {
     out = put_hex(out, r->stval);
     out = put_hex(out, r->mcause);
     out = put_hex(out, r->mtval);
+    out = put_hex(out, r->changed);
     *out++ = '\n';
     htif_write(line, (uint64_t)(out - line));
   }

@@ -87,7 +87,11 @@ vt_stack_top:
 # the code must stay inside it and touch no memory but the probed address.
   .section .probe, "ax"
   .globl vt_probe_load
+  .globl vt_probe_store
+  .globl vt_probe_fetch
   .globl vt_probe_hlv
+  .globl vt_probe_hsv
+  .globl vt_probe_hlvx
   .globl vt_probe_trap
 vt_probe_load:
   li a1, 0
@@ -96,6 +100,23 @@ vt_probe_load:
   ld a0, 0(a0)
   ecall
 
+  # the stored value is STORE_MARK of vt_spike_gen.py
+vt_probe_store:
+  li a1, 0
+  li a2, 0
+  li a3, 0
+  li a4, 0x5a5a5a5aa5a5a5a5
+  sd a4, 0(a0)
+  li a0, 0
+  ecall
+
+  # the data frame holds "lui a0, frame" and "ecall"
+vt_probe_fetch:
+  li a1, 0
+  li a2, 0
+  li a3, 0
+  jr a0
+
 vt_probe_hlv:
   li a1, 0
   li a2, 0
@@ -103,7 +124,23 @@ vt_probe_hlv:
   hlv.d a0, (a0)
   ecall
 
-  # stvec: delegated load faults come here in HS mode
+vt_probe_hsv:
+  li a1, 0
+  li a2, 0
+  li a3, 0
+  li a4, 0x5a5a5a5aa5a5a5a5
+  hsv.d a4, (a0)
+  li a0, 0
+  ecall
+
+vt_probe_hlvx:
+  li a1, 0
+  li a2, 0
+  li a3, 0
+  hlvx.wu a0, (a0)
+  ecall
+
+  # stvec: delegated faults come here in HS mode
   .balign 4
 vt_probe_trap:
   csrr a1, scause

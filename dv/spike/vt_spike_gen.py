@@ -9,16 +9,44 @@ import sys
 TABLE_BASE = 0x80100
 MEMORY_END = 0x100000
 
-HOW_S, HOW_VS, HOW_HLV = 0, 1, 2
-HOW_NAMES = ("S", "VS", "HLV")
-EXPECT_CODES = {"OK": 0, "PF": 1, "GPF": 2}
+# access kinds as in vt_spike_image.sv
+LOAD, STORE, FETCH, HLVX = 0, 1, 2, 3
+KIND_NAMES = ("load", "store", "fetch", "hlvx")
+
+# privilege the access runs in; HS runs the hypervisor load or store
+HOW_S, HOW_VS, HOW_HS = 0, 1, 2
+HOW_NAMES = ("S", "VS", "HS")
+
+# probe entries of vt_spike_entry.S, in the order of vt_probes in vt_spike.c
+PROBES = {
+    (HOW_S, LOAD): 0, (HOW_S, STORE): 1, (HOW_S, FETCH): 2,
+    (HOW_VS, LOAD): 0, (HOW_VS, STORE): 1, (HOW_VS, FETCH): 2,
+    (HOW_HS, LOAD): 3, (HOW_HS, STORE): 4, (HOW_HS, HLVX): 5,
+}
+PROBE_NAMES = ("ld", "sd", "jr", "hlv.d", "hsv.d", "hlvx.wu")
+
+# case status bits, then the sstatus and vsstatus bits they set
+S_SUM, S_MXR, VS_SUM, VS_MXR = 1, 2, 4, 8
+STATUS_SUM = 1 << 18
+STATUS_MXR = 1 << 19
 
 CAUSE_ECALL_S = 9
 CAUSE_ECALL_VS = 10
-CAUSE_LOAD_PAGE_FAULT = 13
-CAUSE_LOAD_GUEST_PAGE_FAULT = 21
+PAGE_FAULT = {LOAD: 13, HLVX: 13, STORE: 15, FETCH: 12}
+GUEST_PAGE_FAULT = {LOAD: 21, HLVX: 21, STORE: 23, FETCH: 20}
 
-RESULT_FIELDS = ("value", "scause", "htval", "stval", "mcause", "mtval")
+# Every word of a data frame holds "lui a0, frame" and "ecall", so a load
+# reads the frame number and a fetch returns it in a0. The value that the
+# store probe writes is the same as in vt_spike_entry.S.
+STORE_MARK = 0x5A5A5A5AA5A5A5A5
+
+
+def frame_word(frame):
+    return (0x00000073 << 32) | (frame << 12) | 0x537
+
+
+RESULT_FIELDS = ("value", "scause", "htval", "stval", "mcause", "mtval", "changed")
+CHECKED_FIELDS = ("value", "scause", "htval", "stval", "mcause", "changed")
 SPIKE_TIMEOUT = 60
 
 
@@ -45,10 +73,12 @@ def read_dump(path):
                 cases.append({
                     "context": int(fields[1]),
                     "va": int(fields[2], 16),
-                    "status": fields[3],
-                    "ppn": int(fields[4], 16),
-                    "gpa": int(fields[5], 16),
-                    "implicit": int(fields[6]),
+                    "kind": int(fields[3]),
+                    "bits": int(fields[4], 16),
+                    "status": fields[5],
+                    "ppn": int(fields[6], 16),
+                    "gpa": int(fields[7], 16),
+                    "implicit": int(fields[8]),
                 })
             elif fields[0] == "tables":
                 tables = (int(fields[1], 16), int(fields[2], 16))
@@ -59,27 +89,70 @@ def read_dump(path):
     return contexts, words, cases, tables
 
 
-def expected_value(case):
-    if case["status"] == "OK":
-        return case["ppn"]
-    if case["status"] == "GPF":
-        # htval holds the faulting guest-physical address with its page
-        # offset, except for an implicit PTE read, where it is the PTE address
-        if case["implicit"]:
-            return case["gpa"] >> 2
-        return (case["gpa"] | (case["va"] & 0xFFF)) >> 2
-    return 0
+def expected(run):
+    """The result record the program must see, field by field."""
+    kind = run["kind"]
+    result = dict.fromkeys(CHECKED_FIELDS, 0)
+    result["mcause"] = CAUSE_ECALL_S
+    if run["status"] == "OK":
+        ppn = run["ppn"]
+        if kind == STORE:
+            result["value"] = STORE_MARK
+            result["changed"] = 1
+        elif kind == FETCH:
+            result["value"] = (ppn << 12) | (0xFFFFFFFF00000000 if ppn & 0x80000 else 0)
+        elif kind == HLVX:
+            result["value"] = frame_word(ppn) & 0xFFFFFFFF
+        else:
+            result["value"] = frame_word(ppn)
+        if run["how"] == HOW_VS:
+            result["mcause"] = CAUSE_ECALL_VS
+        return result
+    result["stval"] = run["va"]
+    if run["status"] == "PF":
+        result["scause"] = PAGE_FAULT[kind]
+        return result
+    result["scause"] = GUEST_PAGE_FAULT[kind]
+    # htval holds the faulting guest-physical address with its page offset,
+    # except for an implicit PTE read, where it is the PTE address
+    if run["implicit"]:
+        result["htval"] = run["gpa"] >> 2
+    else:
+        result["htval"] = (run["gpa"] | (run["va"] & 0xFFF)) >> 2
+    return result
+
+
+def ways(kind, virtual):
+    if kind == HLVX:
+        return (HOW_HS,) if virtual else ()
+    if kind == FETCH:
+        return (HOW_VS,) if virtual else (HOW_S,)
+    return (HOW_VS, HOW_HS) if virtual else (HOW_S,)
 
 
 def expand(contexts, cases):
-    """A V=1 case runs twice, as a VS-mode load and as an HLV.D from HS mode."""
+    """A V=1 load or store runs twice, in VS mode and as HLV.D or HSV.D from HS mode."""
     runs = []
     for case in cases:
-        if case["status"] not in EXPECT_CODES:
-            sys.exit(f"case at {case['va']:x}: no Spike check for status {case['status']}")
+        where = f"case {KIND_NAMES[case['kind']]} at {case['va']:x}"
+        if case["status"] not in ("OK", "PF", "GPF"):
+            sys.exit(f"{where}: no Spike check for status {case['status']}")
+        if case["kind"] in (FETCH, HLVX) and case["va"] & 7:
+            sys.exit(f"{where}: a fetch or HLVX address must be 8-byte aligned")
         context = contexts[case["context"]]
-        for how in ((HOW_VS, HOW_HLV) if context["v"] else (HOW_S,)):
-            runs.append(dict(case, how=how, expect=expected_value(case), **context))
+        hows = ways(case["kind"], context["v"])
+        if not hows:
+            sys.exit(f"{where}: HLVX needs a V=1 context")
+        for how in hows:
+            run = dict(case, how=how, probe=PROBES[(how, case["kind"])], **context)
+            run["expect"] = expected(run)
+            run["check_pa"] = 0
+            if case["kind"] == STORE and case["status"] == "OK":
+                run["check_pa"] = (case["ppn"] << 12) | (case["va"] & 0xFF8)
+            bits = case["bits"]
+            run["sstatus"] = (STATUS_SUM if bits & S_SUM else 0) | (STATUS_MXR if bits & S_MXR else 0)
+            run["vsstatus"] = (STATUS_SUM if bits & VS_SUM else 0) | (STATUS_MXR if bits & VS_MXR else 0)
+            runs.append(run)
     return runs
 
 
@@ -103,9 +176,11 @@ def write_program_data(path, words, tables, runs):
     lines += ["", "  .section .rodata", "  .balign 8", "  .globl vt_cases", "vt_cases:"]
     for index, run in enumerate(runs):
         how = HOW_NAMES[run["how"]]
-        lines.append(f"  # {index}: context {run['context']} {how} {run['status']}")
-        values = (run["satp"], run["vsatp"], run["hgatp"], run["va"], run["how"],
-                  EXPECT_CODES[run["status"]], run["expect"])
+        probe = PROBE_NAMES[run["probe"]]
+        lines.append(f"  # {index}: context {run['context']} {how} {probe} {run['status']}")
+        values = (run["satp"], run["vsatp"], run["hgatp"], run["va"], run["how"], run["probe"],
+                  run["sstatus"], run["vsstatus"], run["check_pa"])
+        values += tuple(run["expect"][name] for name in CHECKED_FIELDS)
         lines.append("  .dword " + ", ".join(f"0x{value:x}" for value in values))
     lines += ["  .globl vt_case_count", "vt_case_count:", f"  .dword {len(runs)}"]
 
@@ -120,26 +195,15 @@ def write_program_data(path, words, tables, runs):
 
 
 def passed(run, result):
-    ecall = CAUSE_ECALL_VS if run["how"] == HOW_VS and run["status"] == "OK" else CAUSE_ECALL_S
-    if result["mcause"] != ecall:
-        return False
-    if run["status"] == "OK":
-        return result["scause"] == 0 and result["value"] == run["expect"]
-    if run["status"] == "PF":
-        return (result["scause"] == CAUSE_LOAD_PAGE_FAULT and result["htval"] == 0
-                and result["stval"] == run["va"])
-    return (result["scause"] == CAUSE_LOAD_GUEST_PAGE_FAULT and result["htval"] == run["expect"]
-            and result["stval"] == run["va"])
+    return all(result[name] == run["expect"][name] for name in CHECKED_FIELDS)
 
 
 def describe(run, result):
-    where = f"context {run['context']} {HOW_NAMES[run['how']]} va {run['va']:x}"
-    if run["status"] == "OK":
-        wanted = f"frame {run['expect']:x}"
-    elif run["status"] == "GPF":
-        wanted = f"guest-page fault, htval {run['expect']:x}"
-    else:
-        wanted = "page fault"
+    bits = "".join(name for bit, name in ((S_SUM, " SUM"), (S_MXR, " MXR"), (VS_SUM, " vsSUM"),
+                                          (VS_MXR, " vsMXR")) if run["bits"] & bit)
+    where = (f"context {run['context']} {HOW_NAMES[run['how']]} {PROBE_NAMES[run['probe']]}{bits}"
+             f" va {run['va']:x} model {run['status']}")
+    wanted = " ".join(f"{name} {run['expect'][name]:x}" for name in CHECKED_FIELDS)
     if result is None:
         return f"{where}: expected {wanted}, no result"
     got = " ".join(f"{name} {result[name]:x}" for name in RESULT_FIELDS)

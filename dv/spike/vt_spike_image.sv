@@ -1,4 +1,4 @@
-// Page-table images and expected loads for the Spike cross-check
+// Page-table images and expected answers for the Spike cross-check
 
 module vt_spike_image;
   import vt_model_pkg::*;
@@ -7,6 +7,26 @@ module vt_spike_image;
   localparam bit [7:0] GDATA = DATA | FLAG_U;
   localparam bit [7:0] CODE = FLAG_V | FLAG_R | FLAG_X | FLAG_A;
   localparam bit [7:0] GCODE = CODE | FLAG_U;
+  localparam bit [7:0] RDONLY = FLAG_V | FLAG_R | FLAG_A | FLAG_D;
+  localparam bit [7:0] GRDONLY = RDONLY | FLAG_U;
+  localparam bit [7:0] CLEAN = FLAG_V | FLAG_R | FLAG_W | FLAG_A;
+  localparam bit [7:0] GCLEAN = CLEAN | FLAG_U;
+  localparam bit [7:0] XONLY = FLAG_V | FLAG_X | FLAG_A;
+  localparam bit [7:0] GXONLY = XONLY | FLAG_U;
+  localparam bit [7:0] RWX = DATA | FLAG_X;
+  localparam bit [7:0] GRWX = RWX | FLAG_U;
+
+  // access kinds, numbered as in vt_spike_gen.py
+  localparam int LOAD = 0;
+  localparam int STORE = 1;
+  localparam int FETCH = 2;
+  localparam int HLVX = 3;
+
+  // sstatus and vsstatus bits of a case
+  localparam bit [3:0] S_SUM = 4'b0001;
+  localparam bit [3:0] S_MXR = 4'b0010;
+  localparam bit [3:0] VS_SUM = 4'b0100;
+  localparam bit [3:0] VS_MXR = 4'b1000;
 
   // The program page that runs in S, VS and HS mode. Every table maps it
   // at the same address so that it can be fetched under any translation.
@@ -31,10 +51,20 @@ module vt_spike_image;
     return index;
   endfunction
 
-  function automatic void add_case(int index, bit [63:0] va);
+  // The SUM bit that governs the first stage is vsstatus.SUM with V=1, and
+  // the other one is still set on Spike to show that it has no effect.
+  function automatic void add_case(int index, bit [63:0] va, int kind = LOAD, bit [3:0] status = 0);
     vt_expect e;
-    e = model.translate(contexts[index], VPN_W'(va >> 12), make_attr(ACC_LOAD, 1'b1));
-    $fdisplay(out, "case %0d %h %s %h %h %0d", index, va, status_name(e.rsp.status), e.rsp.ppn,
+    vt_attr_t attr;
+    bit [1:0] acc;
+    bit sum;
+    string answer;
+    acc = (kind == STORE) ? ACC_STORE : (kind == FETCH) ? ACC_FETCH : ACC_LOAD;
+    sum = contexts[index].v ? status[2] : status[0];
+    attr = make_attr(acc, 1'b1, sum, status[1], status[3], kind == HLVX);
+    e = model.translate(contexts[index], VPN_W'(va >> 12), attr);
+    answer = status_name(e.rsp.status);
+    $fdisplay(out, "case %0d %h %0d %h %s %h %h %0d", index, va, kind, status, answer, e.rsp.ppn,
               e.rsp.gpa, e.rsp.implicit);
   endfunction
 
@@ -75,6 +105,13 @@ module vt_spike_image;
     builder.map(s1, 52'h00403, 44'h88004, DATA | FLAG_U);
     builder.map(s1, 52'h40200, 44'h90000, DATA, PG_2M);
     builder.map(s1, 52'hc0000, 44'hc0000, DATA, PG_1G);
+    builder.map(s1, 52'h00404, 44'h88005, RDONLY);
+    builder.map(s1, 52'h00405, 44'h88006, CLEAN);
+    builder.map(s1, 52'h00406, 44'h88007, XONLY);
+    builder.map(s1, 52'h00407, 44'h88008, CODE | FLAG_U);
+    builder.map(s1, 52'h00408, 44'h88009, RWX);
+    builder.map(s1, 52'h00409, 44'h8800a, FLAG_V | FLAG_X);
+    builder.map(s1, 52'h40400, 44'h90a00, RWX, PG_2M);
     sv39 = add_context(make_context(1'b0, 14'd0, 16'd1, s1, bare_table()));
 
     // V=0, Sv48
@@ -85,6 +122,7 @@ module vt_spike_image;
     builder.map(s1, 52'h4_0000_0200, 44'h90200, DATA, PG_2M);
     builder.map(s1, 52'h2_0004_0000, 44'hc0000, DATA, PG_1G);
     builder.map(s1, 52'h800_0000, 44'h0, DATA, PG_512G);
+    builder.map(s1, 52'h1_2345_678b, 44'h88012, RWX);
     sv48 = add_context(make_context(1'b0, 14'd0, 16'd2, s1, bare_table()));
 
     // V=1, Sv39 over Sv39x4
@@ -105,10 +143,44 @@ module vt_spike_image;
     builder.map(g, 52'h10002, 44'h88032, FLAG_V | FLAG_X | FLAG_U | FLAG_A);
     builder.map(vs, 52'h00504, 44'h10003, DATA);
     builder.map(g, 52'h10003, 44'h88040, GDATA);
+    builder.map(vs, 52'h00505, 44'h10004, DATA);
+    builder.map(g, 52'h10004, 44'h88033, GRDONLY);
+    builder.map(vs, 52'h00506, 44'h10005, DATA);
+    builder.map(g, 52'h10005, 44'h88034, GCLEAN);
+    builder.map(vs, 52'h00507, 44'h10006, RDONLY);
+    builder.map(g, 52'h10006, 44'h88035, GDATA);
+    builder.map(vs, 52'h00508, 44'h10007, CLEAN);
+    builder.map(g, 52'h10007, 44'h88036, GDATA);
+    builder.map(vs, 52'h00509, 44'h10004, RDONLY);
+    builder.map(vs, 52'h0050a, 44'h10008, RWX);
+    builder.map(g, 52'h10008, 44'h88037, GRWX);
+    builder.map(vs, 52'h0050b, 44'h10009, XONLY);
+    builder.map(g, 52'h10009, 44'h88038, GXONLY);
+    builder.map(vs, 52'h0050c, 44'h1000a, CODE);
+    builder.map(g, 52'h1000a, 44'h88039, GDATA);
+    builder.map(vs, 52'h0050d, 44'h1000b, DATA);
+    builder.map(g, 52'h1000b, 44'h8803a, GRWX);
+    builder.map(vs, 52'h0050e, 44'h1000c, DATA | FLAG_U);
+    builder.map(g, 52'h1000c, 44'h8803b, GDATA);
+    builder.map(vs, 52'h0050f, 44'h1000d, CODE | FLAG_U);
+    builder.map(g, 52'h1000d, 44'h8803c, GRWX);
 
     // A level-1 pointer to a guest page that the G stage does not map, so
     // the walk faults on the implicit read of the level-0 PTE.
     builder.write_pte(vs, 52'h00a05, 1, make_pte(44'h30000, FLAG_V));
+
+    // A level-0 table on a guest page that the G stage maps execute-only.
+    // The implicit read needs R there, even with MXR set.
+    builder.write_pte(vs, 52'h00e05, 1, make_pte(44'h30010, FLAG_V));
+    builder.map(g, 52'h30010, builder.alloc_host(), GXONLY);
+
+    // A level-0 table on a guest page that the G stage maps read-only. A
+    // store through it needs only R for the implicit read, because the
+    // walk never writes A or D.
+    builder.write_pte(vs, 52'h01005, 1, make_pte(44'h30020, FLAG_V));
+    builder.map(g, 52'h30020, builder.alloc_host(), GRDONLY);
+    builder.write_pte(vs, 52'h01005, 0, make_pte(44'h1000e, DATA));
+    builder.map(g, 52'h1000e, 44'h8803d, GDATA);
     both39 = add_context(make_context(1'b1, 14'd1, 16'd1, vs, g));
 
     // V=1, Sv48 over Sv48x4
@@ -123,6 +195,9 @@ module vt_spike_image;
     builder.map(g, 52'h12_3456, 44'h88051, GDATA);
     builder.map(vs, 52'h1_0000_0004, 44'h1_0000_0004, DATA);
     builder.map(vs, 52'h1_0000_0005, 44'h40_0000_0000, DATA);
+    builder.map(vs, 52'h1_0000_0006, 44'h1_0000_0006, RWX);
+    builder.map(g, 52'h1_0000_0006, 44'h88052, GRWX);
+    builder.map(vs, 52'h1_0000_0007, 44'h1_0000_0007, RWX);
     both48 = add_context(make_context(1'b1, 14'd2, 16'd1, vs, g));
 
     // V=1, vsatp Bare, hgatp Sv39x4
@@ -131,6 +206,9 @@ module vt_spike_image;
     builder.map(g, 52'h10_0000, 44'h88060, GDATA);
     builder.map(g, 52'h10_0200, 44'h90600, GDATA, PG_2M);
     builder.map(g, 52'h4_0000, 44'hc0000, GDATA, PG_1G);
+    builder.map(g, 52'h10_0002, 44'h88061, GRDONLY);
+    builder.map(g, 52'h10_0003, 44'h88062, GXONLY);
+    builder.map(g, 52'h10_0004, 44'h88063, GCODE);
     g_only = add_context(make_context(1'b1, 14'd3, 16'd0, bare_table(), g));
 
     // V=1, vsatp Sv39, hgatp Bare
@@ -138,6 +216,9 @@ module vt_spike_image;
     map_probe(vs, bare_table());
     builder.map(vs, 52'h00300, 44'h88070, DATA);
     builder.map(vs, 52'h00400, 44'h90800, DATA, PG_2M);
+    builder.map(vs, 52'h00302, 44'h88071, CLEAN);
+    builder.map(vs, 52'h00303, 44'h88072, CODE);
+    builder.map(vs, 52'h00304, 44'h88073, XONLY);
     vs_only = add_context(make_context(1'b1, 14'd4, 16'd1, vs, bare_table()));
 
     // Second VM whose page reaches the same host frame as 0x504 of the first
@@ -203,6 +284,139 @@ module vt_spike_image;
 
     // two guest pages of different VMs on one host frame
     add_case(twin, 64'h0000_0000_0077_7000);
+
+    // Sv39 stores: W, D and A, U with and without SUM, MXR gives no write
+    add_case(sv39, 64'h0000_0000_0040_1008, STORE);
+    add_case(sv39, 64'h0000_0000_4025_3010, STORE);
+    add_case(sv39, 64'h0000_0000_d234_5018, STORE);
+    add_case(sv39, 64'h0000_0000_0040_8010, STORE);
+    add_case(sv39, 64'h0000_0000_0040_4000, STORE);
+    add_case(sv39, 64'h0000_0000_0040_5000, STORE);
+    add_case(sv39, 64'h0000_0000_0040_2000, STORE);
+    add_case(sv39, 64'h0000_0000_0060_0000, STORE);
+    add_case(sv39, 64'h0000_0080_0000_0000, STORE);
+    add_case(sv39, 64'h0000_0000_0040_3000, STORE);
+    add_case(sv39, 64'h0000_0000_0040_3010, STORE, S_SUM);
+    add_case(sv39, 64'h0000_0000_0040_6000, STORE, S_MXR);
+
+    // Sv39 loads under SUM and MXR
+    add_case(sv39, 64'h0000_0000_0040_3018, LOAD, S_SUM);
+    add_case(sv39, 64'h0000_0000_0040_3020, LOAD, VS_SUM);
+    add_case(sv39, 64'h0000_0000_0040_6000, LOAD);
+    add_case(sv39, 64'h0000_0000_0040_6008, LOAD, S_MXR);
+    add_case(sv39, 64'h0000_0000_0040_6010, LOAD, VS_MXR);
+
+    // Sv39 fetches: X, U never from S mode, A, superpages
+    add_case(sv39, 64'h0000_0000_0040_8000, FETCH);
+    add_case(sv39, 64'h0000_0000_0040_6008, FETCH);
+    add_case(sv39, 64'h0000_0000_0040_1000, FETCH);
+    add_case(sv39, 64'h0000_0000_0040_7000, FETCH);
+    add_case(sv39, 64'h0000_0000_0040_7008, FETCH, S_SUM);
+    add_case(sv39, 64'h0000_0000_0040_9000, FETCH);
+    add_case(sv39, 64'h0000_0000_0060_0000, FETCH);
+    add_case(sv39, 64'h0000_0080_0000_0000, FETCH);
+    add_case(sv39, 64'h0000_0000_4041_1ff0, FETCH);
+    add_case(sv39, 64'h0000_0000_d234_5010, FETCH);
+    add_case(sv39, 64'h0000_0000_0040_4008, FETCH, S_MXR);
+
+    // Sv48 stores and fetches
+    add_case(sv48, 64'h0000_0080_8802_0010, STORE);
+    add_case(sv48, 64'h0001_0000_0000_0000, STORE);
+    add_case(sv48, 64'h0000_1234_5678_b008, STORE);
+    add_case(sv48, 64'h0000_1234_5678_b000, FETCH);
+    add_case(sv48, 64'h0000_1234_5678_9000, FETCH);
+    add_case(sv48, 64'h0000_1234_5678_a000, FETCH);
+
+    // Sv39 over Sv39x4 stores: W and D in each stage, first stage first
+    add_case(both39, 64'h0000_0000_0050_0008, STORE);
+    add_case(both39, 64'h0000_0000_6345_6ff8, STORE);
+    add_case(both39, 64'h0000_0000_0050_5000, STORE);
+    add_case(both39, 64'h0000_0000_0050_6000, STORE);
+    add_case(both39, 64'h0000_0000_0050_7000, STORE);
+    add_case(both39, 64'h0000_0000_0050_8000, STORE);
+    add_case(both39, 64'h0000_0000_0050_9000, STORE);
+    add_case(both39, 64'h0000_0000_0050_2010, STORE);
+    add_case(both39, 64'h0000_0000_00a0_5008, STORE);
+    add_case(both39, 64'h0000_0000_00e0_5018, STORE, S_MXR);
+    add_case(both39, 64'h0000_0000_0050_a010, STORE);
+    add_case(both39, 64'h0000_0000_0050_e000, STORE, VS_SUM);
+    add_case(both39, 64'h0000_0000_0050_e008, STORE, S_SUM);
+
+    // Sv39 over Sv39x4 fetches
+    add_case(both39, 64'h0000_0000_0050_a000, FETCH);
+    add_case(both39, 64'h0000_0000_0050_b000, FETCH);
+    add_case(both39, 64'h0000_0000_0050_c000, FETCH);
+    add_case(both39, 64'h0000_0000_0050_d000, FETCH);
+    add_case(both39, 64'h0000_0000_0050_f000, FETCH, VS_SUM);
+    add_case(both39, 64'h0000_0000_0050_2000, FETCH);
+    add_case(both39, 64'h0000_0000_00a0_5000, FETCH);
+    add_case(both39, 64'h0000_0000_00e0_5010, FETCH);
+
+    // Sv39 over Sv39x4 HLVX: X in place of R in both stages
+    add_case(both39, 64'h0000_0000_0050_a008, HLVX);
+    add_case(both39, 64'h0000_0000_0050_b008, HLVX);
+    add_case(both39, 64'h0000_0000_0050_c008, HLVX);
+    add_case(both39, 64'h0000_0000_0050_d008, HLVX);
+    add_case(both39, 64'h0000_0000_0050_0000, HLVX);
+    add_case(both39, 64'h0000_0000_0050_f008, HLVX);
+    add_case(both39, 64'h0000_0000_0050_f010, HLVX, VS_SUM);
+    add_case(both39, 64'h0000_0000_00e0_5000, HLVX);
+    add_case(both39, 64'h0000_0000_0050_d010, HLVX, S_MXR | VS_MXR);
+    add_case(both39, 64'h0000_0000_0050_c010, HLVX, S_MXR);
+
+    // Sv39 over Sv39x4 loads: SUM of each stage, MXR of each stage
+    add_case(both39, 64'h0000_0000_0050_e010, LOAD, S_SUM);
+    add_case(both39, 64'h0000_0000_0050_e018, LOAD, VS_SUM);
+    add_case(both39, 64'h0000_0000_0050_b010, LOAD);
+    add_case(both39, 64'h0000_0000_0050_b018, LOAD, VS_MXR);
+    add_case(both39, 64'h0000_0000_0050_b020, LOAD, S_MXR);
+    add_case(both39, 64'h0000_0000_0050_3008, LOAD, VS_MXR);
+    add_case(both39, 64'h0000_0000_0050_3010, LOAD, S_MXR);
+    add_case(both39, 64'h0000_0000_00e0_5008, LOAD, S_MXR | VS_MXR);
+
+    // VS-stage table on a read-only guest page
+    add_case(both39, 64'h0000_0000_0100_5000, LOAD);
+    add_case(both39, 64'h0000_0000_0100_5008, STORE);
+
+    // Sv48 over Sv48x4
+    add_case(both48, 64'h0000_1000_0000_3008, STORE);
+    add_case(both48, 64'h0000_1000_0000_5000, STORE);
+    add_case(both48, 64'h0000_1000_0000_4000, FETCH);
+    add_case(both48, 64'h0000_1000_0000_6000, FETCH);
+    add_case(both48, 64'h0000_1000_0000_6008, HLVX);
+    add_case(both48, 64'h0000_1000_0000_7000, FETCH);
+    add_case(both48, 64'h0000_1000_0000_7008, HLVX);
+
+    // G stage only
+    add_case(g_only, 64'h0000_0001_0000_0108, STORE);
+    add_case(g_only, 64'h0000_0001_0020_3008, STORE);
+    add_case(g_only, 64'h0000_0001_0000_2000, STORE);
+    add_case(g_only, 64'h0000_0001_0000_4000, STORE, S_MXR);
+    add_case(g_only, 64'h0000_0200_0000_0018, STORE);
+    add_case(g_only, 64'h0000_0001_0000_4008, FETCH);
+    add_case(g_only, 64'h0000_0001_0000_3000, FETCH);
+    add_case(g_only, 64'h0000_0001_0000_0000, FETCH);
+    add_case(g_only, 64'h0000_0001_0000_1000, FETCH);
+    add_case(g_only, 64'h0000_0200_0000_0000, FETCH);
+    add_case(g_only, 64'h0000_0001_0000_3008, HLVX);
+    add_case(g_only, 64'h0000_0001_0000_2008, HLVX);
+    add_case(g_only, 64'h0000_0001_0000_3010, LOAD);
+    add_case(g_only, 64'h0000_0001_0000_3018, LOAD, VS_MXR);
+    add_case(g_only, 64'h0000_0001_0000_3020, LOAD, S_MXR);
+
+    // VS stage only
+    add_case(vs_only, 64'h0000_0000_0030_0008, STORE);
+    add_case(vs_only, 64'h0000_0000_0030_2000, STORE);
+    add_case(vs_only, 64'h0000_0000_0030_3000, STORE);
+    add_case(vs_only, 64'h0000_0000_0030_3008, FETCH);
+    add_case(vs_only, 64'h0000_0000_0041_2000, FETCH);
+    add_case(vs_only, 64'h0000_0000_0030_3010, HLVX);
+    add_case(vs_only, 64'h0000_0000_0030_0010, HLVX);
+    add_case(vs_only, 64'h0000_0000_0030_4000, LOAD);
+    add_case(vs_only, 64'h0000_0000_0030_4008, LOAD, VS_MXR);
+
+    // a store through the second VM reaches the shared frame
+    add_case(twin, 64'h0000_0000_0077_7008, STORE);
 
     // image, one line per non-zero word
     foreach (image.words[word]) begin

@@ -263,9 +263,13 @@ gl-reset`, and only through reset and idle, not under traffic.
 - Two mutants (m11, m15) are waived as equivalent by a written argument; no
   equivalence checker was run on them. No mutant has been drawn on the lines
   added for address fences.
-- The Spike cross-check covers loads only, in S-mode, VS-mode and through
-  HLV.D; stores, fetches, HLVX, SUM and MXR are checked only against the
-  reference model.
+- The Spike cross-check covers loads, stores, fetches and HLVX with SUM and
+  MXR, but every access has effective privilege S (S-mode, VS-mode, or HLV,
+  HLVX and HSV with `hstatus`.SPVP set). U-mode and VU-mode accesses, AMOs,
+  misaligned accesses, and the walk checks other than A clear (reserved
+  bits, W without R, misaligned superpages, a G-stage leaf with U clear and
+  a non-leaf PTE with A, D or U set) are checked only against the reference
+  model.
 - One Murphi case (`case3_queue_keeps_desc`) took 283 seconds of `make
   model` on a loaded machine, close to the five-minute limit for a model run.
 - `rtl/vt_tlb.v` has about 840 non-comment lines, nearly all wire

@@ -151,6 +151,10 @@ the block still shows.
        reads and their neighbour pages. The walk-lane answer, counted from 3
        cycles after acceptance and less the AXI round trips in the memory
        model's log, must be within 3 cycles per read.
+   * - ``global_pointer``
+     - Two V=0 ASIDs share an Sv39 table whose level-1 pointer has G set.
+       Each loads the 4 KiB leaf under it twice, and every answer must carry
+       G in ``s1_perm``, because G on a table makes the mapping global.
    * - ``walk_finish_race``
      - A second request for a page is presented on each cycle from 8 before to
        12 after the end of the first request's walk, from a fresh reset each
@@ -427,6 +431,39 @@ the block still shows.
        and in another 2 MiB region for a walk that started from the non-leaf
        cache. The waiter must be answered OK with no RETRY and the page must
        then hit.
+   * - ``afence_gonly``
+     - Two G-only contexts (vsatp Bare, Sv48x4 with a 512 GiB G leaf and
+       Sv39x4 with a 1 GiB G leaf, and 4 KiB G pages elsewhere). In 24 rounds
+       six misses are sent, and 1 to 150 cycles later hfence.vvma, with or
+       without the ASID, names a page that one of them walks or that is
+       already cached. No request may get RETRY, since such a context has no
+       first stage.
+   * - ``afence_free_race``
+     - A V=1 Sv39 walk, and an address fence of its own page accepted at 20
+       offsets from 2 cycles before to 17 after the walk's last R beat. A miss
+       of another page is accepted in P+7, when the walk's index may already
+       be free again. That miss is not exposed to the fence and must get no
+       RETRY.
+   * - ``afence_nlc_start``
+     - A V=0 Sv39 context with its level-1 table in the non-leaf cache.
+       Misses that start from the cache reach L3 in each cycle from P-2 to
+       P+2 of an address fence. When the fence names a changed page of their
+       own 2 MiB block, that page must then give the new frame. When it names
+       another 2 MiB block of the same 1 GiB, a walk that started from the
+       cache (fewer reads than a cold walk) must get no RETRY.
+   * - ``afence_piece_written``
+     - An Sv48 512 GiB leaf at VA 0 whose 1 GiB piece at VA 0x2000 is cached.
+       A walk of another 1 GiB piece is in flight when the leaf changes and
+       sfence.vma of VA 0x1000 is sent. The walk must not fill, and both
+       pieces must then give the new frame. Four rounds.
+   * - ``afence_global_new_slot``
+     - Two V=0 ASIDs share a global leaf (512 GiB under Sv48, 2 MiB under
+       Sv39). A's walk ends from 3 cycles before to 3 after the accept cycle
+       P of an sfence.vma with an address and no ASID, sent after the leaf
+       changed, and B's first request is presented from P-1 to P+1. After the
+       acknowledge A and B must get the new frame on both ports. The test
+       prints how often B was accepted in P itself but does not require it,
+       and in the default build (seed 1) it never was.
    * - ``fence_global_new_slot``
      - Contexts A and B (ASIDs 1 and 2) of one V and VMID share a global
        first-stage leaf of 512 GiB (Sv48) or 1 GiB (Sv39). From a fresh
@@ -441,6 +478,15 @@ the block still shows.
        answer relative to P. Each pass fails if no case had B accepted in P
        with A answered in P+1 or P+2, or none of those with A's old frame.
        The ``HYP=0`` build runs the V=0 passes only.
+   * - ``afence_split_window``
+     - A V=1 Sv39 context splits a page (a 1 GiB VS leaf over 2 MiB G pages,
+       or a 2 MiB VS leaf over 4 KiB G pages) while a slow walk of another
+       page waits. An address fence inside or outside the split leaf's region
+       is accepted 0 to 3 cycles after the split walk's last R beat, and a
+       second fence outside every region follows with a new miss. The
+       scoreboard's split-page rule decides which RETRY answers are allowed.
+       Last, a new ASID that never split must get no RETRY from address
+       fences outside its region.
    * - ``afence_split_twice``
      - A V=1 Sv39 context C walks VA 0x4000_1000 under a 2 MiB VS leaf over
        4 KiB G pages, with three waiters a port, while four walks from VA
@@ -473,9 +519,20 @@ the block still shows.
 Cover points
 ------------
 
-The cover points below are read from the end-of-test summary, which prints
-the performance-event counts, the hit-latency histogram extremes, the fence
-acknowledge latency and the scoreboard totals.
+``make coverage`` reads this table. Eleven of the cover points are figures
+of the end-of-test summary, which prints the performance-event counts, the
+hit-latency histogram, the largest fence acknowledge latency, the most AXI
+reads outstanding, the reset count and the scoreboard totals. Such a point
+counts as seen when any run of any test has a figure above zero (six or more
+for the outstanding reads), whatever its test column says. Such a figure
+shows only that the event happened somewhere. For example, ``fence of every
+type and form`` is seen once any fence was accepted, ``fence acknowledge at
+its largest`` once any fence was acknowledged (the 14-cycle worst case is not
+required), and ``reset with walks and a fence in flight`` once any test reset
+the block after power-on. Every other point is checked inside the tests of
+its last column, and it counts as seen when every run of those tests has
+passed. The middle column names the log lines that show the case, and the
+report does not read them.
 
 .. list-table::
    :header-rows: 1
@@ -585,15 +642,19 @@ runs every test that the list gives for it, several at a time
 ``HYP=0`` and both-off builds, which run the random test and their own
 directed tests, and ``make test-top-variants`` runs all three. Each run
 prints one line per test and a closing ``N passed, N failed`` line, and fails
-if any test fails. ``TOP_TESTS="name ..."`` selects tests. Logs are in
+if any test fails that ``dv/tests/known_failures.txt`` does not list.
+``TOP_TESTS="name ..."`` selects tests. Logs are in
 ``$(BUILD)/top/logs/<build>/<test>_<seed>.log``.
 
-On 8 cores, once the builds are done, ``make test-top`` takes about 2.5
+On 8 cores, once the builds were done, ``make test-top`` took about 2.5
 minutes and ``make test-top-variants`` about 3 minutes, most of it in the
-``random`` and ``dedup_workload`` runs of the ``DEDUP=0`` build. Each build
-takes 30 seconds to a minute more. To stay
-there, ``mc_fence_storm`` runs 1,500 requests per port and one seed, the
-directed ordering tests run one seed, and none of them runs in the
+``random`` and ``dedup_workload`` runs of the ``DEDUP=0`` build, and each
+build took 30 seconds to a minute more. Those times were taken when the list
+held 60 tests, before the 17 that followed (among them the fence storms and
+the address-fence tests), and have not been taken again on the current list
+of 77. To keep
+the run short, ``mc_fence_storm`` runs 1,500 requests per port and one seed,
+the directed ordering tests run one seed, and none of them runs in the
 both-off build.
 
 ``make dedup-compare`` runs the dedup workload in the default and ``DEDUP=0``

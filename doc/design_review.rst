@@ -5,8 +5,9 @@ The plan was reviewed twice before and during the RTL work, and the change to
 address fences once more before its RTL, each time by reading the plan or
 specification against the requirements and working concrete cases through
 it. Each finding below is a case that failed, with its fix and the test or
-run that covers it. Every test named in the first two reviews passes in
-``make test``.
+run that covers it. Every test named below is in the top-level test list and
+runs in ``make test`` (default build, and the other builds that the list
+gives it), and none of them is on the known-failure list.
 
 First review
 ------------
@@ -115,7 +116,8 @@ First review
      - medium
      - Every table size is a parameter, with the required sizes as defaults.
      - ``make synth`` at full size, ``make synth-units`` and the unit
-       layouts of ``make pnr`` (see the README)
+       layouts of ``make pnr``. Not every unit layout has finished, and the
+       README lists those that have.
    * - 13
      - Two superpage fills for different 4 KiB pages of one 2 MiB page used
        different main-array sets, so the set lock did not order them.
@@ -190,9 +192,9 @@ Review of address fences that spare unrelated walks
 An address fence no longer advances the epochs of its targets. It cancels
 only the walks whose first-stage leaf can map the fenced address, judged at
 the level each walk has reached. The specification of that change was
-reviewed before its RTL. The Murphi runs named below pass or fail as listed
-in the protocol models page, and every test named below passes in
-``make test``.
+reviewed before its RTL. The Murphi runs named below belong to ``make
+model``, which runs outside CI, and their last results are on the protocol
+models page.
 
 .. list-table::
    :header-rows: 1
@@ -214,7 +216,12 @@ in the protocol models page, and every test named below passes in
      - In the clear cycle ``vt_spa`` does not write a fill that covers the
        cleared page. The splinter retirement in P+2 takes ``ctx_fmatch`` of
        P+2, so a piece elsewhere that set B's flag retires B's slot too.
-     - ``afence_global_new_slot`` (default build, Sv48 and Sv39 variants)
+     - ``afence_global_new_slot`` (Sv48 and Sv39, default and ``DEDUP=0``
+       builds) checks the cycles on either side. B's first request was
+       accepted in P-1 or P+1 and never in P (0 of 21 cases in each mode, in
+       a run of the default build, seed 1), because the fence's set operation
+       takes the SRAM cycle of P. The case itself is not reached at the
+       ports.
    * - 21
      - A splinter fill written in P+2 of an address fence that spared its
        walk sets the flag too late for that fence. The interface said the

@@ -12,11 +12,12 @@ page-table entries through the AXI4 read master (``vt_axi``) and fills the
 arrays when it is done. The fence and sweep engine (``vt_fnc``) retires slots
 and clears their columns in the background.
 
-Every width, field offset and encoding is in ``rtl/vt_defs.vh``, which each
-unit includes inside its body. Ports are declared in the non-ANSI style so that
-their widths can use those localparams. The top level, ``rtl/vt_tlb.v``, wires
-the units by name: an output is named after its unit (``arr_hit_l2``) and an
-input carries the name of the output that drives it.
+Every width, field offset and encoding that units share is in
+``rtl/vt_defs.vh``, which each unit includes inside its body. Ports are
+declared in the non-ANSI style so that their widths can use those
+localparams. The top level, ``rtl/vt_tlb.v``, wires the units by name: an
+output is named after its unit (``arr_hit_l2``) and an input carries the name
+of the output that drives it.
 
 Pipeline
 --------
@@ -311,7 +312,7 @@ itself) when it is accepted. Rule 3 removes that whole set of slots from other
 matching ways, but only the slots that are still LIVE at the write are added.
 ``arr_splinter_set`` is the set that was added. A dropped fill still uses its
 write cycle. A fill is also dropped at its write when ``fe_walk_cancel`` is
-high for its walk (``op_walk``) in the write cycle.
+high for its walk (``op_walk_q``) in the write cycle.
 
 The victim in the sharer build is a way that is invalid or that the fill's own
 removals leave empty (lowest index first), then the PLRU way, so a changed
@@ -554,8 +555,8 @@ on a non-leaf PTE read before the fence is allowed because the fence does not
 order non-leaf PTEs, and for the same reason the non-leaf cache keeps its
 entries across an address fence.
 
-The compare sits in ``vt_fe`` in P+1. For every walk w that is busy in P+1
-and not freed in that cycle, it computes
+The compare sits in ``vt_fe_walk`` in P+1. For every walk w that is busy in
+P+1 and not freed in that cycle, it computes
 
     hit[w] = ``fnc_afence_vld`` and ``fnc_afence_mask``\[slot(w)] and
     ``ptw_s1_all``\[w] and (page(w) XOR ``fnc_afence_page``) is zero in bits
@@ -713,5 +714,8 @@ operations ahead of it and none can join them, so the array needs four SRAM
 cycles: two writes, then the set read and the set write. While requests are
 presented these are three cycles apart, and the first comes no later than P+2
 because the read in P-1 blocks only P and P+1. The array checker asserts the
-11 cycles to ``arr_fop_done``, and the fence checker asserts the 16-cycle
-limit in every test.
+11 cycles to ``arr_fop_done`` in the main-array unit test and every top-level
+test, and the fence checker asserts the 16-cycle limit in every top-level
+test. ``make formal`` proves the 16-cycle limit at 4 sets, 4 ways and 4
+slots. Run by hand with the limit lowered, the same proof passes at 14 cycles
+and fails at 13, as the case above predicts.

@@ -153,8 +153,10 @@ Results
 -------
 
 These are the figures of one ``make model`` run on an 8-core host that was
-running other simulations at the same time. The time is the checker's own,
-without the C compile.
+running other simulations at the same time, on the models as they stand. The
+time is the checker's own, without the C compile. The pipeline model was run
+again by hand with two threads and ``ACK_LIMIT`` at 15 and at 14, and each
+run explored the same 1,736,027 states in about 100 seconds.
 
 .. list-table::
    :header-rows: 1
@@ -280,8 +282,9 @@ clears the page, the fence is acknowledged, and the fill then writes the old
 translation back, since the slot keeps its epoch. The address fence therefore
 cancels the walks that match it, from the second cycle after its accept, and
 drops their fills wherever they are. In this model the address fence offers
-its set operation a cycle later than the RTL, and the model still passes
-with the acknowledge limit lowered from 16 to 15 cycles.
+its set operation a cycle later than the RTL. Run by hand with ``ACK_LIMIT``
+lowered from 16, the pipeline model still passes at 15 and 14 and fails at
+13 (fence acknowledged too late). ``make model`` runs it at 16 only.
 
 The three address-fence rules each have a run that fails without them. They
 use the two-page configuration, and each trace is five steps long.

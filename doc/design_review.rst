@@ -5,7 +5,7 @@ The plan was reviewed twice before and during the RTL work, and the change to
 address fences once more before its RTL, each time by reading the plan or
 specification against the requirements and working concrete cases through
 it. Each finding below is a case that failed, with its fix and the test or
-run that covers it. Every test named below is in the top-level test list and
+run that checks it. Every top-level test named below is in the test list and
 runs in ``make test`` (default build, and the other builds that the list
 gives it), and none of them is on the known-failure list.
 
@@ -20,7 +20,7 @@ First review
      - failing case
      - severity
      - fix
-     - covered by
+     - test or run
    * - 1
      - A fill and a sweep that had both waited took four SRAM cycles in a
        row, so a hit presented then was answered after 7 or 8 cycles. Two
@@ -136,7 +136,7 @@ Second review
      - failing case
      - severity
      - fix
-     - covered by
+     - test or run
    * - 14
      - A slot was evicted, with no fence, while its walk was in flight. The
        walk went on and wrote a non-leaf cache entry for the slot, which the
@@ -204,7 +204,7 @@ models page.
      - failing case
      - severity
      - fix
-     - covered by
+     - test or run
    * - 20
      - Sv48, V=0, a global 512 GiB leaf shared by contexts A and B. A's walk
        read the old leaf before the fence. The fence (no ASID) is accepted in

@@ -86,8 +86,8 @@ bound checkers, in each of the four builds. `make elab` reads the four builds
 with Yosys at 16 sets, and the default build once more at full size, and
 fails on a latch, a combinational loop, or an undriven or multiply driven
 net. `make mutants UNITS="fe ctx arr spa ptw axi rsp fnc"` runs the one-line
-RTL faults of `dv/mutants.tsv`, each applied to a copy of the tree and run
-against its killing test. `make coverage` measures line, branch and
+RTL faults of `dv/mutants.tsv` (deliberate test bugs), each applied to a copy
+of the tree and run against its killing test. `make coverage` measures line, branch and
 cover-point coverage of the top-level tests, and `make formal` runs the
 SymbiYosys proofs of single units at reduced sizes (`dv/formal/README.rst`
 gives the sizes, depths and limits). CI runs these six targets through
@@ -281,6 +281,16 @@ gl-reset`, and only through reset and idle, not under traffic.
   bits, W without R, misaligned superpages, a G-stage leaf with U clear and
   a non-leaf PTE with A, D or U set) are checked only against the reference
   model.
+- `dv/mutants.tsv` has no row on vt_spa, vt_gtlb, vt_nlc or vt_ptw_cache.
+- The cover points taken from a measured figure count as seen when any run
+  has that figure above zero, so such a point can be met without the extreme
+  case in its name (`doc/test_plan.rst`).
+- The scoreboard does not model a walk that reads some levels before a
+  page-table change and some after it, which can give a translation that
+  matches no single image. The page-table builder avoids such walks for the
+  changes the tests make.
+- `make elab` reads the three reduced builds only at 16 sets; only the
+  default build is elaborated at full size.
 - One Murphi case (`case3_queue_keeps_desc`) took 283 seconds of `make
   model` on a loaded machine, close to the five-minute limit for a model run.
 - `rtl/vt_tlb.v` has about 840 non-comment lines, nearly all wire

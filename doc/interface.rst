@@ -575,7 +575,9 @@ are those in which requests meet on one resource, with their outcome.
        region may get RETRY (see `RETRY after a fence`_).
    * - more than 16 contexts in use
      - The least recently used context loses its slot. Its cached entries are
-       dropped and its waiting requests get RETRY.
+       dropped and its waiting requests get RETRY. A context is used when a
+       request of it is accepted, and when the slot it waits for becomes
+       ready.
 
 A fence, a walk's fill and the background sweep can touch one set, one page or
 one slot at the same time. The block orders them internally, and the only

@@ -155,7 +155,10 @@ no FREE slot, and ahead of time while FREE, RETIRED and SWEEPING slots number
 fewer than two. Those retirements raise ``ctx_kill`` like a fence. A new key
 first reserves an unreserved RETIRED or SWEEPING slot, and retires and reserves
 the least recently used LIVE slot only if there is none. If neither exists the
-answer is ``LST_NONE``.
+answer is ``LST_NONE``. A slot becomes the most recently used when a lookup
+finds its key, LIVE or reserved, when it takes a key, and when it goes LIVE at
+the end of a pass. Slots touched in the same cycle keep their order, so slots
+that wake together are ordered by their last requests.
 
 Misses and walks
 ~~~~~~~~~~~~~~~~

@@ -297,7 +297,12 @@ module vt_ctx (
   wire [SLOTS-1:0] ctx_rsv_set = ctx_reserve_slot | ctx_evict_slot;
   wire [SLOTS-1:0] ctx_sweep_exit = {SLOTS{fnc_sweep_end}} & ctx_sweeping;
   wire [SLOTS-1:0] ctx_wake = ctx_sweep_exit & (ctx_rsv_q | ctx_reserve_slot);
-  wire [SLOTS-1:0] ctx_touch = ({SLOTS{ctx_lookup}} & ctx_hit) | ctx_alloc_slot | ctx_wake;
+
+  // A request counts as a use of its slot even while the slot is reserved,
+  // so that slots waking together keep the order of their last requests. A
+  // waking slot is touched as well, because the wake can start a retirement
+  // ahead and the slot must not be taken before its waiters are walked.
+  wire [SLOTS-1:0] ctx_touch = ({SLOTS{ctx_lookup}} & ctx_found) | ctx_take_key | ctx_wake;
 
   reg [2*SLOTS-1:0] ctx_state_d;
 

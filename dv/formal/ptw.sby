@@ -2,20 +2,27 @@
 
 [tasks]
 walk
+time
 fill
 
 [options]
 walk: mode prove
 walk: depth 4
+time: mode prove
+time: depth 4
 fill: mode cover
 fill: depth 10
 timeout 120
 
 [engines]
-smtbmc yices
+walk: smtbmc yices
+time: smtbmc --stbv bitwuzla
+fill: smtbmc yices
 
 [script]
-read_slang -G WALKS=2 -G SLOTS=2 -G GTLB_ENTRIES=2 -G NLC_ENTRIES=2 --top vt_ptw_formal vt_ptw_formal.sv vt_ptw.v vt_ptw_step.v vt_ptw_cache.v vt_gtlb.v vt_nlc.v
+walk: read_slang -G WALKS=2 -G SLOTS=2 -G GTLB_ENTRIES=2 -G NLC_ENTRIES=2 --top vt_ptw_formal vt_ptw_formal.sv vt_ptw.v vt_ptw_step.v vt_ptw_cache.v vt_gtlb.v vt_nlc.v
+time: read_slang -G WALKS=2 -G SLOTS=2 -G GTLB_ENTRIES=2 -G NLC_ENTRIES=2 -G LIVENESS=1 --top vt_ptw_formal vt_ptw_formal.sv vt_ptw.v vt_ptw_step.v vt_ptw_cache.v vt_gtlb.v vt_nlc.v
+fill: read_slang -G WALKS=2 -G SLOTS=2 -G GTLB_ENTRIES=2 -G NLC_ENTRIES=2 --top vt_ptw_formal vt_ptw_formal.sv vt_ptw.v vt_ptw_step.v vt_ptw_cache.v vt_gtlb.v vt_nlc.v
 prep -top vt_ptw_formal
 
 [files]

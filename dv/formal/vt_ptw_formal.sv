@@ -34,6 +34,10 @@ module vt_ptw_formal (
 
   `include "vt_defs.vh"
 
+  // With LIVENESS set, the AXI master takes every read at once and returns
+  // its beat within R_MAX cycles, and every walk must end in time.
+  parameter LIVENESS = 0;
+  parameter R_MAX = 8;
 
   input clk;
   input rst_n;
@@ -308,6 +312,46 @@ module vt_ptw_formal (
     if (axi_rsp_vld) assume (axi_rsp_walk < WALKS && outstanding_q[axi_rsp_walk]);
   end
 
+  // walk and read ages, zero in the cycle after the start or the read
+  localparam AGE_W = 10;
+  localparam [AGE_W-1:0] STEP = R_MAX + 2;
+
+  reg [WALKS*AGE_W-1:0] walk_age_q;
+  reg [WALKS*AGE_W-1:0] read_age_q;
+  reg [WALKS*AGE_W-1:0] read_time_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_age_q  <= {(WALKS * AGE_W) {1'b0}};
+      read_age_q  <= {(WALKS * AGE_W) {1'b0}};
+      read_time_q <= {(WALKS * AGE_W) {1'b0}};
+    end else begin
+      for (w = 0; w < WALKS; w = w + 1) begin
+        if (fe_wst_vld && fe_wst_walk == w) walk_age_q[w*AGE_W+:AGE_W] <= {AGE_W{1'b0}};
+        else if (walk_age_q[w*AGE_W+:AGE_W] != {AGE_W{1'b1}})
+          walk_age_q[w*AGE_W+:AGE_W] <= walk_age_q[w*AGE_W+:AGE_W] + 1'b1;
+        if (rd_taken && ptw_rd_walk == w) read_age_q[w*AGE_W+:AGE_W] <= {AGE_W{1'b0}};
+        else if (read_age_q[w*AGE_W+:AGE_W] != {AGE_W{1'b1}})
+          read_age_q[w*AGE_W+:AGE_W] <= read_age_q[w*AGE_W+:AGE_W] + 1'b1;
+        if (fe_wst_vld && fe_wst_walk == w)
+          read_time_q[w*AGE_W+:AGE_W] <= (rd_taken && ptw_rd_walk == w) ? STEP : {AGE_W{1'b0}};
+        else if (rd_taken && ptw_rd_walk == w)
+          read_time_q[w*AGE_W+:AGE_W] <= read_time_q[w*AGE_W+:AGE_W] + STEP;
+      end
+    end
+  end
+
+  // The AR queue always has room with one read per walk, and the slave
+  // answers every read within R_MAX cycles of taking it.
+  always @* begin
+    if (LIVENESS != 0) begin
+      assume (axi_rd_rdy);
+      for (w = 0; w < WALKS; w = w + 1) begin
+        if (outstanding_q[w]) assume (read_age_q[w*AGE_W+:AGE_W] < R_MAX);
+      end
+    end
+  end
+
   // Arrays: a fill is done once, after it was taken, and the superpage array
   // reports it in the cycle it takes it.
   always @* begin
@@ -506,6 +550,53 @@ module vt_ptw_formal (
       a_level : assert (&level_ok);
       a_level_books : assert (&level_books);
       a_check_beat : assert (!u_ptw.chk_vld || u_ptw.chk_self || beat_q[u_ptw.chk_walk]);
+    end
+  end
+
+  // Walk time. Each read is taken at most STEP cycles after the one before,
+  // and the first in the start cycle, so a walk of n reads ends within
+  // n * STEP - 1 cycles of its start. A walk without a read waits at most
+  // one cycle for a check slot, which holds at two walks only.
+  reg [WALKS-1:0] time_ok;
+  reg [AGE_W-1:0] walk_age;
+  reg [AGE_W-1:0] read_base;
+
+  always @* begin
+    for (w = 0; w < WALKS; w = w + 1) begin
+      walk_age  = walk_age_q[w*AGE_W+:AGE_W];
+      read_base = read_time_q[w*AGE_W+:AGE_W] - STEP;
+      if (!running_q[w]) time_ok[w] = 1'b1;
+      else if (outstanding_q[w])
+        time_ok[w] = reads_q[w*CNT_W+:CNT_W] != 0 &&
+            walk_age <= read_base + read_age_q[w*AGE_W+:AGE_W];
+      else if (u_ptw.wk_rd_pend[w])
+        time_ok[w] = reads_q[w*CNT_W+:CNT_W] != 0 && walk_age <= read_base + R_MAX + 1;
+      else if (u_ptw.wk_self[w])
+        time_ok[w] = reads_q[w*CNT_W+:CNT_W] == 0 &&
+            (walk_age == 0 || (walk_age == 1 && u_ptw.chk_vld));
+      else if (u_ptw.chk_vld && u_ptw.chk_self && u_ptw.chk_walk == w)
+        time_ok[w] = reads_q[w*CNT_W+:CNT_W] == 0 && walk_age <= 2;
+      else time_ok[w] = reads_q[w*CNT_W+:CNT_W] != 0 && walk_age <= read_base + R_MAX;
+    end
+  end
+
+  reg [WALKS-1:0] time_reads;
+
+  always @* begin
+    for (w = 0; w < WALKS; w = w + 1) begin
+      time_reads[w] = read_time_q[w*AGE_W+:AGE_W] ==
+          {{(AGE_W - CNT_W) {1'b0}}, reads_q[w*CNT_W+:CNT_W]} * STEP;
+    end
+  end
+
+  wire [AGE_W-1:0] fin_age = walk_age_q[ptw_fin_walk*AGE_W+:AGE_W];
+  wire [AGE_W-1:0] fin_bound = {{(AGE_W - CNT_W) {1'b0}}, bound_q[ptw_fin_walk*CNT_W+:CNT_W]} * STEP;
+
+  always @(posedge clk) begin
+    if (rst_n && LIVENESS != 0) begin
+      a_walk_time : assert (!ptw_fin_vld || fin_age + 2'd2 <= fin_bound);
+      a_time_books : assert (&time_ok);
+      a_time_reads : assert (&time_reads);
     end
   end
 

@@ -35,9 +35,10 @@ module vt_ptw_formal (
   `include "vt_defs.vh"
 
   // With LIVENESS set, the AXI master takes every read at once and returns
-  // its beat within R_MAX cycles, and every walk must end in time.
+  // its beat within R_MAX cycles, and every walk must end in time. The
+  // default allows 120 cycles from AR to R, since AR follows a cycle later.
   parameter LIVENESS = 0;
-  parameter R_MAX = 8;
+  parameter R_MAX = 121;
 
   input clk;
   input rst_n;
@@ -313,7 +314,7 @@ module vt_ptw_formal (
   end
 
   // walk and read ages, zero in the cycle after the start or the read
-  localparam AGE_W = 10;
+  localparam AGE_W = $clog2((R_MAX + 2) * 64);
   localparam [AGE_W-1:0] STEP = R_MAX + 2;
 
   reg [WALKS*AGE_W-1:0] walk_age_q;
@@ -594,7 +595,7 @@ module vt_ptw_formal (
 
   always @(posedge clk) begin
     if (rst_n && LIVENESS != 0) begin
-      a_walk_time : assert (!ptw_fin_vld || fin_age + 2'd2 <= fin_bound);
+      a_walk_time : assert (!ptw_fin_vld || fin_age + 2 <= fin_bound);
       a_time_books : assert (&time_ok);
       a_time_reads : assert (&time_reads);
     end

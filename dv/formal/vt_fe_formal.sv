@@ -57,15 +57,19 @@ module vt_fe_formal (
   `include "vt_defs.vh"
 
   // With LIVENESS set, the environment is fair within these bounds and
-  // every request must be answered within ANSWER_MAX cycles.
+  // every request must be answered within ANSWER_MAX cycles. With FREE set
+  // as well, every walk must be freed within WALK_MAX cycles instead.
   parameter LIVENESS = 0;
+  parameter FREE = 0;
   parameter FIN_MAX = 3;
   parameter FILL_MAX = 2;
   parameter SLOT_MAX = 3;
   parameter ANSWER_MAX = 17;
+  parameter WALK_MAX = 12;
 
   localparam IDS = 1 << ID_W;
   localparam AGE_W = 6;
+  localparam WAIT_W = 3;
 
   input clk;
   input rst_n;
@@ -372,7 +376,7 @@ module vt_fe_formal (
   // Epochs step by one, a slot leaves LIVE only with an epoch advance, and
   // a slot that is not LIVE becomes LIVE or is retired again within
   // SLOT_MAX cycles.
-  reg [SLOTS*AGE_W-1:0] slot_wait_q;
+  reg [SLOTS*WAIT_W-1:0] slot_wait_q;
   reg [SLOTS-1:0] live_prev_q;
 
   always @(posedge clk) begin
@@ -381,13 +385,13 @@ module vt_fe_formal (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slot_wait_q <= {(SLOTS * AGE_W) {1'b0}};
+      slot_wait_q <= {(SLOTS * WAIT_W) {1'b0}};
     end else begin
       for (s = 0; s < SLOTS; s = s + 1) begin
         if (ctx_state_all[2*s+:2] == SLOT_LIVE || ctx_kill[s])
-          slot_wait_q[s*AGE_W+:AGE_W] <= {AGE_W{1'b0}};
-        else if (slot_wait_q[s*AGE_W+:AGE_W] != {AGE_W{1'b1}})
-          slot_wait_q[s*AGE_W+:AGE_W] <= slot_wait_q[s*AGE_W+:AGE_W] + 1'b1;
+          slot_wait_q[s*WAIT_W+:WAIT_W] <= {WAIT_W{1'b0}};
+        else if (slot_wait_q[s*WAIT_W+:WAIT_W] != {WAIT_W{1'b1}})
+          slot_wait_q[s*WAIT_W+:WAIT_W] <= slot_wait_q[s*WAIT_W+:WAIT_W] + 1'b1;
       end
     end
   end
@@ -399,7 +403,7 @@ module vt_fe_formal (
                 ctx_epoch_all[EPOCH_W*s+:EPOCH_W] == epoch_prev_q[EPOCH_W*s+:EPOCH_W] + 1'b1);
         if (live_prev_q[s] && ctx_state_all[2*s+:2] != SLOT_LIVE) assume (ctx_kill[s]);
       end
-      if (LIVENESS != 0) assume (slot_wait_q[s*AGE_W+:AGE_W] < SLOT_MAX);
+      if (LIVENESS != 0) assume (slot_wait_q[s*WAIT_W+:WAIT_W] < SLOT_MAX);
     end
   end
 
@@ -408,28 +412,28 @@ module vt_fe_formal (
   reg [WALKS-1:0] walk_busy_q;
   reg [WALKS-1:0] walk_done_q;
   reg [WALKS-1:0] walk_filled_q;
-  reg [WALKS*AGE_W-1:0] walk_age_q;
+  reg [WALKS*WAIT_W-1:0] walk_age_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       walk_busy_q <= {WALKS{1'b0}};
       walk_done_q <= {WALKS{1'b0}};
       walk_filled_q <= {WALKS{1'b0}};
-      walk_age_q <= {(WALKS * AGE_W) {1'b0}};
+      walk_age_q <= {(WALKS * WAIT_W) {1'b0}};
     end else begin
       for (w = 0; w < WALKS; w = w + 1) begin
         if (fe_wst_vld && fe_wst_walk == w) begin
           walk_busy_q[w] <= 1'b1;
           walk_done_q[w] <= 1'b0;
           walk_filled_q[w] <= 1'b0;
-          walk_age_q[w*AGE_W+:AGE_W] <= {AGE_W{1'b0}};
+          walk_age_q[w*WAIT_W+:WAIT_W] <= {WAIT_W{1'b0}};
         end else begin
           if (fe_wfree_vld && fe_wfree_walk == w) walk_busy_q[w] <= 1'b0;
           if (ptw_fin_vld && ptw_fin_walk == w) begin
             walk_done_q[w] <= 1'b1;
-            walk_age_q[w*AGE_W+:AGE_W] <= {AGE_W{1'b0}};
-          end else if (walk_age_q[w*AGE_W+:AGE_W] != {AGE_W{1'b1}}) begin
-            walk_age_q[w*AGE_W+:AGE_W] <= walk_age_q[w*AGE_W+:AGE_W] + 1'b1;
+            walk_age_q[w*WAIT_W+:WAIT_W] <= {WAIT_W{1'b0}};
+          end else if (walk_age_q[w*WAIT_W+:WAIT_W] != {WAIT_W{1'b1}}) begin
+            walk_age_q[w*WAIT_W+:WAIT_W] <= walk_age_q[w*WAIT_W+:WAIT_W] + 1'b1;
           end
           if (ptw_filled[w]) walk_filled_q[w] <= 1'b1;
         end
@@ -444,10 +448,10 @@ module vt_fe_formal (
     for (w = 0; w < WALKS; w = w + 1) begin
       if (ptw_filled[w]) assume (walk_busy_q[w] && walk_done_q[w] && !walk_filled_q[w]);
       if (LIVENESS != 0 && walk_busy_q[w] && !walk_done_q[w]) begin
-        assume (walk_age_q[w*AGE_W+:AGE_W] < FIN_MAX);
+        assume (walk_age_q[w*WAIT_W+:WAIT_W] < FIN_MAX);
       end
       if (LIVENESS != 0 && walk_busy_q[w] && walk_done_q[w] && !walk_filled_q[w]) begin
-        assume (walk_age_q[w*AGE_W+:AGE_W] < FILL_MAX);
+        assume (walk_age_q[w*WAIT_W+:WAIT_W] < FILL_MAX);
       end
     end
   end
@@ -523,7 +527,7 @@ module vt_fe_formal (
 
   // properties
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (rst_n && FREE == 0) begin
       a_cancel : assert (fe_walk_cancel == cancel_model);
       a_cancel_retry : assert (&answer_retry_ok);
       a_one_accept : assert (!(ireq_valid && ireq_ready && dreq_valid && dreq_ready));
@@ -532,11 +536,34 @@ module vt_fe_formal (
     end
   end
 
+  // walk age from its start, for the free bound
+  reg [WALKS*AGE_W-1:0] busy_age_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_age_q <= {(WALKS * AGE_W) {1'b0}};
+    end else begin
+      for (w = 0; w < WALKS; w = w + 1) begin
+        if (fe_wst_vld && fe_wst_walk == w) busy_age_q[w*AGE_W+:AGE_W] <= {AGE_W{1'b0}};
+        else if (busy_age_q[w*AGE_W+:AGE_W] != {AGE_W{1'b1}})
+          busy_age_q[w*AGE_W+:AGE_W] <= busy_age_q[w*AGE_W+:AGE_W] + 1'b1;
+      end
+    end
+  end
+
   generate
     genvar g;
+    for (g = 0; g < WALKS; g = g + 1) begin : g_walk
+      always @(posedge clk) begin
+        if (rst_n && LIVENESS != 0 && FREE != 0) begin
+          a_walk_free : assert (!walk_busy_q[g] || busy_age_q[g*AGE_W+:AGE_W] <= WALK_MAX);
+        end
+      end
+    end
+
     for (g = 0; g < PORTS * IDS; g = g + 1) begin : g_entry
       always @(posedge clk) begin
-        if (rst_n && LIVENESS != 0) begin
+        if (rst_n && LIVENESS != 0 && FREE == 0) begin
           a_answer_bound : assert (!outstanding_q[g] || age_q[g*AGE_W+:AGE_W] <= ANSWER_MAX);
         end
       end

@@ -245,14 +245,16 @@ gl-reset`, and only through reset and idle, not under traffic.
   have not been run on the final netlist. Only the reset testbench was run on
   the final RTL (in Icarus, RTL not netlist), with the same result. The
   `make synth` figures in the results table are of that earlier RTL too.
-- The formal proofs are bounded or small. The front end's answer bound is
-  checked to depth 24 from reset, the main array at 4 ways and the superpage
-  array at 4 entries. The walker proof shows that a running walk always has
-  its next step in hand and stays within its read bound, but gives no bound
-  in cycles, and a walk whose next check needs no read waits for a cycle
-  without an R beat. The front-end proof takes the walker's levels as free
-  inputs, and no proof covers end to end that an old leaf is never filled
-  after an address fence; the top-level tests check that.
+- The formal proofs are bounded or small. The front end's 17-cycle answer
+  bound is checked to depth 24 from reset and fails in a 40-cycle check, at
+  cycle 26, with a request answered 19 cycles after acceptance. No answer
+  bound is proved without a depth; only the bound on how long a walk stays
+  busy in the front end is. The main array is proved at 4 ways and the
+  superpage array at 4 entries. The walker's cycle bound per read holds at
+  two walks only, with the AR queue never full. The front-end proof takes the
+  walker's levels as free inputs, and no proof covers end to end that an old
+  leaf is never filled after an address fence. The top-level tests check
+  that.
 - The review case in which a new context's first request is accepted in the
   cycle an address fence is accepted cannot be reached at the ports, because
   the fence's set operation takes that SRAM cycle. `afence_global_new_slot`

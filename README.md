@@ -100,28 +100,46 @@ The bare-metal programs are built with Debian's `gcc-riscv64-unknown-elf`.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| hit latency, isolated | 3 cycles | 3 cycles | `make test` (`hit_latency`) |
-| hit latency, any traffic | at most 5 cycles | at most 5 cycles | `make test` (every top-level test) |
-| fence acknowledge | at most 16 cycles | at most 12 cycles (design bound 14) | `make test` (every top-level test) |
-| walker overhead beyond AXI round trips | at most 3 cycles a read | 3, 7, 9, 31 and 49 cycles for walks of 1, 3, 4, 15 and 24 reads | `make test` (`walk_overhead`) |
-| hit throughput with six walks in flight | one a cycle | 200 accepted in 200 cycles | `make test` (`hit_latency`) |
-| walks saved by deduplication, 8-context workload | at least 40% fewer | 52% fewer | `make test` (`dedup-compare`) |
-| RTL line and branch coverage (Verilator's points) | 90% | 99.6% of lines, 98.7% of branches | `make coverage` |
-| slow-corner slack at 320 MHz, before placement | 0 ps or more | +836 ps | `make synth` |
-| cells, full size | layout limit 40,000 | 179,349 (35,343 um2) | `make synth` |
+| hit answer, no other request or array work | 3 cycles after presentation | 3 cycles in all 3,138 such hits | `make test-top` (every test) |
+| hit-lane answer after acceptance | 3 cycles | 3 cycles, checked on every hit-lane answer | `make test-top` (every test) |
+| hit answer, any traffic, sweeps included | at most 5 cycles | at most 5, checked on every hit presented after the init pass (36,152 at 3, 11,316 at 4 and 7,702 at 5 cycles). `hit_latency_busy` had 4,565 hits at 4 or 5 cycles during 7 sweep passes | `make test-top` (every test) |
+| hit throughput with six walks in flight | one accepted request a cycle | 200 accepted in 200 cycles | `make test-top` (`hit_latency`) |
+| walker overhead beyond the AXI round trips, one walk | at most 3 cycles a read | 2n+1 cycles for n reads (3, 7, 9, 11, 31 and 49 cycles for 1, 3, 4, 5, 15 and 24 reads) | `make test-top` (`walk_overhead`) |
+| walker overhead, six walks | at most 3 cycles a read | 2.01 cycles a read on average over 12,502 reads at the walker, and one more for the lane register. The check leaves out the cycles a read waits for the AR channel behind another walk, and one walk of 2 reads that waited took 6 cycles at the walker (`HYP=0`) | `make test-ptw` |
+| reads of one walk from the root | 24 for Sv48 over Sv48x4 | 24 in every cold walk of that kind, and no walk reads past its bound (proof at 2 walks) | `make test-top` (`walk_overhead`, `fence_storm_sv48`), `make formal` |
+| reads outstanding on AXI | at most 6, one per ID | 6 reached, at most 6 and one per ID checked by the AXI checker, one per ID proven at 3 walks | `make test-top` (every test), `make formal` |
+| walks saved by deduplication, 8 contexts of 400 pages, 300 of them identical | at least 40% fewer | 52% fewer (3,371 walks against 7,041 with `DEDUP=0`) | `make dedup-compare` |
+| nested walks under address fences of their own context, outside their regions | every walk ends and fills, with no RETRY | every walk ended and filled with no RETRY, in 16 waves (Sv39 over Sv39x4) and 10 waves (Sv48 over Sv48x4) of six walks under fences 20 to 200 cycles apart for over 20,000 cycles, longest 1,488 cycles from acceptance to answer for 15 reads and 2,304 for 24 | `make test-top` (`fence_storm_sv39`, `fence_storm_sv48`) |
+| fence acknowledge | at most 16 cycles after presentation, whatever walks are in flight | at most 16, checked on all 16,348 fences, largest 12, and 5 to 7 cycles for the 60 fences of `fence_walks_random`, 57 of them with five or six reads outstanding | `make test-top` (every test, `fence_walks_random`) |
+| fence acknowledge, proof | at most 16 cycles after presentation | proven at 4 sets, 4 ways and 4 slots | `make formal` |
+| fence acknowledge, design worst case | 14 cycles (an address fence behind two array operations) | not checked by any test, largest seen 12 | none |
+| RETRY after a fence | only to requests accepted by P+2 and not answered before P | none outside the rules (see Known issues for 15 or more contexts) | `make test-top` (every test) |
+| first request after reset | accepted when the 256-cycle init pass ends | accepted 258 cycles after `rst_n` rose (2 cycles of release and the 256-cycle init pass), and within 256 to 272 cycles of the rise, checked after resets in mid-traffic | `make test-top` (`reset_traffic`, `reset_zero_traffic`) |
+| context slots | 16 | 16 contexts hold slots and 16 more wait on reservations, and a 33rd context is answered RETRY on the hit lane | `make test-top` (`mc_no_slot`) |
+| main array | 2,048 entries, 256 sets of 8 ways | every row and victim checked against a 256-set, 8-way tree-PLRU model (11,493 evictions with seed 1), init pass of 256 cycles | `make test-arr` |
+| superpage array | 32 entries | every entry and victim checked against a 32-entry model (8,748 allocations with seed 1) | `make test-arr` |
+| G-stage TLB and VS-stage non-leaf cache | 64 and 32 entries | not measured, no test checks their capacity | none |
+| RTL line and branch coverage, test-plan cover points | 90% each, every cover point | not measured, `make coverage` was not run on the RTL of this release | `make coverage` |
+| planted RTL faults | 30, at most two waived | not measured, `make mutants` was not run on the RTL of this release | `make mutants` |
+| CI run time | about 10 minutes for lint, test and elab, 30 for all six targets | not measured, the runs here were held to two jobs on a shared machine | none |
+| Murphi model run | at most 5 minutes each | 283 s for the longest (`case3_queue_keeps_desc`) on a loaded machine, not repeated for this table | `make model` |
+| slow-corner slack at 320 MHz, before placement | 0 ps or more | pending (`make synth` on the final RTL) | `make synth` |
+| cells, full size | layout limit 40,000 | pending (`make synth` on the final RTL) | `make synth` |
+| layout, every unit | every net routed, no router DRC violation | see Layout | `make pnr` |
+| layout slack at 3,125 ps, slow and fast corners | 0 ps or more, setup and hold | see Layout | `make pnr` |
+| cells of a layout run | at most 40,000 | see Layout | `make pnr` |
+| synthesized netlist, one top-level test | passes | see Gate-level runs | `make gl-test` |
+| synthesized netlist from unknown state in Icarus | every control output known after reset | see Gate-level runs | `make gl-reset` |
 
-The synthesis figures are for the full-size default build at the ASAP7 slow
-corner (SS, 0.63 V, 100 C) before placement, with wire loads ignored. The walk
-caches, kept in flops with two compare ports on the G-stage TLB, added about
-72,000 cells to the full-size design (107,171 before them).
-
-Nested walks are not starved by address fences of their own context. In
-`fence_storm_sv39` and `fence_storm_sv48` (`make test`), one context runs
-waves of six nested walks while address fences of that context, outside the
-walks' regions, arrive every 20 to 200 cycles for over 20,000 cycles. Every
-walk completed and filled with no RETRY. With 40 to 120 cycles of memory
-latency the longest took 1,488 cycles from acceptance to answer for 15 reads
-and 2,304 cycles for 24 reads.
+Every figure is of the RTL of this release in the default build (`DEDUP=1`,
+`HYP=1`) unless its row names another, with the AXI memory model answering
+after 40 to 120 cycles in most tests. The counts of the `make test-top` rows
+are sums over its 85 runs. Latencies count from the cycle in which a request
+or fence is first presented, and walker overhead from 3 cycles after the
+acceptance. The proofs of `make formal` are at the small sizes that
+`dv/formal/README.rst` gives. The synthesis figures are for the full-size
+default build at the ASAP7 slow corner (SS, 0.63 V, 100 C) before placement,
+with wire loads ignored.
 
 ## Layout
 

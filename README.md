@@ -115,11 +115,11 @@ The bare-metal programs are built with Debian's `gcc-riscv64-unknown-elf`.
 | fence acknowledge, design worst case | 14 cycles (an address fence behind two array operations) | not checked by any test, largest seen 12 | none |
 | RETRY after a fence | only to requests accepted by P+2 and not answered before P | none outside the rules (see Known issues for 15 or more contexts) | `make test-top` (every test) |
 | first request after reset | accepted when the 256-cycle init pass ends | accepted 258 cycles after `rst_n` rose (2 cycles of release and the 256-cycle init pass), and within 256 to 272 cycles of the rise, checked after resets in mid-traffic | `make test-top` (`reset_traffic`, `reset_zero_traffic`) |
-| context slots | 16 | 16 contexts hold slots and 16 more wait on reservations, and a 33rd context is answered RETRY on the hit lane | `make test-top` (`mc_no_slot`) |
+| context slots | 16 | after 16 contexts took slots, 16 more reserved all of them, and a 33rd context was answered RETRY on the hit lane | `make test-top` (`mc_no_slot`) |
 | main array | 2,048 entries, 256 sets of 8 ways | every row and victim checked against a 256-set, 8-way tree-PLRU model (11,493 evictions with seed 1), init pass of 256 cycles | `make test-arr` |
 | superpage array | 32 entries | every entry and victim checked against a 32-entry model (8,748 allocations with seed 1) | `make test-arr` |
 | G-stage TLB and VS-stage non-leaf cache | 64 and 32 entries | not measured, no test checks their capacity | none |
-| RTL line and branch coverage, test-plan cover points | 90% each, every cover point | not measured, `make coverage` was not run on the RTL of this release | `make coverage` |
+| RTL line and branch coverage, test-plan cover points | 90% each, every cover point | 99.6% of lines (254 of 255) and 98.7% of branches (445 of 451) over the four builds, every cover point seen | `make coverage` |
 | planted RTL faults | 30, at most two waived | not measured, `make mutants` was not run on the RTL of this release | `make mutants` |
 | CI run time | about 10 minutes for lint, test and elab, 30 for all six targets | not measured, the runs here were held to two jobs on a shared machine | none |
 | Murphi model run | at most 5 minutes each | 283 s for the longest (`case3_queue_keeps_desc`) on a loaded machine, not repeated for this table | `make model` |
@@ -134,12 +134,14 @@ The bare-metal programs are built with Debian's `gcc-riscv64-unknown-elf`.
 Every figure is of the RTL of this release in the default build (`DEDUP=1`,
 `HYP=1`) unless its row names another, with the AXI memory model answering
 after 40 to 120 cycles in most tests. The counts of the `make test-top` rows
-are sums over its 85 runs. Latencies count from the cycle in which a request
-or fence is first presented, and walker overhead from 3 cycles after the
-acceptance. The proofs of `make formal` are at the small sizes that
-`dv/formal/README.rst` gives. The synthesis figures are for the full-size
-default build at the ASAP7 slow corner (SS, 0.63 V, 100 C) before placement,
-with wire loads ignored.
+are sums over its 85 runs. `make coverage` ran the same tests with the same
+checks on all four builds (213 runs), and the largest hit latency (5 cycles)
+and fence acknowledge (12 cycles) were the same there. Latencies count from
+the cycle in which a request or fence is first presented, and walker overhead
+from 3 cycles after the acceptance. The proofs of `make formal` are at the
+small sizes that `dv/formal/README.rst` gives. The synthesis figures are for
+the full-size default build at the ASAP7 slow corner (SS, 0.63 V, 100 C)
+before placement, with wire loads ignored.
 
 ## Layout
 

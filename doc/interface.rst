@@ -690,6 +690,8 @@ Timing
      - at most 16 cycles after presentation
    * - walk answer
      - at most 3 cycles per page-table read beyond the AXI round trips,
-       counted from 3 cycles after acceptance, with ARREADY high
+       counted from 3 cycles after acceptance, with ARREADY high. The AR
+       channel carries one read a cycle, so a read that waits behind reads
+       of other walks counts that wait as part of its round trip.
    * - hit throughput with six walks in flight
      - one accepted request a cycle

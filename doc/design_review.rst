@@ -303,3 +303,34 @@ of 14 cycles, the cancel acts from P+2, before the earliest acknowledge in
 P+6, and the hit bound of 5 cycles is unchanged. The terapage, a fence between
 a walk's last PTE read and its fill, a merge onto a walk in P+2, back-to-back
 fences and the ``HYP=0`` and ``DEDUP=0`` builds showed no further fault.
+
+Found by tests
+--------------
+
+Faults that the reviews missed and a top-level test found, with their fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 28 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - 29
+     - With 28 contexts on 16 slots, a fence without an address retired
+       every V=0 slot and six V=0 contexts came back and reserved slots in
+       the sweep. A request to a reserved slot did not count as a use, so
+       when ten slots woke at the same pass end they kept the order of their
+       previous owners. A context whose last request was newer than those of
+       three LIVE contexts was then retired ahead as the least recently used
+       one, and its waiting request got RETRY 674 cycles after acceptance.
+     - medium
+     - Every lookup that finds its key, LIVE or reserved, and every slot that
+       takes a key becomes the most recently used. Waking slots are still
+       touched, so that the retirement ahead that a wake can start does not
+       take a slot before its waiters are walked. The interface
+       specification now says what counts as a use.
+     - ``super_slot_mix`` seed 32 (two such RETRY answers before the fix)
+

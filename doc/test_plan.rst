@@ -420,6 +420,12 @@ the block still shows.
        200 GiB away in the same 512 GiB after the leaf changed. The walk
        must not fill, its waiter gets RETRY, and the page then gives the
        new frame.
+   * - ``afence_gigapage``
+     - A walk under an Sv39 1 GiB first-stage leaf, and an address fence in
+       another 2 MiB block of the same 1 GiB after the leaf changed, while
+       the walk is still at its level-2 PTE (after its first AR when single
+       stage, after 0 to 5 R beats when nested). The walk must not fill,
+       its waiter gets RETRY, and the page then gives the new frame.
    * - ``afence_spare_walk``
      - Address fences that must spare a walk: in another 1 GiB region at any
        point, in another 2 MiB region once the walk has read its level-2

@@ -248,6 +248,7 @@
         "fence_storm_sv48": test_fence_storm_sv48();
         "afence_hit_walk": test_afence_hit_walk();
         "afence_terapage": test_afence_terapage();
+        "afence_gigapage": test_afence_gigapage();
         "afence_spare_walk": test_afence_spare_walk();
         "afence_gonly": test_afence_gonly();
         "afence_free_race": test_afence_free_race();

@@ -567,6 +567,65 @@
       end
     endtask
 
+    // A walk under an Sv39 1 GiB leaf, still at its level-2 PTE, and an
+    // address fence in another 2 MiB block of the same 1 GiB: the walk must
+    // not fill
+    task test_afence_gigapage();
+      test_space_t sp;
+      bit [VPN_W-1:0] base;
+      bit [VPN_W-1:0] vpn;
+      bit [VPN_W-1:0] away;
+      bit [VPN_W-1:0] old_guest;
+      bit [VPN_W-1:0] new_guest;
+      bit [PPN_W-1:0] frame;
+      vt_l1_answer_t a;
+      longint unsigned accepted;
+      int after;
+      sp = new_space(1, AMODE_SV39, 14'd9, 16'd6);
+      // Nested, the leaf moves between two guest 1 GiB blocks, and the G
+      // stage maps the page the test touches in each with a 4 KiB leaf.
+      for (int k = 0; k < 6; k++) begin
+        base = VPN_W'(k + 1) << 18;
+        vpn = base + (VPN_W'(3 + k) << 9) + VPN_W'(5 + k);
+        if (sp.nested) begin
+          old_guest = VPN_W'(2 * k + 16) << 18;
+          new_guest = VPN_W'(2 * k + 17) << 18;
+          builder.map(sp.s1, base, PPN_W'(old_guest), F_URWX, PG_1G);
+          builder.map(sp.g, old_guest + vpn - base, builder.alloc_host(), F_G_ALL);
+          builder.map(sp.g, new_guest + vpn - base, builder.alloc_host(), F_G_ALL);
+        end else begin
+          builder.map(sp.s1, base, builder.alloc_host(PAGES_1G, PAGES_1G), F_URWX, PG_1G);
+        end
+      end
+      image.seal();
+      mem_configure(60, 60, 0, 0);
+      st.busy_hint = 1;
+      start_block();
+      case_table = sp.s1;
+
+      for (int k = 0; k < 6; k++) begin
+        base = VPN_W'(k + 1) << 18;
+        vpn = base + (VPN_W'(3 + k) << 9) + VPN_W'(5 + k);
+        away = base + (VPN_W'(200 + 40 * k) << 9) + VPN_W'(77 * k);
+        case_leaf_vpn = base;
+        case_leaf_size = PG_1G;
+        if (sp.nested) begin
+          new_guest = VPN_W'(2 * k + 17) << 18;
+          case_leaf_ppn = PPN_W'(new_guest);
+          frame = PPN_W'(builder.read_pte(sp.g, new_guest + vpn - base, PG_4K) >> 10);
+          // from the G-stage reads of the root table to the final G-stage walk
+          after = k;
+        end else begin
+          case_leaf_ppn = builder.alloc_host(PAGES_1G, PAGES_1G);
+          frame = case_leaf_ppn + PPN_W'(vpn - base);
+          // the only read is in flight
+          after = 0;
+        end
+        fence_hit_case($sformatf("1 GiB leaf walk, fence in another 2 MiB block after %0d R beats", after), sp,
+                       vpn, after, 0, away, frame, sp.nested ? SIZE_4K : SIZE_1G, 1, a, accepted);
+      end
+    endtask
+
     // Position in the cold path of one first-stage PTE read, plus one: the
     // R beats a walk has had once it has that PTE
     function int beats_to(test_space_t sp, bit [VPN_W-1:0] vpn, int level);

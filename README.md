@@ -261,8 +261,23 @@ gl-reset`, and only through reset and idle, not under traffic.
   accepts RETRY for any of them, because it cannot see slot evictions, so
   the large-context tests have no strict RETRY check.
 - Two mutants (m11, m15) are waived as equivalent by a written argument; no
-  equivalence checker was run on them. No mutant has been drawn on the lines
-  added for address fences.
+  equivalence checker was run on them.
+- The address-fence lines carry seven hand-written mutants (m31 to m37).
+  All but m36 are caught first by a bound checker (vt_fe_chk, vt_fnc_chk or
+  vt_ptw_chk), and m36 by the scoreboard as a RETRY that no fence allows.
+  The checkers restate the RTL's region compare, fence timing and level
+  rules, so a mistake made in both would go unseen. m31 (a level-2 walk
+  compared as level 1) was caught only by the compare assertion of
+  vt_fe_chk in `fence_walks_random`. With that assertion removed it passed
+  the 13 earlier `afence_` tests, `fence_walks_random`, `fence_around_miss`,
+  `splinter_fence`, `mc_fence_storm` and both `fence_storm_` tests (default
+  build), so `afence_gigapage` was added, which fails on it in its own
+  checks and in the scoreboard.
+- The scoreboard allows RETRY anywhere in the largest first-stage leaf of
+  the fenced address (1 GiB or 512 GiB), so a walk cancelled needlessly
+  inside that block is caught only where a directed test expects no RETRY
+  (`afence_spare_walk`, `afence_nlc_start`, `afence_gonly`,
+  `fence_storm_sv39`, `fence_storm_sv48`) or by the compare assertion.
 - The Spike cross-check covers loads only, in S-mode, VS-mode and through
   HLV.D; stores, fetches, HLVX, SUM and MXR are checked only against the
   reference model.

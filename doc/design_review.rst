@@ -333,4 +333,14 @@ Faults that the reviews missed and a top-level test found, with their fix.
        take a slot before its waiters are walked. The interface
        specification now says what counts as a use.
      - ``super_slot_mix`` seed 32 (two such RETRY answers before the fix)
-
+   * - 30
+     - With memory answering in 0 to 3 cycles in the ``HYP=0`` build, an
+       address fence cancelled the walk of a fill that was waiting for the
+       main array, and the walker presented another walk's fill in the next
+       cycle, as the specification allows. The fill-stability assertion of
+       the main array's checker allowed a change only after a slot kill and
+       fired.
+     - low
+     - The assertion also allows a change in the cycle after the fill's walk
+       was cancelled. No RTL change.
+     - ``random_fastmem`` seed 31, ``HYP=0`` build

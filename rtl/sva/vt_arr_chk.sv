@@ -271,15 +271,18 @@ module vt_arr_chk (
   assert property (@(posedge clk) disable iff (!check_on)
       arr_fill_rdy |-> ptw_fill_vld && ptw_fill_size == SIZE_4K);
   // A waiting fill may only change after its slot was killed, which the
-  // array sees as a new epoch or a slot that is no longer LIVE.
+  // array sees as a new epoch or a slot that is no longer LIVE, or after an
+  // address fence cancelled its walk.
   logic [ SLOT_W-1:0] fill_slot_d1;
   logic [EPOCH_W-1:0] fill_epoch_d1;
+  logic               fill_cancel_d1;
   always_ff @(posedge clk) begin
-    fill_slot_d1  <= ptw_fill_slot;
-    fill_epoch_d1 <= ptw_fill_epoch;
+    fill_slot_d1   <= ptw_fill_slot;
+    fill_epoch_d1  <= ptw_fill_epoch;
+    fill_cancel_d1 <= fe_walk_cancel[ptw_fill_walk];
   end
   wire fill_dead_d1 = ctx_epoch_all[fill_slot_d1*EPOCH_W+:EPOCH_W] != fill_epoch_d1 ||
-      ctx_state_all[2*fill_slot_d1+:2] != SLOT_LIVE;
+      ctx_state_all[2*fill_slot_d1+:2] != SLOT_LIVE || fill_cancel_d1;
 
   a_fill_stable :
   assert property (@(posedge clk) disable iff (!check_on)

@@ -303,6 +303,16 @@ gl-reset`, and only through reset and idle, not under traffic.
   a non-leaf PTE with A, D or U set) are checked only against the reference
   model.
 - `dv/mutants.tsv` has no row on vt_spa, vt_gtlb, vt_nlc or vt_ptw_cache.
+- The walker's overhead of at most 3 cycles a read counts a read's wait for
+  the AR channel behind reads of other walks as part of its round trip
+  (`doc/interface.rst`, performance). With six walks, one 2-read walk of
+  `make test-ptw` in the `HYP=0` build took 6 cycles at the walker with such
+  a wait. The top-level `walk_overhead` test measures one walk at a time.
+- The throughput phase of `hit_latency` checks that six reads are
+  outstanding when its 200-cycle window opens, but not that the walks stay
+  in flight through the window or that the accepted requests hit.
+- The top-level tests never fill the superpage array, so its full-array
+  victim choice is exercised only by `make test-arr`.
 - The cover points taken from a measured figure count as seen when any run
   has that figure above zero, so such a point can be met without the extreme
   case in its name (`doc/test_plan.rst`).

@@ -134,8 +134,8 @@ The bare-metal programs are built with Debian's `gcc-riscv64-unknown-elf`.
 | planted RTL faults | 30, at most two waived | not measured, `make mutants` was not run on the RTL of this release | `make mutants` |
 | CI run time | about 10 minutes for lint, test and elab, 30 for all six targets | not measured, the runs here were held to two jobs on a shared machine | none |
 | Murphi model run | at most 5 minutes each | 283 s for the longest (`case3_queue_keeps_desc`) on a loaded machine, not repeated for this table | `make model` |
-| slow-corner slack at 320 MHz, before placement | 0 ps or more | pending (`make synth` on the final RTL) | `make synth` |
-| cells, full size | layout limit 40,000 | pending (`make synth` on the final RTL) | `make synth` |
+| slow-corner slack at 320 MHz, before placement | 0 ps or more | +867 ps (the worst path ends at an output port; the worst inside a unit is +1,004 ps in vt_ctx) | `make synth` |
+| cells, full size | layout limit 40,000 | 178,008 (35,260 um2), over the limit, so the layout is unit by unit | `make synth` |
 | layout, every unit | every net routed, no router DRC violation | see Layout | `make pnr` |
 | layout slack at 3,125 ps, slow and fast corners | 0 ps or more, setup and hold | see Layout | `make pnr` |
 | cells of a layout run | at most 40,000 | see Layout | `make pnr` |

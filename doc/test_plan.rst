@@ -75,8 +75,9 @@ These checks run all the time, whatever the test does. Each failure prints an
        an allowed lane. Between a page-table change and the acknowledge of a
        fence that orders it, the old and the new translation are both
        accepted. RETRY is accepted only where the interface specification
-       allows it for the fence form (see the model README), or once 15 or
-       more contexts have taken slots since the last reset.
+       allows it for the fence form, or where the slot table may have
+       retired the context's slot or had no slot to give (see the model
+       README for the rule).
    * - IDs
      - Every answer matches an outstanding ID of its port, and no ID is
        answered on both lanes.
@@ -469,6 +470,33 @@ the block still shows.
        RETRY. The slot index is not visible at the ports, so the test prints
        the pass end and K's walk start relative to P and fails if no case had
        the pass end in P+1 with K's walk starting after it.
+
+   * - ``random_fastmem``
+     - As ``random`` with 0 to 3 cycles of memory latency, R beats back to
+       back and both ports presenting every cycle, so that every request ID
+       is in use and both lanes of a port answer in one cycle. At least four
+       reads must have been outstanding at once.
+   * - ``super_slot_mix``
+     - 20 V=0 ASIDs of one Sv39 table and, with ``HYP``, 8 ASIDs of one VM
+       touch a 2 MiB leaf, a 1 GiB leaf and 4 KiB pages with random
+       attributes. The leaves change under address fences in and out of the
+       superpages, fences without an address and hfence.gvma free slots,
+       and the 28 contexts take turns in 16 slots. RETRY is checked by the
+       slot-table rule of the model README.
+   * - ``reset_in_fence``
+     - Sixteen resets in random traffic, each asserted 1 to 4 cycles after a
+       fence was accepted, after a leaf changed without a fence. The lost fence
+       must never be acknowledged. A new fence and a request are presented in
+       the first cycle after each release. The fence must be accepted at
+       most 16 cycles after the init pass and acknowledged in time, and
+       every answer must come from the tables as they are after the reset.
+   * - ``slot_reserve_lru``
+     - Seven contexts X take slots, then seven contexts W. sfence.vma of each
+       X retires its slot, and every X presents again at once, most of them
+       while the pass still sweeps. After the passes a new context takes the
+       15th LIVE slot, so the slot table retires one ahead of time. The least
+       recently used context at the ports is W1, so every X and W2 to W7 must
+       then hit and W1 must walk.
 
 Cover points
 ------------

@@ -135,6 +135,12 @@ package vt_model_pkg;
     longint unsigned cycle;
   } vt_fence_seen_t;
 
+  // cycles from and to, both included
+  typedef struct packed {
+    longint unsigned from;
+    longint unsigned to;
+  } vt_span_t;
+
   // RETRY answer waiting for its check
   typedef struct packed {
     vt_req_rec_t req;
@@ -841,6 +847,18 @@ package vt_model_pkg;
     longint unsigned split_marks[vt_context_t][$];
     longint unsigned global_split_marks[bit [VMID_W:0]][$];
 
+    // Slot-table retirements. holder_use keeps every context that may hold a
+    // slot with the cycle of its last accepted request. A fence that retires
+    // the context removes it, a slot-table retirement does not, so the map
+    // is an upper bound of the slots held. retire_open and retire_spans give
+    // the cycles in which the slot table may have retired a context, and
+    // no_slot_at the accept cycles in which every slot may have been taken.
+    longint unsigned holder_use[vt_context_t];
+    longint unsigned retire_open[vt_context_t];
+    vt_span_t retire_spans[vt_context_t][$];
+    bit no_slot_at[longint unsigned];
+    int unsigned retires_no_slot;
+
     function new(vt_ref_model reference_model);
       model   = reference_model;
       verbose = 0;
@@ -862,7 +880,10 @@ package vt_model_pkg;
       if (pending.exists(key))
         fail($sformatf("port %0d id %0d accepted again while outstanding", port, id));
       pending[key] = '{vpn: vpn, ctx: ctx, attr: attr, cycle: cycle};
-      if (takes_slot(ctx)) slot_keys[slot_key(ctx)] = 1;
+      if (takes_slot(ctx)) begin
+        slot_keys[slot_key(ctx)] = 1;
+        slot_use(slot_key(ctx), cycle);
+      end
       settle(cycle);
       if (!context_seen.exists(ctx)) begin
         context_seen[ctx] = 1;
@@ -925,10 +946,92 @@ package vt_model_pkg;
       return c.s1_mode != AMODE_BARE || (model.hyp && c.v && c.s2_mode != AMODE_BARE);
     endfunction
 
-    // Slot-table retirements need 15 or more contexts that hold a slot at
-    // once. We count every context that took a slot since the last reset.
-    function bit slot_pressure();
-      return slot_keys.num() >= SLOTS - 1;
+    // The slot table retires a LIVE slot when a new context finds every slot
+    // LIVE or reserved, or ahead of time while 15 slots are LIVE, and then it
+    // takes the least recently used one. Nothing else at the ports says when,
+    // so we allow it for any holder in the first case, and in the second for
+    // a holder that 14 other holders have used since its own last request.
+    function void slot_use(vt_context_t key, longint unsigned cycle);
+      int others;
+      others = holder_use.num() - (holder_use.exists(key) ? 1 : 0);
+      if (others >= SLOTS) begin
+        no_slot_at[cycle] = 1;
+        foreach (holder_use[k]) if (k != key) retire_spans[k].push_back('{from: cycle, to: cycle});
+      end
+      holder_use[key] = cycle;
+      if (verbose > 0) $display("vt_scoreboard: cycle %0d slot use %s, %0d may hold a slot", cycle,
+                                context_text(key), holder_use.num());
+      slot_review(cycle);
+    endfunction
+
+    function void slot_review(longint unsigned cycle);
+      int newer;
+      bit may_retire;
+      foreach (holder_use[k]) begin
+        may_retire = 0;
+        if (holder_use.num() >= SLOTS - 1) begin
+          newer = 0;
+          foreach (holder_use[j]) if (holder_use[j] > holder_use[k]) newer++;
+          may_retire = newer >= SLOTS - 2;
+        end
+        if (may_retire && !retire_open.exists(k)) retire_open[k] = cycle;
+        if (!may_retire && retire_open.exists(k)) begin
+          retire_spans[k].push_back('{from: retire_open[k], to: cycle});
+          retire_open.delete(k);
+        end
+      end
+      foreach (retire_open[k]) begin
+        if (!holder_use.exists(k)) begin
+          retire_spans[k].push_back('{from: retire_open[k], to: cycle});
+          retire_open.delete(k);
+        end
+      end
+    endfunction
+
+    // A fence without an address, or hfence.gvma, retires the slots of the
+    // contexts it covers. A context with a request outstanding may wait on a
+    // reserved slot, which keeps its reservation, so it stays in the map. So
+    // does a context with a request accepted in the fence's own cycle, since
+    // the order of the two calls is free.
+    function void slot_fence(vt_fence_t f, longint unsigned cycle);
+      vt_context_t gone[$];
+      bit waiting[vt_context_t];
+      if (f.addr_valid && f.kind != FT_HGVMA) return;
+      foreach (pending[k]) waiting[slot_key(pending[k].ctx)] = 1;
+      foreach (holder_use[k])
+        if (holder_use[k] < cycle && context_covered(f, k) && !waiting.exists(k)) gone.push_back(k);
+      foreach (gone[k]) holder_use.delete(gone[k]);
+      slot_review(cycle);
+    endfunction
+
+    // The slot-table view behind a RETRY that the rules refuse
+    function void slot_dump(vt_retry_rec_t r);
+      vt_context_t key;
+      key = slot_key(r.req.ctx);
+      $display("vt_scoreboard: slot view now: %0d may hold a slot", holder_use.num());
+      foreach (holder_use[k])
+        $display("vt_scoreboard:   %s last request %0d%s", context_text(k), holder_use[k],
+                 k == key ? " (this context)" : "");
+      if (retire_spans.exists(key))
+        foreach (retire_spans[key][j])
+          $display("vt_scoreboard:   this context retirable %0d to %0d", retire_spans[key][j].from,
+                   retire_spans[key][j].to);
+      foreach (fence_log[j])
+        if (fence_log[j].cycle + 3000 > r.req.cycle)
+          $display("vt_scoreboard:   fence at %0d: %s addr %0d asid %0d/%0d", fence_log[j].cycle,
+                   fence_log[j].f.kind == FT_SFENCE ? "sfence" : fence_log[j].f.kind == FT_HVVMA ?
+                   "hvvma" : "hgvma", fence_log[j].f.addr_valid, fence_log[j].f.asid_valid,
+                   fence_log[j].f.asid);
+    endfunction
+
+    function bit slot_retired_between(vt_context_t ctx, longint unsigned from, longint unsigned to);
+      vt_context_t key;
+      key = slot_key(ctx);
+      if (retire_open.exists(key) && retire_open[key] <= to) return 1;
+      if (retire_spans.exists(key))
+        foreach (retire_spans[key][k])
+          if (retire_spans[key][k].from <= to && retire_spans[key][k].to >= from) return 1;
+      return 0;
     endfunction
 
     // The region of an address fence: VPN bits 37 down to 18 (Sv39) or 27
@@ -991,7 +1094,12 @@ package vt_model_pkg;
         fail($sformatf("%s: RETRY for a context that holds no slot", where));
         return;
       end
-      if (slot_pressure()) begin
+      if (r.lane == LANE_HIT && no_slot_at.exists(r.req.cycle)) begin
+        retires_no_slot++;
+        retries_slots++;
+        return;
+      end
+      if (r.lane == LANE_WALK && slot_retired_between(r.req.ctx, r.req.cycle, r.cycle)) begin
         retries_slots++;
         return;
       end
@@ -1006,8 +1114,9 @@ package vt_model_pkg;
         end
       end
       retry_errors++;
-      fail($sformatf("%s: RETRY that no fence and no slot retirement allows (accepted at cycle %0d, %0d contexts took slots)",
-                     where, r.req.cycle, slot_keys.num()));
+      fail($sformatf("%s: RETRY that no fence and no slot retirement allows (accepted at cycle %0d, %0d contexts took slots, %0d may hold one)",
+                     where, r.req.cycle, slot_keys.num(), holder_use.num()));
+      if (retry_errors <= 4) slot_dump(r);
     endfunction
 
     // RETRY answers wait three cycles, so that every fence and answer that
@@ -1188,6 +1297,7 @@ package vt_model_pkg;
     function void fence(vt_fence_t f, longint unsigned cycle);
       settle(cycle);
       fence_log.push_back('{f: f, cycle: cycle});
+      slot_fence(f, cycle);
       if (fence_open.size() != 0)
         fail($sformatf("fence accepted at cycle %0d before the last ack", cycle));
       fence_open.push_back('{f: f, version: model.image.version});
@@ -1208,6 +1318,10 @@ package vt_model_pkg;
       fences.delete();
       fence_log.delete();
       slot_keys.delete();
+      holder_use.delete();
+      retire_open.delete();
+      retire_spans.delete();
+      no_slot_at.delete();
       split_marks.delete();
       global_split_marks.delete();
       closed_before = model.image.version;
@@ -1226,8 +1340,8 @@ package vt_model_pkg;
           "vt_scoreboard: %0d old translations, %0d global translations of other contexts, %0d fence violations, %0d outstanding",
           old_accepted, global_accepted, fence_violations, pending.size());
       $display(
-          "vt_scoreboard: RETRY allowed by a fence %0d, by slot pressure %0d, not allowed %0d (%0d contexts took slots since the last reset)",
-          retries_fence, retries_slots, retry_errors, slot_keys.num());
+          "vt_scoreboard: RETRY allowed by a fence %0d, by slot pressure %0d (%0d with no slot), not allowed %0d (%0d contexts took slots since the last reset)",
+          retries_fence, retries_slots, retires_no_slot, retry_errors, slot_keys.num());
     endfunction
   endclass
 

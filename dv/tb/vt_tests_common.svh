@@ -258,6 +258,10 @@
         "afence_split_window": test_afence_split_window();
         "afence_split_twice": test_afence_split_twice();
         "afence_flag_reuse": test_afence_flag_reuse();
+        "random_fastmem": test_random_fastmem();
+        "super_slot_mix": test_super_slot_mix();
+        "reset_in_fence": test_reset_in_fence();
+        "slot_reserve_lru": test_slot_reserve_lru();
         default: begin
           fail($sformatf("unknown test %s", name));
         end

@@ -204,7 +204,10 @@
       l1[1].set_targets(list);
     endtask
 
+    // +RANDOM_SCALE=n multiplies the request count, for long runs outside CI
     function void start_random(int unsigned per_port, int unsigned pct);
+      int unsigned scale;
+      if ($value$plusargs("RANDOM_SCALE=%d", scale) && scale > 1) per_port *= scale;
       l1[0].set_targets(world_targets);
       l1[1].set_targets(world_targets);
       l1[0].rand_attr = 1;

@@ -755,27 +755,58 @@ module vt_model_selftest;
     board.settle_all();
     note("sb RETRY of another ASID with the global split page", board.errors == errors + 1, "rejected");
 
-    // 15 contexts that take slots: any RETRY of a slot-taking context
+    // slot-table retirements: the least recently used of 15 holders, any
+    // holder when a new context finds 16, and hit-lane RETRY only then
     t = 6000;
-    for (int k = 0; k < 13; k++) begin
+    board.reset(t - 10);
+    errors = board.errors;
+    board.request(1, 3'd3, 52'h40201, a, LOAD_S, t);
+    for (int k = 0; k < 14; k++) begin
       extra = a;
       extra.asid = 16'(100 + k);
-      board.request(0, 3'd4, 52'h40201, extra, LOAD_S, t + k * 10);
-      void'(board.response(0, LANE_HIT, 3'd4, model.translate(extra, 52'h40201, LOAD_S).rsp, t + k * 10 + 3));
+      board.request(0, 3'd4, 52'h40201, extra, LOAD_S, t + 10 + k * 10);
+      void'(board.response(0, LANE_HIT, 3'd4, model.translate(extra, 52'h40201, LOAD_S).rsp,
+                           t + 13 + k * 10));
     end
-    errors = board.errors;
-    board.request(1, 3'd3, 52'h40201, a, LOAD_S, t + 200);
-    void'(board.response(1, LANE_HIT, 3'd3, retry, t + 203));
-    board.request(1, 3'd3, 52'h40201, idc, LOAD_S, t + 210);
-    void'(board.response(1, LANE_HIT, 3'd3, retry, t + 213));
+    void'(board.response(1, LANE_WALK, 3'd3, retry, t + 200));
     board.settle_all();
-    note("sb RETRY with 15 or more contexts, never for identity", board.errors == errors + 1 &&
+    note("sb RETRY of the least recently used of 15 holders", board.errors == errors &&
          board.retries_slots == 1, $sformatf("%0d errors", board.errors - errors));
-    board.reset(t + 300);
-    board.request(1, 3'd3, 52'h40201, a, LOAD_S, t + 400);
-    void'(board.response(1, LANE_HIT, 3'd3, retry, t + 403));
+    extra = a;
+    extra.asid = 16'd100;
+    board.request(1, 3'd3, 52'h40201, extra, LOAD_S, t + 210);
+    void'(board.response(1, LANE_WALK, 3'd3, retry, t + 250));
     board.settle_all();
-    note("sb reset forgets the contexts", board.errors == errors + 2, "accepted");
+    note("sb RETRY of the most recently used of 15 holders", board.errors == errors + 1,
+         "accepted");
+    extra.asid = 16'd200;
+    board.request(0, 3'd4, 52'h40201, extra, LOAD_S, t + 260);
+    void'(board.response(0, LANE_HIT, 3'd4, retry, t + 263));
+    board.settle_all();
+    note("sb hit-lane RETRY with 15 other holders", board.errors == errors + 2, "accepted");
+    extra.asid = 16'd201;
+    board.request(0, 3'd4, 52'h40201, extra, LOAD_S, t + 270);
+    void'(board.response(0, LANE_HIT, 3'd4, retry, t + 273));
+    board.settle_all();
+    note("sb hit-lane RETRY with 16 other holders", board.errors == errors + 2,
+         $sformatf("%0d errors", board.errors - errors));
+    f = '0;
+    f.kind = FT_SFENCE;
+    board.fence(f, t + 300);
+    board.fence_ack(t + 305);
+    extra.asid = 16'd202;
+    board.request(0, 3'd4, 52'h40201, extra, LOAD_S, t + 310);
+    void'(board.response(0, LANE_HIT, 3'd4, retry, t + 313));
+    board.request(1, 3'd3, 52'h40201, idc, LOAD_S, t + 320);
+    void'(board.response(1, LANE_HIT, 3'd3, retry, t + 323));
+    board.settle_all();
+    note("sb a fence without an address frees the slots, identity never", board.errors == errors + 4,
+         $sformatf("%0d errors", board.errors - errors));
+    board.reset(t + 400);
+    board.request(1, 3'd3, 52'h40201, a, LOAD_S, t + 410);
+    void'(board.response(1, LANE_HIT, 3'd3, retry, t + 413));
+    board.settle_all();
+    note("sb reset forgets the contexts", board.errors == errors + 5, "accepted");
   endtask
 
   // Superpage address fences, older open changes and random AXI errors

@@ -257,9 +257,21 @@ gl-reset`, and only through reset and idle, not under traffic.
   cycle an address fence is accepted cannot be reached at the ports, because
   the fence's set operation takes that SRAM cycle. `afence_global_new_slot`
   covers the cycles on either side.
-- Once 15 or more contexts have taken a slot since reset, the scoreboard
-  accepts RETRY for any of them, because it cannot see slot evictions, so
-  the large-context tests have no strict RETRY check.
+- The interface specification does not say which event makes a context
+  recently used, nor when a sweep pass ends, so the victim and cycle of a
+  slot-table retirement cannot be predicted at the ports. The scoreboard
+  accepts such a RETRY only where the slot table may retire the context
+  under the rule in `dv/model/README.rst`, which takes a context's accepted
+  requests as its uses.
+- `super_slot_mix` seed 32 fails that rule in the default and `DEDUP=0`
+  builds. After an sfence.vma of every ASID, a context that takes a slot
+  again while the pass still sweeps is answered RETRY about 670 cycles
+  later, with no fence that allows it, although at least six of the at most
+  16 contexts that can hold a slot were last used before it. Either the slot
+  table does not retire the least recently used context, or its notion of
+  use differs from accepted requests and has to be written down.
+  `slot_reserve_lru`, the directed form with one context retiring ahead,
+  passes.
 - Two mutants (m11, m15) are waived as equivalent by a written argument; no
   equivalence checker was run on them. No mutant has been drawn on the lines
   added for address fences.

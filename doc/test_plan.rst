@@ -14,7 +14,10 @@ Testbench
 ``tb_top`` holds the clock, the block, the AXI memory model, one L1 request
 model per request port, the core model, the reference model and the
 scoreboard. It takes the test name and seed as plusargs (``+TEST=``,
-``+SEED=``) and a cycle limit (``+MAXCYCLES=``). The build variant comes from
+``+SEED=``) and a cycle limit (``+MAXCYCLES=``). ``+RANDOM_SCALE=n``
+multiplies the request count of the tests that draw random traffic from the
+common world (``random``, ``random_fastmem``, ``ar_backpressure`` and the
+like), for long runs outside CI. The build variant comes from
 the ``DEDUP`` and ``HYP`` parameters of ``tb_top``.
 
 .. list-table::

@@ -263,8 +263,8 @@ gl-reset`, and only through reset and idle, not under traffic.
   accepts such a RETRY only where the slot table may retire the context
   under the rule in `dv/model/README.rst`, which takes a context's accepted
   requests as its uses.
-- `super_slot_mix` seed 32 fails that rule in the default and `DEDUP=0`
-  builds. After an sfence.vma of every ASID, a context that takes a slot
+- `super_slot_mix` seed 32 fails that rule in the default, `DEDUP=0` and
+  `HYP=0` builds. After an sfence.vma of every ASID, a context that takes a slot
   again while the pass still sweeps is answered RETRY about 670 cycles
   later, with no fence that allows it, although at least six of the at most
   16 contexts that can hold a slot were last used before it. Either the slot
@@ -272,6 +272,11 @@ gl-reset`, and only through reset and idle, not under traffic.
   use differs from accepted requests and has to be written down.
   `slot_reserve_lru`, the directed form with one context retiring ahead,
   passes.
+- `random_fastmem` seed 31 fails in the `HYP=0` build on the bound
+  assertion `a_fill_stable` of `vt_arr_chk` (a main-array fill that waits
+  changed with its slot still LIVE and its epoch unchanged), at cycle 3,330,
+  with 0 to 3 cycles of memory latency. Every answer of the run was
+  accepted by the scoreboard.
 - Two mutants (m11, m15) are waived as equivalent by a written argument; no
   equivalence checker was run on them. No mutant has been drawn on the lines
   added for address fences.

@@ -275,8 +275,10 @@ gl-reset`, and only through reset and idle, not under traffic.
 - `random_fastmem` seed 31 fails in the `HYP=0` build on the bound
   assertion `a_fill_stable` of `vt_arr_chk` (a main-array fill that waits
   changed with its slot still LIVE and its epoch unchanged), at cycle 3,330,
-  with 0 to 3 cycles of memory latency. Every answer of the run was
-  accepted by the scoreboard.
+  with 0 to 3 cycles of memory latency. Longer runs of `random` and
+  `random_fastmem` on other seeds fire it in the `HYP=0` and `DEDUP=0`
+  `HYP=0` builds too, and not in the other two. The scoreboard accepted
+  every answer of those runs.
 - Two mutants (m11, m15) are waived as equivalent by a written argument; no
   equivalence checker was run on them. No mutant has been drawn on the lines
   added for address fences.

@@ -854,6 +854,7 @@ package vt_model_pkg;
     // the cycles in which the slot table may have retired a context, and
     // no_slot_at the accept cycles in which every slot may have been taken.
     longint unsigned holder_use[vt_context_t];
+    longint unsigned ready_bound[vt_context_t];
     longint unsigned retire_open[vt_context_t];
     vt_span_t retire_spans[vt_context_t][$];
     bit no_slot_at[longint unsigned];
@@ -964,14 +965,31 @@ package vt_model_pkg;
       slot_review(cycle);
     endfunction
 
+    // A context is also used when the slot it waits for becomes ready, which
+    // the ports do not show. That happens after one of its requests was
+    // accepted and before that request's walk answer, so a context with a
+    // request outstanding counts as used now, and one whose walk was
+    // answered as used at the answer.
+    function longint unsigned use_bound(vt_context_t key, bit waiting[vt_context_t],
+                                        longint unsigned cycle);
+      longint unsigned bound;
+      bound = holder_use[key];
+      if (ready_bound.exists(key) && ready_bound[key] > bound) bound = ready_bound[key];
+      if (waiting.exists(key)) bound = cycle;
+      return bound;
+    endfunction
+
     function void slot_review(longint unsigned cycle);
       int newer;
       bit may_retire;
+      bit waiting[vt_context_t];
+      foreach (pending[k]) if (takes_slot(pending[k].ctx)) waiting[slot_key(pending[k].ctx)] = 1;
       foreach (holder_use[k]) begin
         may_retire = 0;
         if (holder_use.num() >= SLOTS - 1) begin
           newer = 0;
-          foreach (holder_use[j]) if (holder_use[j] > holder_use[k]) newer++;
+          foreach (holder_use[j])
+            if (j != k && use_bound(j, waiting, cycle) > holder_use[k]) newer++;
           may_retire = newer >= SLOTS - 2;
         end
         if (may_retire && !retire_open.exists(k)) retire_open[k] = cycle;
@@ -1224,6 +1242,10 @@ package vt_model_pkg;
       pending.delete(key);
       checked++;
       settle(cycle);
+      if (lane == LANE_WALK && rsp.status != ST_RETRY && takes_slot(req.ctx)) begin
+        ready_bound[slot_key(req.ctx)] = cycle;
+        slot_review(cycle);
+      end
 
       if (rsp.status == ST_RETRY) begin
         retries++;
@@ -1319,6 +1341,7 @@ package vt_model_pkg;
       fence_log.delete();
       slot_keys.delete();
       holder_use.delete();
+      ready_bound.delete();
       retire_open.delete();
       retire_spans.delete();
       no_slot_at.delete();

@@ -226,11 +226,8 @@ and vt_gtlb was stopped in its first pass to leave memory on the shared machine.
 
 ## Gate-level runs
 
-The gate-level runs use the full-size netlist of `make synth`, 179,341
-standard cells and 8 `fakeram_256x128` macros (179,349 cells). This netlist
-is of the RTL before the final changes to vt_fe, vt_ctx, vt_fnc and vt_ptw
-(among them the split of the front end and the walker). The runs below have
-not been repeated on the final RTL, whose synthesis takes about an hour here.
+The gate-level runs use the full-size netlist of `make synth` on the final
+RTL, 178,000 standard cells and 8 `fakeram_256x128` macros (178,008 cells).
 The platform has no simulation model of the fakeram macros, so
 `dv/gl/vt_fakeram.v` models them with the behavior of `rtl/vt_ram_1rw.v`. The
 bound checkers are left out because the internals they bind to are gone, and
@@ -238,9 +235,13 @@ the testbench's scoreboard checks every answer.
 
 | target | run | result | wall time |
 |---|---|---|---|
-| `make gl-test` | `random`, seed 21, 1,392,689 cycles | passed | 15 to 17 min build, 218 to 368 s run (shared machine) |
-| `make gl-test GL_TEST=...` | `smoke` (640 cycles), `walk_v0` (2,478), `super_mix` (1,394), `walk_nested` seed 1 (24,274), `fence_forms` (49,578) | passed | 1 to 9 s each |
-| `make gl-reset` | 2 cycles with `rst_n` and every input unknown, 8 in reset, 1,000 idle | every control output known from the first reset cycle on | 18 to 30 s build, 88 to 101 s run |
+| `make gl-test` | `random`, seed 21, 1,350,879 cycles: 24,622 requests, 93,158 page-table reads (422 answered with an error), 3,285 fences and 169 resets | passed, 21,965 answers checked, no error | 1,387 s build, 249 s run (shared machine) |
+| `make gl-reset` | 2 cycles with `rst_n` and every input unknown, 8 in reset, 1,000 idle | every control output known from the first reset cycle on | 26 s build, 88 s run |
+
+`make gl-test` ran in a tree with the final RTL and the testbench as it was
+before this release's changes to the scoreboard's RETRY rule and its new
+tests. The other tests were not run on this netlist. On the netlist of the earlier RTL, `smoke`, `walk_v0`, `super_mix`,
+`walk_nested` and `fence_forms` passed as well.
 
 In `make gl-reset` every flop and RAM word starts at X, and so do the inputs
 and `rst_n` for the first two cycles. While `rst_n` is unknown, every control
@@ -271,11 +272,6 @@ gl-reset`, and only through reset and idle, not under traffic.
   layout figures yet, so the layout targets are not shown to be met for them.
   vt_nlc and vt_gtlb (32 entries) met timing after global routing but their
   detailed routing did not finish.
-- `make gl-test` and `make gl-reset` ran on the netlist of the RTL before the
-  address-fence change and the splits of the walker and the front end, and
-  have not been run on the final netlist. Only the reset testbench was run on
-  the final RTL (in Icarus, RTL not netlist), with the same result. The
-  `make synth` figures in the results table are of that earlier RTL too.
 - The formal proofs are bounded or small. The front end's 17-cycle answer
   bound is checked to depth 24 from reset and fails in a 40-cycle check, at
   cycle 26, with a request answered 19 cycles after acceptance. No answer
@@ -290,28 +286,20 @@ gl-reset`, and only through reset and idle, not under traffic.
   cycle an address fence is accepted cannot be reached at the ports, because
   the fence's set operation takes that SRAM cycle. `afence_global_new_slot`
   covers the cycles on either side.
-- The interface specification does not say which event makes a context
-  recently used, nor when a sweep pass ends, so the victim and cycle of a
+- The ports do not show when a sweep pass ends or when a waiting context's
+  slot becomes ready, which counts as a use, so the victim and cycle of a
   slot-table retirement cannot be predicted at the ports. The scoreboard
-  accepts such a RETRY only where the slot table may retire the context
-  under the rule in `dv/model/README.rst`, which takes a context's accepted
-  requests as its uses.
-- `super_slot_mix` seed 32 fails that rule in the default, `DEDUP=0` and
-  `HYP=0` builds. After an sfence.vma of every ASID, a context that takes a slot
-  again while the pass still sweeps is answered RETRY about 670 cycles
-  later, with no fence that allows it, although at least six of the at most
-  16 contexts that can hold a slot were last used before it. Either the slot
-  table does not retire the least recently used context, or its notion of
-  use differs from accepted requests and has to be written down.
-  `slot_reserve_lru`, the directed form with one context retiring ahead,
-  passes.
-- `random_fastmem` seed 31 fails in the `HYP=0` build on the bound
-  assertion `a_fill_stable` of `vt_arr_chk` (a main-array fill that waits
-  changed with its slot still LIVE and its epoch unchanged), at cycle 3,330,
-  with 0 to 3 cycles of memory latency. Longer runs of `random` and
-  `random_fastmem` on other seeds fire it in the `HYP=0` and `DEDUP=0`
-  `HYP=0` builds too, and not in the other two. The scoreboard accepted
-  every answer of those runs.
+  accepts such a RETRY wherever the slot table may retire the context under
+  the rule in `dv/model/README.rst`, which counts a context with a request
+  outstanding as used.
+- A seed sweep of `super_slot_mix` (18 seeds on three builds) against the
+  RTL before the slot-recency fix (design review row 29) failed 10, 10 and
+  17 of them. After the fix and the scoreboard change, seeds 32, 201 to 206
+  and 209 to 211 pass in the default build, and the rest of that sweep was
+  not repeated. The same sweep fired `a_fill_stable` (design review row 30)
+  in `random` seed 204 and `random_fastmem` seeds 302, 303 and 309 of the
+  `HYP=0` build and 305 of the `DEDUP=0` `HYP=0` build. After the checker
+  change only `random_fastmem` seed 31 was run again.
 - Two mutants (m11, m15) are waived as equivalent by a written argument; no
   equivalence checker was run on them.
 - The Spike cross-check covers loads, stores, fetches and HLVX with SUM and

@@ -959,6 +959,12 @@ package vt_model_pkg;
         no_slot_at[cycle] = 1;
         foreach (holder_use[k]) if (k != key) retire_spans[k].push_back('{from: cycle, to: cycle});
       end
+      // The slot table skips the slot of the lookup it serves, so a
+      // retirement of this context ends in the cycle before its use.
+      if (retire_open.exists(key)) begin
+        if (retire_open[key] < cycle) retire_spans[key].push_back('{from: retire_open[key], to: cycle - 1});
+        retire_open.delete(key);
+      end
       holder_use[key] = cycle;
       if (verbose > 0) $display("vt_scoreboard: cycle %0d slot use %s, %0d may hold a slot", cycle,
                                 context_text(key), holder_use.num());

@@ -138,7 +138,7 @@ The bare-metal programs are built with Debian's `gcc-riscv64-unknown-elf`.
 | cells, full size | layout limit 40,000 | 178,008 (35,260 um2), over the limit, so the layout is unit by unit | `make synth` |
 | layout, every unit | every net routed, no router DRC violation | see Layout | `make pnr` |
 | layout slack at 3,125 ps, slow and fast corners | 0 ps or more, setup and hold | see Layout | `make pnr` |
-| cells of a layout run | at most 40,000 | see Layout | `make pnr` |
+| block past 40,000 cells | laid out at reduced sizes or unit by unit | unit by unit, every unit at full size except vt_gtlb (44,971 cells) and the walker with its caches (84,052), which are laid out reduced | `make synth-units` |
 | synthesized netlist, one top-level test | passes | see Gate-level runs | `make gl-test` |
 | synthesized netlist from unknown state in Icarus | every control output known after reset | see Gate-level runs | `make gl-reset` |
 
@@ -172,20 +172,21 @@ a negative slack.
 |---|---|---|---|
 | vt_axi | 2,112 | full | |
 | vt_rsp | 4,164 | full | |
-| vt_gtlb | 44,971 | `GTLB_ENTRIES` 32 | over the budget at 64 entries, 22,504 cells at 32 |
+| vt_gtlb | 44,971 | `GTLB_ENTRIES` 32 | over the budget at 64 entries |
 | vt_nlc | 18,819 | full | |
-| vt_arr | 29,266 | full | |
-| vt_spa | 24,636 | full | |
+| vt_arr | 30,690 | full | |
+| vt_spa | 25,073 | full | |
 | vt_fe | 15,861 | full | |
-| vt_ctx | 16,184 | full | |
+| vt_ctx | 15,904 | full | |
 | vt_fnc | 903 | full | |
-| vt_ptw with both walk caches | 88,844 | `GTLB_ENTRIES` 16, `NLC_ENTRIES` 8 | the G-stage TLB alone is over the budget, and at these sizes the walker synthesizes to 38,845 cells |
+| vt_ptw with both walk caches | 84,052 | `GTLB_ENTRIES` 16, `NLC_ENTRIES` 8 | the G-stage TLB alone is over the budget, and at these sizes the walker synthesizes to 38,845 cells |
 
-The cell counts are from `make synth-units` (Yosys, before placement). Those
-of vt_arr, vt_spa and the full-size walker were taken before the walker and
-the front end were split into modules and the superpage array and the main
-array last changed, and have to be taken again. The walker is laid out with its walk
-caches inside it, as in the block, and the two caches are also laid out alone.
+The cell counts are from `make synth-units` on the final RTL (Yosys, before
+placement). The walker is laid out with its walk caches inside it, as in the
+block, and the two caches are also laid out alone. The two caches get a core
+utilization of 25% and a placement density of 0.40, because at 40% and 0.55
+their detailed routing was still clearing thousands of violations after an
+hour.
 
 The clock is 3,125 ps at the slow corner (WC: SS, 0.63 V, 100 C) and the fast
 corner (BC: FF, 0.77 V, 25 C). Every port other than `clk` has a maximum delay

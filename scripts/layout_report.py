@@ -40,7 +40,7 @@ def run_cost(logs):
         for line in read(path).splitlines():
             if "Elapsed time" not in line:
                 continue
-            row = re.search(r"Elapsed time: (?:(\d+):)?(\d+):(\d+)\.\d+.*Peak memory: (\d+)KB", line)
+            row = re.search(r"Elapsed time: (?:(\d+):)?(\d+):(\d+)(?:\.\d+)?\[.*Peak memory: (\d+)KB", line)
             if not row:
                 fail(f"unparsed run time in {path}: {line}")
             hours, minutes, secs, memory = (int(x or 0) for x in row.groups())

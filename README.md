@@ -203,27 +203,37 @@ that their pins can be routed.
 
 The slacks below are the worst of each corner on the extracted final layout,
 from the flow's own final report step. Cells are the standard cells after
-layout, tap cells and repair buffers included and fillers excluded. Each run
-used 4 threads on a shared 8-core machine. The vt_axi run took 40 minutes with
-a peak of 2.0 GB, and the vt_rsp run 59 minutes with 5.0 GB, synthesis
-included. After global routing, vt_nlc (19,222 cells) and vt_gtlb at 32 entries
-(22,706 cells) had worst slacks over both corners of +602 ps and +464 ps for
-setup and +11.9 ps and +12.6 ps for hold. Their detailed routing needed 7.5 GB
-and 6.3 GB. vt_nlc still had 3,701 violations in its second pass after an hour,
-and vt_gtlb was stopped in its first pass to leave memory on the shared machine.
+layout, tap cells and repair buffers included and fillers excluded. Every run
+is of the final RTL. Time and peak memory are the sums and the largest of the
+flow's steps, synthesis included, with three or four layout runs, a full
+synthesis and the test suite sharing an 8-core, 23 GB machine with swap, so
+they are far above a quiet machine's.
 
-| unit | size | cells | area (um2) | utilization | WNS WC | WHS WC | WNS BC | WHS BC | DRC | make target |
-|---|---|---|---|---|---|---|---|---|---|---|
-| vt_axi | full | 2,605 | 340 | 44.3% | +1,362.9 ps | +20.0 ps | +1,611.8 ps | +14.9 ps | 0 | `make pnr PNR_UNITS=vt_axi` |
-| vt_rsp | full | 6,329 | 637 | 10.1% | +1,535.4 ps | +34.0 ps | +1,996.9 ps | +10.3 ps | 0 | `make pnr PNR_UNITS=vt_rsp` |
-| vt_gtlb | `GTLB_ENTRIES` 32 | | | | | | | | | stopped in detailed routing |
-| vt_nlc | full | | | | | | | | | detailed routing had not finished |
-| vt_arr | full | | | | | | | | | not run |
-| vt_spa | full | | | | | | | | | not run |
-| vt_fe | full | | | | | | | | | not run, RTL not final |
-| vt_ctx | full | | | | | | | | | not run, RTL not final |
-| vt_fnc | full | | | | | | | | | not run, RTL not final |
-| vt_ptw | `GTLB_ENTRIES` 16, `NLC_ENTRIES` 8 | | | | | | | | | not run, RTL not final |
+| unit | size | cells | area (um2) | utilization | WNS WC | WHS WC | WNS BC | WHS BC | DRC | time, peak | make target |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| vt_axi | full | 2,605 | 340 | 44.3% | +1,362.9 ps | +20.0 ps | +1,611.8 ps | +14.9 ps | 0 | 14 min, 1.3 GB | `make pnr PNR_UNITS=vt_axi` |
+| vt_rsp | full | 6,329 | 637 | 10.1% | +1,535.4 ps | +34.0 ps | +1,996.9 ps | +10.3 ps | 0 | 39 min, 3.6 GB | `make pnr PNR_UNITS=vt_rsp` |
+| vt_fnc | full | 1,658 | 158 | 21.2% | +1,541.9 ps | +24.9 ps | +1,703.0 ps | +13.0 ps | 0 | 7 min, 1.3 GB | `make pnr PNR_UNITS=vt_fnc` |
+| vt_spa | full | 26,986 | 3,706 | 20.8% | +370.8 ps | +27.3 ps | +1,244.5 ps | +14.9 ps | 0 | 221 min, 9.2 GB | `make pnr PNR_UNITS=vt_spa` |
+| vt_ctx | full | | | | | | | | | detailed routing not finished | `make pnr PNR_UNITS=vt_ctx` |
+| vt_fe | full | | | | | | | | | detailed routing not finished | `make pnr PNR_UNITS=vt_fe` |
+| vt_nlc | full | | | | | | | | | detailed routing not finished | `make pnr PNR_UNITS=vt_nlc` |
+| vt_arr | full | | | | | | | | | stopped in detailed routing | `make pnr PNR_UNITS=vt_arr` |
+| vt_ptw | `GTLB_ENTRIES` 16, `NLC_ENTRIES` 8 | | | | | | | | | stopped in detailed routing | `make pnr PNR_UNITS=vt_ptw` |
+| vt_gtlb | `GTLB_ENTRIES` 32 | | | | | | | | | not run on the final RTL | `make pnr PNR_UNITS=vt_gtlb` |
+
+The main array and the walker were stopped in the first pass of detailed
+routing, after 3 hours 27 minutes each, at peaks of 12.4 GB and 13.7 GB, to
+leave memory for the other runs. After global routing, with the flow's
+estimated parasitics at the slow corner, vt_arr had 44,057 cells, +647.5 ps
+of setup slack and +3.5 ps of hold slack, and the walker 43,604 cells,
++249.1 ps and +23.9 ps. The hold repair of vt_arr added about 1,300 buffers
+at the data inputs of the RAM macros. In the earlier layout round, on the RTL
+before the last changes to the walker, vt_nlc (19,222 cells) and vt_gtlb at
+32 entries (22,706 cells) had worst slacks over both corners of +602 ps and
++464 ps for setup and +11.9 ps and +12.6 ps for hold after global routing,
+at 40% utilization and 0.55 density, and their detailed routing did not
+finish.
 
 ## Gate-level runs
 

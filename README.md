@@ -136,8 +136,8 @@ The bare-metal programs are built with Debian's `gcc-riscv64-unknown-elf`.
 | Murphi model run | at most 5 minutes each | 283 s for the longest (`case3_queue_keeps_desc`) on a loaded machine, not repeated for this table | `make model` |
 | slow-corner slack at 320 MHz, before placement | 0 ps or more | +867 ps (the worst path ends at an output port; the worst inside a unit is +1,004 ps in vt_ctx) | `make synth` |
 | cells, full size | layout limit 40,000 | 178,008 (35,260 um2), over the limit, so the layout is unit by unit | `make synth` |
-| layout, every unit | every net routed, no router DRC violation | see Layout | `make pnr` |
-| layout slack at 3,125 ps, slow and fast corners | 0 ps or more, setup and hold | see Layout | `make pnr` |
+| layout, every unit | every net routed, no router DRC violation | met by the 4 of 10 units that finished (see Layout and Known issues) | `make pnr` |
+| layout slack at 3,125 ps, slow and fast corners | 0 ps or more, setup and hold | met by the 4 units that finished, worst +370.8 ps setup and +10.3 ps hold (see Layout) | `make pnr` |
 | block past 40,000 cells | laid out at reduced sizes or unit by unit | unit by unit, every unit at full size except vt_gtlb (44,971 cells) and the walker with its caches (84,052), which are laid out reduced | `make synth-units` |
 | synthesized netlist, one top-level test | passes | see Gate-level runs | `make gl-test` |
 | synthesized netlist from unknown state in Icarus | every control output known after reset | see Gate-level runs | `make gl-reset` |
@@ -228,9 +228,8 @@ leave memory for the other runs. After global routing, with the flow's
 estimated parasitics at the slow corner, vt_arr had 44,057 cells, +647.5 ps
 of setup slack and +3.5 ps of hold slack, and the walker 43,604 cells,
 +249.1 ps and +23.9 ps. The hold repair of vt_arr added about 1,300 buffers
-at the data inputs of the RAM macros. In the earlier layout round, on the RTL
-before the last changes to the walker, vt_nlc (19,222 cells) and vt_gtlb at
-32 entries (22,706 cells) had worst slacks over both corners of +602 ps and
+at the data inputs of the RAM macros. In an earlier layout round, vt_nlc
+(19,222 cells) and vt_gtlb at 32 entries (22,706 cells) had worst slacks over both corners of +602 ps and
 +464 ps for setup and +11.9 ps and +12.6 ps for hold after global routing,
 at 40% utilization and 0.55 density, and their detailed routing did not
 finish.
@@ -279,10 +278,14 @@ gl-reset`, and only through reset and idle, not under traffic.
 - The full-size design is 4.5 times the 40,000-cell layout limit, so it is
   laid out only unit by unit, and the G-stage TLB and the walker only at
   reduced sizes (see Layout). No layout of the whole block has been run.
-- `make pnr` has finished only for vt_axi and vt_rsp. The other units have no
-  layout figures yet, so the layout targets are not shown to be met for them.
-  vt_nlc and vt_gtlb (32 entries) met timing after global routing but their
-  detailed routing did not finish.
+- `make pnr` finished on the final RTL for vt_axi, vt_rsp, vt_fnc and
+  vt_spa, with every net routed, no DRC violation and no negative slack at
+  either corner. vt_ctx, vt_fe and vt_nlc had not finished detailed routing
+  when this release was cut, vt_arr and the walker were stopped in detailed
+  routing (their figures after global routing are under Layout), and vt_gtlb
+  was not run on the final RTL. The layout targets are not shown to be met
+  for those six units. The detailed routing of the main array or the walker
+  takes 12 to 14 GB and should run alone.
 - The formal proofs are bounded or small. The front end's 17-cycle answer
   bound is checked to depth 24 from reset and fails in a 40-cycle check, at
   cycle 26, with a request answered 19 cycles after acceptance. No answer

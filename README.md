@@ -139,8 +139,8 @@ The bare-metal programs are built with Debian's `gcc-riscv64-unknown-elf`.
 | layout, every unit | every net routed, no router DRC violation | met by the 4 of 10 units that finished (see Layout and Known issues) | `make pnr` |
 | layout slack at 3,125 ps, slow and fast corners | 0 ps or more, setup and hold | met by the 4 units that finished, worst +370.8 ps setup and +10.3 ps hold (see Layout) | `make pnr` |
 | block past 40,000 cells | laid out at reduced sizes or unit by unit | unit by unit, every unit at full size except vt_gtlb (44,971 cells) and the walker with its caches (84,052), which are laid out reduced | `make synth-units` |
-| synthesized netlist, one top-level test | passes | see Gate-level runs | `make gl-test` |
-| synthesized netlist from unknown state in Icarus | every control output known after reset | see Gate-level runs | `make gl-reset` |
+| synthesized netlist, one top-level test | passes | `random` seed 21 passed, 1,350,879 cycles on the full-size netlist (see Gate-level runs) | `make gl-test` |
+| synthesized netlist from unknown state in Icarus | every control output known after reset | known from the first reset cycle on, ready 258 cycles after the release (see Gate-level runs) | `make gl-reset` |
 
 Every figure is of the RTL of this release in the default build (`DEDUP=1`,
 `HYP=1`) unless its row names another, with the AXI memory model answering

@@ -142,12 +142,16 @@ The bare-metal programs are built with Debian's `gcc-riscv64-unknown-elf`.
 | synthesized netlist, one top-level test | passes | `random` seed 21 passed, 1,350,879 cycles on the full-size netlist (see Gate-level runs) | `make gl-test` |
 | synthesized netlist from unknown state in Icarus | every control output known after reset | known from the first reset cycle on, ready 258 cycles after the release (see Gate-level runs) | `make gl-reset` |
 
-Every figure is of the RTL of this release in the default build (`DEDUP=1`,
-`HYP=1`) unless its row names another, with the AXI memory model answering
-after 40 to 120 cycles in most tests. The counts of the `make test-top` rows
-are sums over its 85 runs. `make coverage` ran the same tests with the same
-checks on all four builds (213 runs), and the largest hit latency (5 cycles)
-and fence acknowledge (12 cycles) were the same there. Latencies count from
+Every figure is of the default build (`DEDUP=1`, `HYP=1`) unless its row
+names another, with the AXI memory model answering after 40 to 120 cycles in
+most tests. The counts of the `make test-top` rows are sums over 85 runs on
+the RTL before the last slot-table change (design review row 29), and
+`make coverage` ran the same tests with the same checks on all four builds
+(213 runs), where the largest hit latency (5 cycles) and fence acknowledge
+(12 cycles) were the same. On the final RTL, `.ci/run` passed the checks
+behind every row again, in 90 runs of the default build and 139 of the other
+three, and `make coverage` gave the same line and branch figures over 229
+runs. Latencies count from
 the cycle in which a request or fence is first presented, and walker overhead
 from 3 cycles after the acceptance. The proofs of `make formal` are at the
 small sizes that `dv/formal/README.rst` gives. The synthesis figures are for

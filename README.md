@@ -124,7 +124,7 @@ The bare-metal programs are built with Debian's `gcc-riscv64-unknown-elf`.
 | fence acknowledge | at most 16 cycles after presentation, whatever walks are in flight | at most 16, checked on all 16,348 fences, largest 12, and 5 to 7 cycles for the 60 fences of `fence_walks_random`, 57 of them with five or six reads outstanding | `make test-top` (every test, `fence_walks_random`) |
 | fence acknowledge, proof | at most 16 cycles after presentation | proven at 4 sets, 4 ways and 4 slots | `make formal` |
 | fence acknowledge, design worst case | 14 cycles (an address fence behind two array operations) | not checked by any test, largest seen 12 | none |
-| RETRY after a fence | only to requests accepted by P+2 and not answered before P | none outside the rules; a RETRY from slot pressure is accepted only where the slot table may retire the context (see Known issues) | `make test-top` (every test) |
+| RETRY after a fence | only to requests accepted by P+2 and not answered before P | none outside the rules. A RETRY from slot pressure is accepted only where the slot table may retire the context (see Known issues) | `make test-top` (every test) |
 | first request after reset | accepted when the 256-cycle init pass ends | accepted 258 cycles after `rst_n` rose (2 cycles of release and the 256-cycle init pass), and within 256 to 272 cycles of the rise, checked after resets in mid-traffic | `make test-top` (`reset_traffic`, `reset_zero_traffic`) |
 | context slots | 16 | after 16 contexts took slots, 16 more reserved all of them, and a 33rd context was answered RETRY on the hit lane | `make test-top` (`mc_no_slot`) |
 | main array | 2,048 entries, 256 sets of 8 ways | every row and victim checked against a 256-set, 8-way tree-PLRU model (11,493 evictions with seed 1), init pass of 256 cycles | `make test-arr` |

@@ -136,8 +136,8 @@ The bare-metal programs are built with Debian's `gcc-riscv64-unknown-elf`.
 | Murphi model run | at most 5 minutes each | 283 s for the longest (`case3_queue_keeps_desc`) on a loaded machine, not repeated for this table | `make model` |
 | slow-corner slack at 320 MHz, before placement | 0 ps or more | +867 ps (the worst path ends at an output port; the worst inside a unit is +1,004 ps in vt_ctx) | `make synth` |
 | cells, full size | layout limit 40,000 | 178,008 (35,260 um2), over the limit, so the layout is unit by unit | `make synth` |
-| layout, every unit | every net routed, no router DRC violation | met by the 5 of 10 units that finished (see Layout and Known issues) | `make pnr` |
-| layout slack at 3,125 ps, slow and fast corners | 0 ps or more, setup and hold | met by the 5 units that finished, worst +370.8 ps setup and +5.4 ps hold (see Layout) | `make pnr` |
+| layout, every unit | every net routed, no router DRC violation | met by the 6 of 10 units that finished (see Layout and Known issues) | `make pnr` |
+| layout slack at 3,125 ps, slow and fast corners | 0 ps or more, setup and hold | met by the 6 units that finished, worst +370.8 ps setup and +5.4 ps hold (see Layout) | `make pnr` |
 | block past 40,000 cells | laid out at reduced sizes or unit by unit | unit by unit, every unit at full size except vt_gtlb (44,971 cells) and the walker with its caches (84,052), which are laid out reduced | `make synth-units` |
 | synthesized netlist, one top-level test | passes | `random` seed 21 passed, 1,350,879 cycles on the full-size netlist (see Gate-level runs) | `make gl-test` |
 | synthesized netlist from unknown state in Icarus | every control output known after reset | known from the first reset cycle on, ready 258 cycles after the release (see Gate-level runs) | `make gl-reset` |
@@ -219,7 +219,7 @@ they are far above a quiet machine's.
 | vt_rsp | full | 6,329 | 637 | 10.1% | +1,535.4 ps | +34.0 ps | +1,996.9 ps | +10.3 ps | 0 | 39 min, 3.6 GB | `make pnr PNR_UNITS=vt_rsp` |
 | vt_fnc | full | 1,658 | 158 | 21.2% | +1,541.9 ps | +24.9 ps | +1,703.0 ps | +13.0 ps | 0 | 7 min, 1.3 GB | `make pnr PNR_UNITS=vt_fnc` |
 | vt_spa | full | 26,986 | 3,706 | 20.8% | +370.8 ps | +27.3 ps | +1,244.5 ps | +14.9 ps | 0 | 221 min, 9.2 GB | `make pnr PNR_UNITS=vt_spa` |
-| vt_ctx | full | | | | | | | | | detailed routing not finished | `make pnr PNR_UNITS=vt_ctx` |
+| vt_ctx | full | 20,168 | 2,637 | 16.7% | +681.0 ps | +18.2 ps | +1,284.9 ps | +13.6 ps | 0 | 116 min, 10.0 GB | `make pnr PNR_UNITS=vt_ctx` |
 | vt_fe | full | 17,045 | 2,123 | 42.0% | +505.3 ps | +13.5 ps | +1,191.1 ps | +5.4 ps | 0 | 86 min, 5.0 GB | `make pnr PNR_UNITS=vt_fe` |
 | vt_nlc | full | | | | | | | | | detailed routing not finished | `make pnr PNR_UNITS=vt_nlc` |
 | vt_arr | full | | | | | | | | | stopped in detailed routing | `make pnr PNR_UNITS=vt_arr` |
@@ -282,13 +282,13 @@ gl-reset`, and only through reset and idle, not under traffic.
 - The full-size design is 4.5 times the 40,000-cell layout limit, so it is
   laid out only unit by unit, and the G-stage TLB and the walker only at
   reduced sizes (see Layout). No layout of the whole block has been run.
-- `make pnr` finished on the final RTL for vt_axi, vt_rsp, vt_fnc, vt_spa
-  and vt_fe, with every net routed, no DRC violation and no negative slack
-  at either corner. vt_ctx and vt_nlc had not finished detailed routing when
-  this release was cut, vt_arr and the walker were stopped in detailed
-  routing (their figures after global routing are under Layout), and vt_gtlb
-  was not run on the final RTL. The layout targets are not shown to be met
-  for those five units. The detailed routing of the main array or the walker
+- `make pnr` finished on the final RTL for vt_axi, vt_rsp, vt_fnc, vt_spa,
+  vt_fe and vt_ctx, with every net routed, no DRC violation and no negative
+  slack at either corner. vt_nlc had not finished detailed routing when this
+  release was cut, vt_arr and the walker were stopped in detailed routing
+  (their figures after global routing are under Layout), and vt_gtlb was not
+  run on the final RTL. The layout targets are not shown to be met for those
+  four units. The detailed routing of the main array or the walker
   takes 12 to 14 GB and should run alone.
 - The formal proofs are bounded or small. The front end's 17-cycle answer
   bound is checked to depth 24 from reset and fails in a 40-cycle check, at

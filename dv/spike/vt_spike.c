@@ -2,8 +2,15 @@
 
 #include <stdint.h>
 
+// modes of vt_spike_gen.py
 #define HOW_VS 1
+#define HOW_U 3
+#define HOW_VU 4
+#define HOW_HU 5
 
+#define CAUSE_FETCH_ACCESS 1
+#define CAUSE_LOAD_ACCESS 5
+#define CAUSE_STORE_ACCESS 7
 #define CAUSE_FETCH_PAGE_FAULT 12
 #define CAUSE_LOAD_PAGE_FAULT 13
 #define CAUSE_STORE_PAGE_FAULT 15
@@ -71,11 +78,17 @@ extern char vt_probe_fetch[];
 extern char vt_probe_hlv[];
 extern char vt_probe_hsv[];
 extern char vt_probe_hlvx[];
+extern char vt_probe_amo[];
 extern char vt_probe_trap[];
+extern char vt_user_load[];
+extern char vt_user_store[];
+extern char vt_user_fetch[];
+extern char vt_user_amo[];
 
 // indexed by the probe number of vt_spike_gen.py
-static char *const vt_probes[] = {vt_probe_load, vt_probe_store, vt_probe_fetch,
-                                  vt_probe_hlv,  vt_probe_hsv,   vt_probe_hlvx};
+static char *const vt_probes[] = {vt_probe_load, vt_probe_store, vt_probe_fetch, vt_probe_hlv,
+                                  vt_probe_hsv,  vt_probe_hlvx,  vt_probe_amo,   vt_user_load,
+                                  vt_user_store, vt_user_fetch,  vt_user_amo};
 
 volatile struct vt_result vt_trap;
 volatile uint64_t tohost __attribute__((section(".tohost"), aligned(64)));
@@ -156,10 +169,17 @@ static void run_case(const struct vt_case *c, struct vt_result *r) {
   status &= ~(MSTATUS_SUM | MSTATUS_MXR);
   csr_write(vsstatus, status | c->vsstatus);
 
+  // HLV, HLVX and HSV take VU privilege when SPVP is clear
+  status = csr_read(hstatus) & ~HSTATUS_SPVP;
+  if (c->how != HOW_HU) status |= HSTATUS_SPVP;
+  csr_write(hstatus, status);
+
+  // MPP stays 0 (U) for U and VU runs
   status = csr_read(mstatus);
   status &= ~(MSTATUS_MPP | MSTATUS_MPV | MSTATUS_MPRV | MSTATUS_SUM | MSTATUS_MXR);
-  status |= MSTATUS_MPP_S | c->sstatus;
-  if (c->how == HOW_VS) status |= MSTATUS_MPV;
+  status |= c->sstatus;
+  if (c->how != HOW_U && c->how != HOW_VU) status |= MSTATUS_MPP_S;
+  if (c->how == HOW_VS || c->how == HOW_VU) status |= MSTATUS_MPV;
   csr_write(mstatus, status);
 
   vt_enter(c->va, (uint64_t)(uintptr_t)vt_probes[c->probe]);
@@ -179,11 +199,13 @@ int vt_main(void) {
 
   fill_frames();
 
-  // open PMP for S and U, delegate page and guest-page faults to HS
+  // open PMP for S and U, delegate access, page and guest-page faults to HS
   csr_write(pmpaddr0, ~0UL);
   csr_write(pmpcfg0, PMP_NAPOT_RWX);
-  csr_write(medeleg, (1UL << CAUSE_FETCH_PAGE_FAULT) | (1UL << CAUSE_LOAD_PAGE_FAULT) |
-                         (1UL << CAUSE_STORE_PAGE_FAULT) | (1UL << CAUSE_FETCH_GUEST_PAGE_FAULT) |
+  csr_write(medeleg, (1UL << CAUSE_FETCH_ACCESS) | (1UL << CAUSE_LOAD_ACCESS) |
+                         (1UL << CAUSE_STORE_ACCESS) | (1UL << CAUSE_FETCH_PAGE_FAULT) |
+                         (1UL << CAUSE_LOAD_PAGE_FAULT) | (1UL << CAUSE_STORE_PAGE_FAULT) |
+                         (1UL << CAUSE_FETCH_GUEST_PAGE_FAULT) |
                          (1UL << CAUSE_LOAD_GUEST_PAGE_FAULT) |
                          (1UL << CAUSE_STORE_GUEST_PAGE_FAULT));
   csr_write(mideleg, 0);
@@ -191,7 +213,6 @@ int vt_main(void) {
   csr_write(stvec, (uint64_t)(uintptr_t)vt_probe_trap);
   csr_write(hedeleg, 0);
   csr_write(hideleg, 0);
-  csr_write(hstatus, csr_read(hstatus) | HSTATUS_SPVP);
 
   for (uint64_t k = 0; k < vt_case_count; k++) {
     const struct vt_case *c = &vt_cases[k];

@@ -92,6 +92,7 @@ vt_stack_top:
   .globl vt_probe_hlv
   .globl vt_probe_hsv
   .globl vt_probe_hlvx
+  .globl vt_probe_amo
   .globl vt_probe_trap
 vt_probe_load:
   li a1, 0
@@ -140,11 +141,59 @@ vt_probe_hlvx:
   hlvx.wu a0, (a0)
   ecall
 
+  # the old word goes to a0 and is dropped, the marker is checked in memory
+vt_probe_amo:
+  li a1, 0
+  li a2, 0
+  li a3, 0
+  li a4, 0x5a5a5a5aa5a5a5a5
+  amoswap.d a0, a4, (a0)
+  li a0, 0
+  ecall
+
   # stvec: delegated faults come here in HS mode
   .balign 4
 vt_probe_trap:
   csrr a1, scause
   csrr a2, htval
   csrr a3, stval
+  li a0, 0
+  ecall
+
+# The same probes for U and VU mode, on a page that every first stage maps
+# with U set. Their faults still go to vt_probe_trap in S or HS mode.
+  .section .probe_user, "ax"
+  .globl vt_user_load
+  .globl vt_user_store
+  .globl vt_user_fetch
+  .globl vt_user_amo
+vt_user_load:
+  li a1, 0
+  li a2, 0
+  li a3, 0
+  ld a0, 0(a0)
+  ecall
+
+vt_user_store:
+  li a1, 0
+  li a2, 0
+  li a3, 0
+  li a4, 0x5a5a5a5aa5a5a5a5
+  sd a4, 0(a0)
+  li a0, 0
+  ecall
+
+vt_user_fetch:
+  li a1, 0
+  li a2, 0
+  li a3, 0
+  jr a0
+
+vt_user_amo:
+  li a1, 0
+  li a2, 0
+  li a3, 0
+  li a4, 0x5a5a5a5aa5a5a5a5
+  amoswap.d a0, a4, (a0)
   li a0, 0
   ecall

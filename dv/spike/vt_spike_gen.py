@@ -10,30 +10,37 @@ TABLE_BASE = 0x80100
 MEMORY_END = 0x100000
 
 # access kinds as in vt_spike_image.sv
-LOAD, STORE, FETCH, HLVX = 0, 1, 2, 3
-KIND_NAMES = ("load", "store", "fetch", "hlvx")
+LOAD, STORE, FETCH, HLVX, AMO = 0, 1, 2, 3, 4
+KIND_NAMES = ("load", "store", "fetch", "hlvx", "amo")
 
-# privilege the access runs in; HS runs the hypervisor load or store
-HOW_S, HOW_VS, HOW_HS = 0, 1, 2
-HOW_NAMES = ("S", "VS", "HS")
+# Mode the access runs in, numbered as in vt_spike.c. HS runs the hypervisor
+# load or store with hstatus.SPVP set, and HU the same with SPVP clear.
+HOW_S, HOW_VS, HOW_HS, HOW_U, HOW_VU, HOW_HU = 0, 1, 2, 3, 4, 5
+HOW_NAMES = ("S", "VS", "HS", "U", "VU", "HU")
 
 # probe entries of vt_spike_entry.S, in the order of vt_probes in vt_spike.c
 PROBES = {
-    (HOW_S, LOAD): 0, (HOW_S, STORE): 1, (HOW_S, FETCH): 2,
-    (HOW_VS, LOAD): 0, (HOW_VS, STORE): 1, (HOW_VS, FETCH): 2,
+    (HOW_S, LOAD): 0, (HOW_S, STORE): 1, (HOW_S, FETCH): 2, (HOW_S, AMO): 6,
+    (HOW_VS, LOAD): 0, (HOW_VS, STORE): 1, (HOW_VS, FETCH): 2, (HOW_VS, AMO): 6,
     (HOW_HS, LOAD): 3, (HOW_HS, STORE): 4, (HOW_HS, HLVX): 5,
+    (HOW_U, LOAD): 7, (HOW_U, STORE): 8, (HOW_U, FETCH): 9, (HOW_U, AMO): 10,
+    (HOW_VU, LOAD): 7, (HOW_VU, STORE): 8, (HOW_VU, FETCH): 9, (HOW_VU, AMO): 10,
+    (HOW_HU, LOAD): 3, (HOW_HU, STORE): 4, (HOW_HU, HLVX): 5,
 }
-PROBE_NAMES = ("ld", "sd", "jr", "hlv.d", "hsv.d", "hlvx.wu")
+PROBE_NAMES = ("ld", "sd", "jr", "hlv.d", "hsv.d", "hlvx.wu", "amoswap.d",
+               "ld", "sd", "jr", "amoswap.d")
 
 # case status bits, then the sstatus and vsstatus bits they set
-S_SUM, S_MXR, VS_SUM, VS_MXR = 1, 2, 4, 8
+S_SUM, S_MXR, VS_SUM, VS_MXR, USER = 1, 2, 4, 8, 16
 STATUS_SUM = 1 << 18
 STATUS_MXR = 1 << 19
 
+CAUSE_ECALL_U = 8
 CAUSE_ECALL_S = 9
 CAUSE_ECALL_VS = 10
-PAGE_FAULT = {LOAD: 13, HLVX: 13, STORE: 15, FETCH: 12}
-GUEST_PAGE_FAULT = {LOAD: 21, HLVX: 21, STORE: 23, FETCH: 20}
+ACCESS_FAULT = {LOAD: 5, HLVX: 5, STORE: 7, AMO: 7, FETCH: 1}
+PAGE_FAULT = {LOAD: 13, HLVX: 13, STORE: 15, AMO: 15, FETCH: 12}
+GUEST_PAGE_FAULT = {LOAD: 21, HLVX: 21, STORE: 23, AMO: 23, FETCH: 20}
 
 # Every word of a data frame holds "lui a0, frame" and "ecall", so a load
 # reads the frame number and a fetch returns it in a0. The value that the
@@ -96,7 +103,7 @@ def expected(run):
     result["mcause"] = CAUSE_ECALL_S
     if run["status"] == "OK":
         ppn = run["ppn"]
-        if kind == STORE:
+        if kind in (STORE, AMO):
             result["value"] = STORE_MARK
             result["changed"] = 1
         elif kind == FETCH:
@@ -107,8 +114,13 @@ def expected(run):
             result["value"] = frame_word(ppn)
         if run["how"] == HOW_VS:
             result["mcause"] = CAUSE_ECALL_VS
+        elif run["how"] in (HOW_U, HOW_VU):
+            result["mcause"] = CAUSE_ECALL_U
         return result
     result["stval"] = run["va"]
+    if run["status"] == "AF":
+        result["scause"] = ACCESS_FAULT[kind]
+        return result
     if run["status"] == "PF":
         result["scause"] = PAGE_FAULT[kind]
         return result
@@ -122,32 +134,35 @@ def expected(run):
     return result
 
 
-def ways(kind, virtual):
+def ways(kind, virtual, user):
+    """Modes that run a case: a V=1 load or store runs twice, directly and as HLV.D or HSV.D."""
+    direct, hyper = (HOW_VU, HOW_HU) if user else (HOW_VS, HOW_HS)
+    if not virtual:
+        return () if kind == HLVX else ((HOW_U,) if user else (HOW_S,))
     if kind == HLVX:
-        return (HOW_HS,) if virtual else ()
-    if kind == FETCH:
-        return (HOW_VS,) if virtual else (HOW_S,)
-    return (HOW_VS, HOW_HS) if virtual else (HOW_S,)
+        return (hyper,)
+    if kind in (FETCH, AMO):
+        return (direct,)
+    return (direct, hyper)
 
 
 def expand(contexts, cases):
-    """A V=1 load or store runs twice, in VS mode and as HLV.D or HSV.D from HS mode."""
     runs = []
     for case in cases:
         where = f"case {KIND_NAMES[case['kind']]} at {case['va']:x}"
-        if case["status"] not in ("OK", "PF", "GPF"):
+        if case["status"] not in ("OK", "PF", "GPF", "AF"):
             sys.exit(f"{where}: no Spike check for status {case['status']}")
-        if case["kind"] in (FETCH, HLVX) and case["va"] & 7:
-            sys.exit(f"{where}: a fetch or HLVX address must be 8-byte aligned")
+        if case["va"] & 7:
+            sys.exit(f"{where}: the address must be 8-byte aligned")
         context = contexts[case["context"]]
-        hows = ways(case["kind"], context["v"])
+        hows = ways(case["kind"], context["v"], case["bits"] & USER)
         if not hows:
             sys.exit(f"{where}: HLVX needs a V=1 context")
         for how in hows:
             run = dict(case, how=how, probe=PROBES[(how, case["kind"])], **context)
             run["expect"] = expected(run)
             run["check_pa"] = 0
-            if case["kind"] == STORE and case["status"] == "OK":
+            if case["kind"] in (STORE, AMO) and case["status"] == "OK":
                 run["check_pa"] = (case["ppn"] << 12) | (case["va"] & 0xFF8)
             bits = case["bits"]
             run["sstatus"] = (STATUS_SUM if bits & S_SUM else 0) | (STATUS_MXR if bits & S_MXR else 0)

@@ -21,16 +21,29 @@ module vt_spike_image;
   localparam int STORE = 1;
   localparam int FETCH = 2;
   localparam int HLVX = 3;
+  localparam int AMO = 4;
 
-  // sstatus and vsstatus bits of a case
-  localparam bit [3:0] S_SUM = 4'b0001;
-  localparam bit [3:0] S_MXR = 4'b0010;
-  localparam bit [3:0] VS_SUM = 4'b0100;
-  localparam bit [3:0] VS_MXR = 4'b1000;
+  // sstatus and vsstatus bits of a case, and effective privilege U
+  localparam bit [4:0] S_SUM = 5'b00001;
+  localparam bit [4:0] S_MXR = 5'b00010;
+  localparam bit [4:0] VS_SUM = 5'b00100;
+  localparam bit [4:0] VS_MXR = 5'b01000;
+  localparam bit [4:0] USER = 5'b10000;
 
-  // The program page that runs in S, VS and HS mode. Every table maps it
-  // at the same address so that it can be fetched under any translation.
-  localparam bit [PPN_W-1:0] PROBE_PAGE = 44'h80010;
+  // PTE bits 63:54 that a well-formed entry keeps clear
+  localparam bit [63:0] PTE_RESERVED = 64'h1 << 54;
+  localparam bit [63:0] PTE_PBMT = 64'h1 << 61;
+  localparam bit [63:0] PTE_NAPOT = 64'h1 << 63;
+
+  // The program pages that run in S, VS and HS mode, and in U and VU mode.
+  // Every table maps them at the same address so that they can be fetched
+  // under any translation.
+  localparam bit [PPN_W-1:0] PROBE_PAGE = 44'h800f0;
+  localparam bit [PPN_W-1:0] USER_PROBE_PAGE = 44'h800f1;
+
+  // Host pages below Spike memory. Reads there raise an access fault on
+  // Spike, and the model gets DECERR for every word of them.
+  localparam bit [PPN_W-1:0] NO_MEMORY = 44'h70000;
 
   vt_image image;
   vt_pt_builder builder;
@@ -53,15 +66,15 @@ module vt_spike_image;
 
   // The SUM bit that governs the first stage is vsstatus.SUM with V=1, and
   // the other one is still set on Spike to show that it has no effect.
-  function automatic void add_case(int index, bit [63:0] va, int kind = LOAD, bit [3:0] status = 0);
+  function automatic void add_case(int index, bit [63:0] va, int kind = LOAD, bit [4:0] status = 0);
     vt_expect e;
     vt_attr_t attr;
     bit [1:0] acc;
     bit sum;
     string answer;
-    acc = (kind == STORE) ? ACC_STORE : (kind == FETCH) ? ACC_FETCH : ACC_LOAD;
+    acc = (kind == STORE || kind == AMO) ? ACC_STORE : (kind == FETCH) ? ACC_FETCH : ACC_LOAD;
     sum = contexts[index].v ? status[2] : status[0];
-    attr = make_attr(acc, 1'b1, sum, status[1], status[3], kind == HLVX);
+    attr = make_attr(acc, !status[4], sum, status[1], status[3], kind == HLVX);
     e = model.translate(contexts[index], VPN_W'(va >> 12), attr);
     answer = status_name(e.rsp.status);
     $fdisplay(out, "case %0d %h %0d %h %s %h %h %0d", index, va, kind, status, answer, e.rsp.ppn,
@@ -69,8 +82,25 @@ module vt_spike_image;
   endfunction
 
   function automatic void map_probe(vt_table_t s1, vt_table_t g);
-    if (g.mode != AMODE_BARE) builder.map(g, VPN_W'(PROBE_PAGE), PROBE_PAGE, GCODE);
-    if (s1.mode != AMODE_BARE) builder.map(s1, VPN_W'(PROBE_PAGE), PROBE_PAGE, CODE);
+    if (g.mode != AMODE_BARE) begin
+      builder.map(g, VPN_W'(PROBE_PAGE), PROBE_PAGE, GCODE);
+      builder.map(g, VPN_W'(USER_PROBE_PAGE), USER_PROBE_PAGE, GCODE);
+    end
+    if (s1.mode != AMODE_BARE) begin
+      builder.map(s1, VPN_W'(PROBE_PAGE), PROBE_PAGE, CODE);
+      builder.map(s1, VPN_W'(USER_PROBE_PAGE), USER_PROBE_PAGE, CODE | FLAG_U);
+    end
+  endfunction
+
+  // set bits in a PTE that the builder wrote, pointer or leaf
+  function automatic void spoil(vt_table_t t, bit [VPN_W-1:0] vpn, int level, bit [63:0] bits);
+    builder.write_pte(t, vpn, level, builder.read_pte(t, vpn, level) | bits);
+  endfunction
+
+  function automatic void no_memory(bit [PPN_W-1:0] ppn);
+    for (int word = 0; word < 512; word++) begin
+      image.set_error({ppn, 12'd0} + PA_W'(8 * word), RESP_DECERR);
+    end
   endfunction
 
   initial begin
@@ -112,6 +142,36 @@ module vt_spike_image;
     builder.map(s1, 52'h00408, 44'h88009, RWX);
     builder.map(s1, 52'h00409, 44'h8800a, FLAG_V | FLAG_X);
     builder.map(s1, 52'h40400, 44'h90a00, RWX, PG_2M);
+    builder.map(s1, 52'h0040a, 44'h8800b, XONLY | FLAG_U);
+    builder.map(s1, 52'h0040b, 44'h8800c, FLAG_V | FLAG_R | FLAG_W | FLAG_U);
+    builder.map(s1, 52'h0040c, 44'h8800d, CLEAN | FLAG_U);
+
+    // malformed leaves
+    builder.write_pte(s1, 52'h00410, 0, make_pte(44'h88020, DATA) | PTE_RESERVED);
+    builder.write_pte(s1, 52'h00411, 0, make_pte(44'h88020, DATA) | PTE_PBMT);
+    builder.write_pte(s1, 52'h00412, 0, make_pte(44'h88020, DATA) | PTE_NAPOT);
+    builder.map(s1, 52'h00413, 44'h88020, FLAG_V | FLAG_W | FLAG_A | FLAG_D);
+    builder.map(s1, 52'h00414, 44'h88020, FLAG_V | FLAG_W | FLAG_X | FLAG_A | FLAG_D);
+    builder.write_pte(s1, 52'h00415, 0, make_pte(44'h88020, FLAG_V));
+    builder.map(s1, 52'h40600, 44'h90c01, DATA, PG_2M);
+    builder.map(s1, 52'h10_0000, 44'hc0200, DATA, PG_1G);
+
+    // malformed pointers, each over a leaf that would be fine
+    builder.map(s1, 52'h00a00, 44'h88021, DATA);
+    spoil(s1, 52'h00a00, 1, 64'(FLAG_A));
+    builder.map(s1, 52'h00c00, 44'h88021, DATA);
+    spoil(s1, 52'h00c00, 1, 64'(FLAG_D));
+    builder.map(s1, 52'h00e00, 44'h88021, DATA);
+    builder.map(s1, 52'h00e01, 44'h88021, DATA | FLAG_U);
+    spoil(s1, 52'h00e00, 1, 64'(FLAG_U));
+    builder.map(s1, 52'h01000, 44'h88021, DATA);
+    spoil(s1, 52'h01000, 1, PTE_RESERVED);
+    builder.map(s1, 52'h14_0000, 44'h88021, DATA);
+    spoil(s1, 52'h14_0000, 2, 64'(FLAG_U));
+
+    // level-0 table where no memory answers
+    builder.write_pte(s1, 52'h01200, 1, make_pte(NO_MEMORY, FLAG_V));
+    no_memory(NO_MEMORY);
     sv39 = add_context(make_context(1'b0, 14'd0, 16'd1, s1, bare_table()));
 
     // V=0, Sv48
@@ -123,6 +183,10 @@ module vt_spike_image;
     builder.map(s1, 52'h2_0004_0000, 44'hc0000, DATA, PG_1G);
     builder.map(s1, 52'h800_0000, 44'h0, DATA, PG_512G);
     builder.map(s1, 52'h1_2345_678b, 44'h88012, RWX);
+    builder.map(s1, 52'h1_2345_678c, 44'h88013, DATA | FLAG_U);
+    builder.map(s1, 52'h3_0000_0000, 44'h88014, DATA);
+    spoil(s1, 52'h3_0000_0000, 3, 64'(FLAG_D));
+    builder.map(s1, 52'h4_8000_0000, 44'h4_0000, DATA, PG_512G);
     sv48 = add_context(make_context(1'b0, 14'd0, 16'd2, s1, bare_table()));
 
     // V=1, Sv39 over Sv39x4
@@ -181,6 +245,75 @@ module vt_spike_image;
     builder.map(g, 52'h30020, builder.alloc_host(), GRDONLY);
     builder.write_pte(vs, 52'h01005, 0, make_pte(44'h1000e, DATA));
     builder.map(g, 52'h1000e, 44'h8803d, GDATA);
+
+    // pages for VU mode and for HLV with SPVP clear
+    builder.map(vs, 52'h0051c, 44'h1001c, DATA | FLAG_U);
+    builder.map(g, 52'h1001c, 44'h88042, GRDONLY);
+    builder.map(vs, 52'h0051d, 44'h1001d, XONLY | FLAG_U);
+    builder.map(g, 52'h1001d, 44'h88043, GRWX);
+
+    // malformed VS-stage leaves and pointers
+    builder.write_pte(vs, 52'h01200, 0, make_pte(44'h10000, DATA) | PTE_RESERVED);
+    builder.write_pte(vs, 52'h01201, 0, make_pte(44'h10000, DATA) | PTE_PBMT);
+    builder.write_pte(vs, 52'h01202, 0, make_pte(44'h10000, DATA) | PTE_NAPOT);
+    builder.map(vs, 52'h01203, 44'h10000, FLAG_V | FLAG_W | FLAG_A | FLAG_D);
+    builder.write_pte(vs, 52'h01204, 0, make_pte(44'h10000, FLAG_V));
+    builder.map(vs, 52'h01400, 44'h20201, DATA, PG_2M);
+    builder.map(vs, 52'h01600, 44'h10000, DATA);
+    spoil(vs, 52'h01600, 1, 64'(FLAG_A));
+    builder.map(vs, 52'h01800, 44'h10000, DATA);
+    spoil(vs, 52'h01800, 1, 64'(FLAG_D));
+    builder.map(vs, 52'h01a00, 44'h10000, DATA);
+    builder.map(vs, 52'h01a01, 44'h1000c, DATA | FLAG_U);
+    spoil(vs, 52'h01a00, 1, 64'(FLAG_U));
+    builder.map(vs, 52'h01c00, 44'h10000, DATA);
+    spoil(vs, 52'h01c00, 1, PTE_RESERVED);
+
+    // malformed G-stage leaves and pointers under the final address
+    builder.map(vs, 52'h00510, 44'h10010, DATA);
+    builder.write_pte(g, 52'h10010, 0, make_pte(44'h88044, GDATA) | PTE_RESERVED);
+    builder.map(vs, 52'h00511, 44'h10011, DATA);
+    builder.map(g, 52'h10011, 44'h88044, FLAG_V | FLAG_W | FLAG_U | FLAG_A | FLAG_D);
+    builder.map(vs, 52'h00512, 44'h10012, DATA);
+    builder.map(g, 52'h10012, 44'h88044, DATA);
+    builder.map(vs, 52'h0051e, 44'h10012, DATA | FLAG_U);
+    builder.map(vs, 52'h0051f, 44'h10012, RWX);
+    builder.map(vs, 52'h00513, 44'h10013, DATA);
+    builder.write_pte(g, 52'h10013, 0, make_pte(44'h88044, FLAG_V));
+    builder.map(vs, 52'h00514, 44'h10014, DATA);
+    builder.write_pte(g, 52'h10014, 0, make_pte(44'h88044, GDATA) | PTE_PBMT);
+    builder.map(vs, 52'h00515, 44'h50005, DATA);
+    builder.map(g, 52'h50000, 44'h90e01, GDATA, PG_2M);
+    builder.map(vs, 52'h00516, 44'h60000, DATA);
+    builder.map(g, 52'h60000, 44'h88044, GDATA);
+    spoil(g, 52'h60000, 1, 64'(FLAG_A));
+    builder.map(vs, 52'h00517, 44'h60200, DATA);
+    builder.map(g, 52'h60200, 44'h88044, GDATA);
+    spoil(g, 52'h60200, 1, 64'(FLAG_D));
+    builder.map(vs, 52'h00518, 44'h60400, DATA);
+    builder.map(g, 52'h60400, 44'h88044, GDATA);
+    spoil(g, 52'h60400, 1, 64'(FLAG_U));
+    builder.map(vs, 52'h00519, 44'h60600, DATA);
+    builder.map(g, 52'h60600, 44'h88044, GDATA);
+    spoil(g, 52'h60600, 1, PTE_RESERVED);
+    builder.map(vs, 52'h0051a, 44'h20_0000, DATA);
+    builder.map(g, 52'h20_0000, 44'h88044, GDATA);
+    spoil(g, 52'h20_0000, 2, 64'(FLAG_U));
+
+    // Guest 0x80200 and not 0x80000, whose level-1 entry leads to the
+    // probe pages.
+    builder.map(vs, 52'h0051b, 44'h80200, DATA);
+    builder.write_pte(g, 52'h80200, 1, make_pte(NO_MEMORY + 2, FLAG_V));
+    no_memory(NO_MEMORY + 2);
+
+    // level-0 VS tables on guest pages that the G stage maps badly
+    builder.write_pte(vs, 52'h01e05, 1, make_pte(44'h30030, FLAG_V));
+    builder.map(g, 52'h30030, builder.alloc_host(), DATA);
+    builder.write_pte(vs, 52'h02005, 1, make_pte(44'h30040, FLAG_V));
+    builder.write_pte(g, 52'h30040, 0, make_pte(builder.alloc_host(), GDATA) | PTE_RESERVED);
+    builder.write_pte(vs, 52'h02205, 1, make_pte(44'h30050, FLAG_V));
+    builder.map(g, 52'h30050, NO_MEMORY + 1, GDATA);
+    no_memory(NO_MEMORY + 1);
     both39 = add_context(make_context(1'b1, 14'd1, 16'd1, vs, g));
 
     // V=1, Sv48 over Sv48x4
@@ -209,6 +342,12 @@ module vt_spike_image;
     builder.map(g, 52'h10_0002, 44'h88061, GRDONLY);
     builder.map(g, 52'h10_0003, 44'h88062, GXONLY);
     builder.map(g, 52'h10_0004, 44'h88063, GCODE);
+    builder.write_pte(g, 52'h10_0010, 0, make_pte(44'h88064, GDATA) | PTE_RESERVED);
+    builder.map(g, 52'h10_0011, 44'h88064, DATA);
+    builder.map(g, 52'h10_0012, 44'h88064, FLAG_V | FLAG_W | FLAG_U | FLAG_A | FLAG_D);
+    builder.map(g, 52'hc0000, 44'hc0200, GDATA, PG_1G);
+    builder.write_pte(g, 52'h10_0400, 1, make_pte(NO_MEMORY + 3, FLAG_V));
+    no_memory(NO_MEMORY + 3);
     g_only = add_context(make_context(1'b1, 14'd3, 16'd0, bare_table(), g));
 
     // V=1, vsatp Sv39, hgatp Bare
@@ -219,6 +358,9 @@ module vt_spike_image;
     builder.map(vs, 52'h00302, 44'h88071, CLEAN);
     builder.map(vs, 52'h00303, 44'h88072, CODE);
     builder.map(vs, 52'h00304, 44'h88073, XONLY);
+    builder.map(vs, 52'h00305, 44'h88074, DATA | FLAG_U);
+    builder.write_pte(vs, 52'h00600, 1, make_pte(NO_MEMORY + 4, FLAG_V));
+    no_memory(NO_MEMORY + 4);
     vs_only = add_context(make_context(1'b1, 14'd4, 16'd1, vs, bare_table()));
 
     // Second VM whose page reaches the same host frame as 0x504 of the first
@@ -417,6 +559,155 @@ module vt_spike_image;
 
     // a store through the second VM reaches the shared frame
     add_case(twin, 64'h0000_0000_0077_7008, STORE);
+    add_case(twin, 64'h0000_0000_0077_7010, AMO);
+
+    // Sv39 from U mode: U pages only, SUM has no effect, MXR does
+    add_case(sv39, 64'h0000_0000_0040_3000, LOAD, USER);
+    add_case(sv39, 64'h0000_0000_0040_3008, STORE, USER);
+    add_case(sv39, 64'h0000_0000_0040_3010, AMO, USER);
+    add_case(sv39, 64'h0000_0000_0040_7000, FETCH, USER);
+    add_case(sv39, 64'h0000_0000_0040_7008, LOAD, USER);
+    add_case(sv39, 64'h0000_0000_0040_1000, LOAD, USER);
+    add_case(sv39, 64'h0000_0000_0040_1008, LOAD, USER | S_SUM);
+    add_case(sv39, 64'h0000_0000_0040_1010, STORE, USER | S_SUM);
+    add_case(sv39, 64'h0000_0000_0040_8000, FETCH, USER);
+    add_case(sv39, 64'h0000_0000_0040_3018, FETCH, USER);
+    add_case(sv39, 64'h0000_0000_0040_a000, LOAD, USER);
+    add_case(sv39, 64'h0000_0000_0040_a008, LOAD, USER | S_MXR);
+    add_case(sv39, 64'h0000_0000_0040_a010, LOAD, USER | VS_MXR);
+    add_case(sv39, 64'h0000_0000_0040_a018, FETCH, USER);
+    add_case(sv39, 64'h0000_0000_0040_b000, LOAD, USER);
+    add_case(sv39, 64'h0000_0000_0040_c000, LOAD, USER);
+    add_case(sv39, 64'h0000_0000_0040_c008, STORE, USER);
+    add_case(sv39, 64'h0000_0000_0060_0000, LOAD, USER);
+    add_case(sv39, 64'h0000_0080_0000_0000, LOAD, USER);
+
+    // Sv39 AMOs, which need what a store needs
+    add_case(sv39, 64'h0000_0000_0040_1010, AMO);
+    add_case(sv39, 64'h0000_0000_4025_3018, AMO);
+    add_case(sv39, 64'h0000_0000_0040_4008, AMO);
+    add_case(sv39, 64'h0000_0000_0040_5008, AMO);
+    add_case(sv39, 64'h0000_0000_0040_6018, AMO, S_MXR);
+    add_case(sv39, 64'h0000_0000_0040_3020, AMO, S_SUM);
+    add_case(sv39, 64'h0000_0000_0040_3028, AMO);
+
+    // Sv39 walk checks
+    add_case(sv39, 64'h0000_0000_0041_0000);
+    add_case(sv39, 64'h0000_0000_0041_1000);
+    add_case(sv39, 64'h0000_0000_0041_2000);
+    add_case(sv39, 64'h0000_0000_0041_3000);
+    add_case(sv39, 64'h0000_0000_0041_3008, STORE);
+    add_case(sv39, 64'h0000_0000_0041_4000, FETCH);
+    add_case(sv39, 64'h0000_0000_0041_5000);
+    add_case(sv39, 64'h0000_0000_4060_0000);
+    add_case(sv39, 64'h0000_0001_0000_0000);
+    add_case(sv39, 64'h0000_0000_00a0_0000);
+    add_case(sv39, 64'h0000_0000_00c0_0000, STORE);
+    add_case(sv39, 64'h0000_0000_00e0_0000);
+    add_case(sv39, 64'h0000_0000_0100_0000);
+    add_case(sv39, 64'h0000_0001_4000_0000);
+    add_case(sv39, 64'h0000_0000_00e0_1000, LOAD, USER);
+    add_case(sv39, 64'h0000_0000_0120_0000);
+    add_case(sv39, 64'h0000_0000_0120_0008, STORE);
+    add_case(sv39, 64'h0000_0000_0120_0010, FETCH);
+    add_case(sv39, 64'h0000_0000_0120_0018, LOAD, USER);
+
+    // Sv48 from U mode, AMO and walk checks
+    add_case(sv48, 64'h0000_1234_5678_c000, LOAD, USER);
+    add_case(sv48, 64'h0000_1234_5678_9000, LOAD, USER);
+    add_case(sv48, 64'h0000_1234_5678_9008, AMO);
+    add_case(sv48, 64'h0000_3000_0000_0000);
+    add_case(sv48, 64'h0000_4800_0000_0000);
+
+    // Sv39 over Sv39x4 from VU mode and with SPVP clear
+    add_case(both39, 64'h0000_0000_0050_e000, LOAD, USER);
+    add_case(both39, 64'h0000_0000_0050_e008, STORE, USER);
+    add_case(both39, 64'h0000_0000_0050_e010, AMO, USER);
+    add_case(both39, 64'h0000_0000_0050_0000, LOAD, USER);
+    add_case(both39, 64'h0000_0000_0050_0008, LOAD, USER | VS_SUM);
+    add_case(both39, 64'h0000_0000_0050_0010, STORE, USER | VS_SUM | S_SUM);
+    add_case(both39, 64'h0000_0000_0050_f000, FETCH, USER);
+    add_case(both39, 64'h0000_0000_0050_f010, LOAD, USER);
+    add_case(both39, 64'h0000_0000_0050_a000, FETCH, USER);
+    add_case(both39, 64'h0000_0000_0050_f008, HLVX, USER);
+    add_case(both39, 64'h0000_0000_0050_a008, HLVX, USER);
+    add_case(both39, 64'h0000_0000_0051_c000, LOAD, USER);
+    add_case(both39, 64'h0000_0000_0051_c008, STORE, USER);
+    add_case(both39, 64'h0000_0000_0051_d000, LOAD, USER);
+    add_case(both39, 64'h0000_0000_0051_d008, LOAD, USER | VS_MXR);
+    add_case(both39, 64'h0000_0000_0051_d010, LOAD, USER | S_MXR);
+    add_case(both39, 64'h0000_0000_0051_d018, HLVX, USER);
+    add_case(both39, 64'h0000_0000_0051_d020, FETCH, USER);
+
+    // Sv39 over Sv39x4 AMOs
+    add_case(both39, 64'h0000_0000_0050_0018, AMO);
+    add_case(both39, 64'h0000_0000_0050_5008, AMO);
+    add_case(both39, 64'h0000_0000_0050_7008, AMO);
+
+    // VS-stage walk checks
+    add_case(both39, 64'h0000_0000_0120_0000);
+    add_case(both39, 64'h0000_0000_0120_1000);
+    add_case(both39, 64'h0000_0000_0120_2000);
+    add_case(both39, 64'h0000_0000_0120_3000);
+    add_case(both39, 64'h0000_0000_0120_3008, STORE);
+    add_case(both39, 64'h0000_0000_0120_4000);
+    add_case(both39, 64'h0000_0000_0140_0000);
+    add_case(both39, 64'h0000_0000_0160_0000);
+    add_case(both39, 64'h0000_0000_0180_0000, STORE);
+    add_case(both39, 64'h0000_0000_01a0_0000);
+    add_case(both39, 64'h0000_0000_01c0_0000, FETCH);
+    add_case(both39, 64'h0000_0000_01a0_1000, LOAD, USER);
+
+    // G-stage walk checks on the final address
+    add_case(both39, 64'h0000_0000_0051_0000);
+    add_case(both39, 64'h0000_0000_0051_1000);
+    add_case(both39, 64'h0000_0000_0051_1008, STORE);
+    add_case(both39, 64'h0000_0000_0051_2000);
+    add_case(both39, 64'h0000_0000_0051_e000, LOAD, USER);
+    add_case(both39, 64'h0000_0000_0051_f000, HLVX);
+    add_case(both39, 64'h0000_0000_0051_3000);
+    add_case(both39, 64'h0000_0000_0051_4000);
+    add_case(both39, 64'h0000_0000_0051_5000);
+    add_case(both39, 64'h0000_0000_0051_6000);
+    add_case(both39, 64'h0000_0000_0051_7000, STORE);
+    add_case(both39, 64'h0000_0000_0051_8000);
+    add_case(both39, 64'h0000_0000_0051_9000);
+    add_case(both39, 64'h0000_0000_0051_a000);
+    add_case(both39, 64'h0000_0000_0051_b000);
+    add_case(both39, 64'h0000_0000_0051_b008, STORE);
+
+    // G-stage walk checks on VS-stage table reads
+    add_case(both39, 64'h0000_0000_01e0_5000);
+    add_case(both39, 64'h0000_0000_01e0_5008, STORE);
+    add_case(both39, 64'h0000_0000_0200_5000);
+    add_case(both39, 64'h0000_0000_0220_5000);
+    add_case(both39, 64'h0000_0000_0220_5008, STORE);
+    add_case(both39, 64'h0000_0000_0220_5010, FETCH);
+
+    // Sv48 over Sv48x4
+    add_case(both48, 64'h0000_1000_0000_3000, LOAD, USER);
+    add_case(both48, 64'h0000_1000_0000_3010, AMO);
+
+    // G stage only
+    add_case(g_only, 64'h0000_0001_0000_0100, LOAD, USER);
+    add_case(g_only, 64'h0000_0001_0000_0108, STORE, USER);
+    add_case(g_only, 64'h0000_0001_0000_4000, FETCH, USER);
+    add_case(g_only, 64'h0000_0001_0000_3008, HLVX, USER);
+    add_case(g_only, 64'h0000_0001_0000_0110, AMO);
+    add_case(g_only, 64'h0000_0001_0000_2008, AMO);
+    add_case(g_only, 64'h0000_0001_0001_0000);
+    add_case(g_only, 64'h0000_0001_0001_1000);
+    add_case(g_only, 64'h0000_0001_0001_1008, LOAD, USER);
+    add_case(g_only, 64'h0000_0001_0001_2000);
+    add_case(g_only, 64'h0000_0000_c000_0000);
+    add_case(g_only, 64'h0000_0001_0040_0000);
+
+    // VS stage only
+    add_case(vs_only, 64'h0000_0000_0030_5000, LOAD, USER);
+    add_case(vs_only, 64'h0000_0000_0030_5008, STORE, USER);
+    add_case(vs_only, 64'h0000_0000_0030_0000, LOAD, USER);
+    add_case(vs_only, 64'h0000_0000_0030_0018, AMO);
+    add_case(vs_only, 64'h0000_0000_0060_0000);
 
     // image, one line per non-zero word
     foreach (image.words[word]) begin

@@ -320,13 +320,11 @@ gl-reset`, and only through reset and idle, not under traffic.
   change only `random_fastmem` seed 31 was run again.
 - Two mutants (m11, m15) are waived as equivalent by a written argument; no
   equivalence checker was run on them.
-- The Spike cross-check covers loads, stores, fetches and HLVX with SUM and
-  MXR, but every access has effective privilege S (S-mode, VS-mode, or HLV,
-  HLVX and HSV with `hstatus`.SPVP set). U-mode and VU-mode accesses, AMOs,
-  misaligned accesses, and the walk checks other than A clear (reserved
-  bits, W without R, misaligned superpages, a G-stage leaf with U clear and
-  a non-leaf PTE with A, D or U set) are checked only against the reference
-  model.
+- The Spike cross-check (272 cases, 390 runs, all agreeing with the model)
+  runs no misaligned access, because neither the interface specification
+  nor the model defines one, and of the AMOs it runs only `amoswap.d`.
+  Access faults are compared only for PTE reads where Spike has no memory,
+  which stand in for the SLVERR and DECERR answers of the model.
 - `dv/mutants.tsv` has no row on vt_spa, vt_gtlb, vt_nlc or vt_ptw_cache.
 - The walker's overhead of at most 3 cycles a read counts a read's wait for
   the AR channel behind reads of other walks as part of its round trip

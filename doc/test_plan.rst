@@ -226,10 +226,11 @@ the block still shows.
      - Random traffic with 2% SLVERR or DECERR responses and page-table
        changes.
    * - ``reset_traffic``
-     - Six resets in random traffic with fences running. After even resets a
-       request is presented in the first cycle after ``rst_n`` rises and must
-       be accepted between ``SETS`` and ``SETS`` + 16 cycles later. Through
-       odd resets the L1 models keep presenting, and nothing is accepted.
+     - Six resets in random traffic with fences running, the last two placed
+       while a fence is in progress. After even resets a request is presented
+       in the first cycle after ``rst_n`` rises and must be accepted between
+       ``SETS`` and ``SETS`` + 16 cycles later. Through odd resets the L1
+       models keep presenting, and nothing is accepted.
    * - ``hit_latency``
      - Both ports present every cycle, mostly to pages that hit, while fences,
        page-table changes, evictions and sweeps run (5-cycle check). Then,
@@ -541,8 +542,9 @@ the block still shows.
    * - ``reset_in_fence``
      - Sixteen resets in random traffic, each asserted 1 to 4 cycles after a
        fence was accepted, after a leaf changed without a fence. The lost fence
-       must never be acknowledged. A new fence and a request are presented in
-       the first cycle after each release. The fence must be accepted at
+       must never be acknowledged. A new fence and a request are queued
+       while ``rst_n`` is low, so they are presented in the first cycle after
+       each release. The fence must be accepted at
        most 16 cycles after the init pass and acknowledged in time, and
        every answer must come from the tables as they are after the reset.
    * - ``slot_reserve_lru``
@@ -552,6 +554,171 @@ the block still shows.
        15th LIVE slot, so the slot table retires one ahead of time. The least
        recently used context at the ports is W1, so every X and W2 to W7 must
        then hit and W1 must walk.
+   * - ``fence_leaf_window``
+     - A V=0 Sv39 context, Sv39 over Sv39x4 and Sv48 over Sv48x4 (V=0 Sv48
+       in the ``HYP=0`` build) each walk one page from a fresh reset with the
+       memory latency fixed at 40 cycles. A fence is presented 0 to 3 cycles
+       after the walk's leaf read: an address fence with and without the
+       ASID, a fence without an address and, when nested, hfence.gvma of the
+       final guest page. Each is sent once with the leaf unchanged and once
+       after the leaf changed, where the change can follow the read (for a
+       leaf that is the walk's last read, only 2 and 3 cycles after it).
+       After the acknowledge both ports must get the frame of the tables.
+   * - ``same_set_burst``
+     - Six contexts (V=0 Sv39, then six VMs with Sv39 over Sv39x4) miss on
+       pages of set 0x35 in consecutive cycles with the memory latency fixed
+       at 50 cycles, so their walks answer in adjacent cycles. Each round
+       has one page with one frame in every context, one page with six
+       frames, and six pages. Even rounds start from reset and every page
+       must then hit. Odd rounds fill a set that is already full, and every
+       page must then give its frame.
+
+Corner cases at the ports
+-------------------------
+
+The requirements name four properties and five corner cases, and ask for
+each reset alone, in traffic and with an access right after it. The
+testbench counts each of them from the port traffic, so that we can see a
+test reach what it claims rather than assume it. The monitor
+(``vt_corner_monitor`` in ``dv/tb/vt_corner_pkg.sv``) follows every accepted
+request with the cold walk path that the reference model gives for it, and
+watches AR and R beats by address, fences, acknowledges, answers and the
+sweep event. It prints its counts in the ``corners:`` lines of the summary.
+A test fails when a case that its cover-point row names was never reached.
+In the ``HYP=0`` builds ``walk_overhead`` claims no 24-read walk, and
+``fence_around_miss`` and ``mc_fill_hold`` claim no fence between the leaf
+read and the answer. There the leaf they change is the walk's last read, and
+the fence that follows the change comes 3 or more cycles after it, when the
+walk has already answered.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - count
+     - seen at the ports as
+   * - ``alias``
+     - An OK answer for a page whose last OK answer in another context gave
+       another frame, since the reset and since a fence without an address
+       or an hfence.gvma covered that context. Hit-lane answers are counted
+       apart.
+   * - ``size mix``
+     - An OK answer whose ``ppn`` an OK answer of another size gave since
+       the reset, hit-lane answers apart.
+   * - ``retire with walk``
+     - By fence: a fence without an address, or an hfence.gvma, is accepted
+       while a covered request is unanswered and a read of its walk path was
+       issued after its acceptance. By slot table: such a request is answered
+       RETRY on the walk lane with no covering fence accepted since two
+       cycles before its acceptance.
+   * - ``fences between leaf read and answer``
+     - A fence that covers the context is accepted in the cycle of the last
+       R beat at one of the walk's leaf PTE addresses (first-stage leaf or
+       final G-stage leaf), or later up to the walk-lane answer. Each fence
+       counts once, and the offsets from the R beat are printed.
+   * - ``same-set fills in adjacent cycles``
+     - Two walk-lane OK answers of 4 KiB translations with equal VPN[7:0],
+       the set index of the default 256 sets, for different pages or
+       contexts, in the same or adjacent cycles. They are ``identical`` when
+       page and frame are equal. ``superpage fills`` counts such pairs of
+       2 MiB and 1 GiB answers.
+   * - ``fill races``
+     - A request of the same context and page accepted after a walk's leaf
+       read and at most 3 cycles after its answer, when the fill may not be
+       written yet.
+   * - ``re-asks after a fence removed the translation``
+     - At a fence acknowledge, an earlier OK answer of a covered context for
+       a page that the fence orders no longer matches the tables. The next
+       answer for that page is counted.
+   * - ``no free slot``, ``answered after a sweep end``
+     - A new context is accepted while the estimated slot table has no FREE
+       slot and a retired one waits for its sweep, and such a request is
+       answered on the walk lane after a sweep pass end (event 7) that came
+       after its acceptance.
+   * - ``walks of 24 reads``
+     - A walk-lane answer whose walk read 24 PTEs of its path on one AXI ID.
+   * - ``resets``
+     - A reset is idle when no request, read or fence is outstanding, and in
+       traffic otherwise, counted apart when reads or a fence were in
+       progress. ``first cycle`` counts requests and fences valid in the
+       first whole cycle after ``rst_n`` rises, which is the cycle after the
+       one in which it rises. ``first ready`` counts those accepted in the
+       first cycle in which a ready is high after the init pass.
+
+The slot table is estimated from the interface rules: a new context takes a
+FREE slot, the least recently used context is retired when fewer than two
+slots are not LIVE, a fence retires the contexts it covers, and a retired
+slot is FREE again once the running sweep pass and the next one have ended.
+The ports do not show the slots, so ``no free slot`` can be off in either
+direction and is a coverage figure, not a check. The walk read counts are an
+upper bound when other walks read the same tables on the same AXI ID.
+
+The counts below come from the default build on the seeds of the test
+list. Every run of the tests in the cover-point rows passed there and in
+the reduced builds that the list gives them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 40 20
+
+   * - case
+     - test
+     - reached
+   * - alias, hit-lane answers
+     - ``ctx_alias``, ``alias_concurrent``, ``rev_tag_bare``,
+       ``global_bare_context``
+     - 20, 32, 32, 16
+   * - size mix, hit-lane answers
+     - ``super_mix``, ``super_4k_concurrent``
+     - 12, 12
+   * - retire with walk, by fence
+     - ``retire_walk_in_flight``, ``fence_global_new_slot``, ``random``
+     - 5, 72, 1265 to 1334
+   * - retire with walk, by slot table
+     - ``rev_evict_walk``, ``evict_walk_in_flight``, ``mc_evict_reuse``,
+       ``mc_no_slot``
+     - 14, 6, 6, 2
+   * - fence between leaf read and answer
+     - ``fence_around_miss``, ``afence_hit_walk``, ``mc_fill_hold``,
+       ``afence_free_race``, ``fence_global_new_slot``,
+       ``fence_leaf_window``, ``random``
+     - 4, 9, 24, 4, 36, 44, 141 to 150
+   * - same-set fills in adjacent cycles (identical)
+     - ``fill_same_set``, ``same_set_burst``, ``rev_evict_walk``,
+       ``random_fastmem``
+     - 6 (2), 240 (80), 25 (25), 7 (2)
+   * - superpage fills in adjacent cycles
+     - ``super_fill_pair``, ``superpage_back_to_back``, ``alias_concurrent``
+     - 2, 4, 4
+   * - fill races
+     - ``walk_finish_race``, ``miss_around_finish``, ``fence_leaf_window``
+     - 5, 20, 88
+   * - re-asks after a fence removed the translation
+     - ``fence_forms``, ``afence_exact``, ``splinter_fence``, ``wcache_gvma``,
+       ``wcache_nonleaf``, ``fence_global_new_slot``
+     - 12, 4, 2, 5, 18, 114
+   * - no free slot, answered after a sweep end
+     - ``mc_no_slot``, ``slot_reserve_lru``, ``random``
+     - 66 and 30, 5 and 5, 343 to 372 and 99 to 124
+   * - walks of 24 reads
+     - ``walk_overhead``, ``fence_leaf_window``
+     - 1, 41
+   * - resets in traffic, with reads, with a fence
+     - ``reset_traffic`` (seeds 5 and 6), ``reset_in_fence``
+     - 6, 6, 2 each, and 16, 16, 16
+   * - first cycle, first ready (requests, fences)
+     - ``reset_traffic``, ``reset_in_fence``, ``reset_zero_traffic``
+     - 6 and 6 requests each, 16 of each, 74 and 90 requests
+
+Before the counters, ``reset_traffic`` never reset the block with a fence in
+progress and ``reset_in_fence`` presented its fence and request in the second
+cycle after the release, so both were changed. ``fence_around_miss`` and
+``fill_same_set`` reach their cases only a few times, which is why
+``fence_leaf_window`` and ``same_set_burst`` were added. A fence in the window
+lands only 0 or 1 cycles after the leaf read in every directed test except
+``mc_fill_hold`` (3 to 10), where the answer waits behind other walks'
+answers. ``random`` never resets the block with a fence in progress and never
+mixes page sizes of one frame.
 
 Cover points
 ------------
@@ -668,6 +835,43 @@ report does not read them.
    * - address fence on each cycle around a last R beat, with waiters
      - ``fence N cycles after the last R beat`` lines
      - ``afence_hit_walk``
+   * - two contexts map one address to different frames
+     - ``corners: alias`` hits
+     - ``ctx_alias``, ``alias_concurrent``, ``rev_tag_bare``, ``global_bare_context``
+   * - a 2 MiB and a 4 KiB mapping of one frame
+     - ``corners: size mix`` hits
+     - ``super_mix``, ``super_4k_concurrent``
+   * - slot retired while its walk is in flight
+     - ``corners: retire with walk``
+     - ``retire_walk_in_flight``, ``rev_evict_walk``, ``evict_walk_in_flight``, ``mc_evict_reuse``
+   * - fence between a walk's leaf read and its answer
+     - ``corners: fences between leaf read and answer``
+     - ``fence_around_miss``, ``afence_hit_walk``, ``mc_fill_hold``, ``afence_free_race``, ``fence_global_new_slot``, ``fence_leaf_window``
+   * - two walks fill one set in adjacent cycles
+     - ``corners: same-set fills in adjacent cycles``, and ``identical``
+     - ``fill_same_set``, ``same_set_burst``
+   * - superpage fills answered in adjacent cycles
+     - ``corners: superpage fills``
+     - ``super_fill_pair``, ``superpage_back_to_back``
+   * - miss of a page while its fill may be pending
+     - ``corners: fill races``
+     - ``walk_finish_race``, ``miss_around_finish``
+   * - answer after a fence removed a changed translation
+     - ``corners: re-asks after a fence removed the translation``
+     - ``fence_forms``, ``afence_exact``, ``splinter_fence``, ``wcache_gvma``, ``wcache_nonleaf``
+   * - new context waits for a sweep
+     - ``corners: no free slot``, ``answered after a sweep end``
+     - ``mc_no_slot``, ``slot_reserve_lru``
+   * - walk of 24 reads
+     - ``corners: walks of 24 reads``
+     - ``walk_overhead``
+   * - reset in traffic with reads and a fence in progress, and a request in
+       the first cycle after it
+     - ``corners: resets``
+     - ``reset_traffic``, ``reset_in_fence``
+   * - request in the first cycle after reset
+     - ``corners: resets``, first cycle and first ready
+     - ``reset_zero_traffic``
 
 Running
 -------

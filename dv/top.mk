@@ -10,6 +10,7 @@ TOP_SOURCES := \
   $(VT_ROOT)/dv/model/vt_model_pkg.sv \
   $(VT_ROOT)/dv/tb/vt_tb_pkg.sv \
   $(VT_ROOT)/dv/tb/vt_test_pkg.sv \
+  $(VT_ROOT)/dv/tb/vt_corner_pkg.sv \
   $(VT_ROOT)/dv/model/vt_axi_mem.sv \
   $(VT_ROOT)/dv/tb/vt_l1_model.sv \
   $(VT_ROOT)/dv/tb/vt_core_model.sv \

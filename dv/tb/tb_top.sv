@@ -4,6 +4,7 @@ module tb_top
   import vt_model_pkg::*;
   import vt_tb_pkg::*;
   import vt_test_pkg::*;
+  import vt_corner_pkg::*;
 #(
     parameter int DEDUP = 1,
     parameter int HYP   = 1
@@ -264,11 +265,13 @@ module tb_top
   vt_scoreboard board;
   vt_tb_state st;
   vt_test test;
+  vt_corner_monitor corners;
 
   string test_name;
   int unsigned seed;
   longint unsigned max_cycles;
   int unsigned tb_errors;
+  vt_names_t claimed;
 
   initial st = new();
 
@@ -317,6 +320,28 @@ module tb_top
         last_activity = cycle;
         last_fence = cycle;
         fence_since_reset = 1;
+      end
+    end
+  end
+
+  // corner cases seen at the ports
+  always @(negedge clk) begin
+    if (corners != null) begin
+      corners.begin_cycle(cycle, rst_n, perf_event, ireq_valid || dreq_valid, fence_valid,
+                          fence_valid || corners.fence_open);
+      if (rst_n) begin
+        if (irsp_hit_valid) corners.answer(0, LANE_HIT, irsp_hit_id, irsp_hit);
+        if (irsp_walk_valid) corners.answer(0, LANE_WALK, irsp_walk_id, irsp_walk);
+        if (drsp_hit_valid) corners.answer(1, LANE_HIT, drsp_hit_id, drsp_hit);
+        if (drsp_walk_valid) corners.answer(1, LANE_WALK, drsp_walk_id, drsp_walk);
+        if (m_axi_rvalid && m_axi_rready) corners.beat(m_axi_rid[WALK_W-1:0]);
+        if (m_axi_arvalid && m_axi_arready) corners.ar(m_axi_arid, m_axi_araddr);
+        if (ireq_valid && ireq_ready) corners.accept(0, ireq_id, ireq);
+        if (dreq_valid && dreq_ready) corners.accept(1, dreq_id, dreq);
+        if (fence_valid && fence_ready) corners.fence_accept(fence);
+        corners.ready_seen(ireq_ready || dreq_ready, (ireq_valid && ireq_ready) ||
+                           (dreq_valid && dreq_ready), fence_ready, fence_valid && fence_ready);
+        if (fence_ack) corners.fence_ack();
       end
     end
   end
@@ -402,6 +427,7 @@ module tb_top
         st.events[EV_RETRY_IHIT], st.events[EV_RETRY_IWALK], st.events[EV_RETRY_DHIT],
         st.events[EV_RETRY_DWALK]);
     board.report();
+    corners.report();
     $display("  errors: tb %0d test %0d l1i %0d l1d %0d core %0d scoreboard %0d axi %0d",
              tb_errors, test.errors, u_l1i.agent.errors, u_l1d.agent.errors, u_core.core.errors,
              board.errors, u_mem.protocol_errors);
@@ -417,6 +443,7 @@ module tb_top
     builder = new(image);
     model   = new(image, HYP != 0);
     board   = new(model);
+    corners = new(model, board);
     u_mem.set_image(image);
     u_mem.reseed(seed);
 
@@ -444,6 +471,12 @@ module tb_top
     #1;
     test.run_test(test_name);
     test.finish();
+    claimed = vt_corner_monitor::claims(test_name, HYP);
+
+    // every case that the test claims must have been reached
+    foreach (claimed[k])
+      check(corners.claimed_count(claimed[k]) != 0, $sformatf(
+            "case %s, which this test claims, was never reached", claimed[k]));
 
     // one PTE-read event per AR handshake
     check(st.events[EV_PTE_READ] == u_mem.reads, $sformatf(

@@ -263,6 +263,8 @@
         "super_slot_mix": test_super_slot_mix();
         "reset_in_fence": test_reset_in_fence();
         "slot_reserve_lru": test_slot_reserve_lru();
+        "fence_leaf_window": test_fence_leaf_window();
+        "same_set_burst": test_same_set_burst();
         default: begin
           fail($sformatf("unknown test %s", name));
         end

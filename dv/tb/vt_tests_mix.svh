@@ -133,6 +133,7 @@
     task test_reset_in_fence();
       vt_fence_t f;
       int done;
+      int resets;
       int tag;
       int fences;
       longint unsigned accepted;
@@ -155,22 +156,22 @@
         while (!(core.state == 2 && !core.present_now)) #10;
         accepted = core.accept_cycle;
         while (st.cycle < accepted + longint'(offset)) #10;
-        if (core.state == 2) begin
-          fences++;
-          done = int'(core.resets_done);
-          core.reset_cycles = $urandom_range(1, 6);
-          while (int'(core.resets_done) == done) #10;
-        end else begin
-          // acknowledged before the reset could be placed
-          reset_block($urandom_range(1, 6));
-        end
-        released = st.release_cycle;
-        // a fence and a request in the first cycle after the release
+        // the fence may have been acknowledged before the reset could be placed
+        if (core.state == 2) fences++;
+        resets = int'(core.resets_done);
+        core.reset_cycles = $urandom_range(1, 6);
+        while (st.rst_n) #10;
+
+        // A fence and a request queued while rst_n is low are presented in
+        // the first cycle after the release. Queued any later, they would
+        // come a cycle after that.
         f = random_world_fence();
         done = int'(core.completed);
         core.requests.push_back(f);
         tag = next_tag++;
         l1[1].push_front(world_targets[$urandom_range(world_targets.size() - 1)], tag);
+        while (int'(core.resets_done) == resets) #10;
+        released = st.release_cycle;
         while (int'(core.completed) == done) #10;
         check(core.accept_cycle >= released + SETS && core.accept_cycle <= released + SETS + 16,
               $sformatf("fence presented at the release accepted %0d cycles after it",

@@ -287,7 +287,8 @@
     endtask
 
     // Resets in mid-traffic, with a request presented in the first cycle after
-    // each reset, or held through the reset
+    // each reset, or held through the reset, the last two with a fence in
+    // progress
     task test_reset_traffic();
       int ti;
       int td;
@@ -303,6 +304,12 @@
       join_none
       for (int r = 0; r < 6; r++) begin
         wait_cycles($urandom_range(300, 3000));
+        // the last two resets wait for a fence in progress
+        if (r >= 4) begin
+          longint unsigned give_up;
+          give_up = st.cycle + 5000;
+          while (!(core.state == 2 && !core.present_now) && st.cycle < give_up) #10;
+        end
         l1[0].present_in_reset = r[0];
         l1[1].present_in_reset = r[0];
         fork

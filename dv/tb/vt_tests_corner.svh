@@ -1,0 +1,180 @@
+// Directed corner-case tests, included in vt_test
+
+    // A covering fence accepted 0 to 3 cycles after the leaf read of a walk,
+    // with and without a change of the leaf, in every context kind and fence
+    // form. After the acknowledge both ports must get the tables' frame.
+    task test_fence_leaf_window();
+      test_space_t sp[3];
+      bit [PPN_W-1:0] frame[3];
+      bit [PPN_W-1:0] next_frame;
+      bit [VPN_W-1:0] vpn;
+      bit [VPN_W-1:0] gpn[3];
+      bit [PA_W-1:0] leaf;
+      longint unsigned rel[3];
+      longint unsigned accepted;
+      vt_fence_t f;
+      vt_l1_answer_t a;
+      int spaces;
+      int forms;
+      int first;
+      int t;
+      int rounds;
+      int shift;
+      bit change;
+      bit g_change;
+      bit last_read_changes;
+
+      sp[0] = new_space(0, AMODE_SV39, 0, 16'd1);
+      sp[1] = new_space(1, AMODE_SV39, 14'd2, 16'd1);
+      sp[2] = new_space(1, AMODE_SV48, 14'd3, 16'd1);
+      spaces = (hyp != 0) ? 3 : 2;
+      // without HYP the second space walks Sv48 alone
+      if (hyp == 0) sp[1] = new_space(0, AMODE_SV48, 0, 16'd2);
+      vpn = 52'h2_3456;
+      for (int s = 0; s < spaces; s++) begin
+        gpn[s] = 52'h5000 + VPN_W'(s * 256);
+        frame[s] = space_map(sp[s], vpn, gpn[s]);
+      end
+      image.seal();
+      mem_configure(40, 40, 0, 0);
+
+      // leaf read relative to acceptance, on a cold walk
+      for (int s = 0; s < spaces; s++) begin
+        start_block();
+        first = st.axi_log.size();
+        t = send(PORT_D, sp[s].ctx, vpn, load_u());
+        wait_done(PORT_D, t);
+        rel[s] = last_beat(first) - l1[1].accepted_at[t];
+      end
+
+      rounds = 0;
+      shift = 0;
+      for (int s = 0; s < spaces; s++) begin
+        // address with ASID, address alone, no address, and hfence.gvma when nested
+        forms = sp[s].nested ? 4 : 3;
+        for (int form = 0; form < forms; form++) begin
+          for (int offset = 0; offset < 4; offset++) begin
+            for (int changed = 0; changed < 2; changed++) begin
+              g_change = form == 3;
+              // the G leaf, and the leaf of a single stage, are the walk's last read
+              last_read_changes = g_change || !sp[s].nested;
+              change = changed != 0 && (!last_read_changes || offset >= 2);
+              start_block();
+              first = st.axi_log.size();
+              leaf = pte_host(sp[s].s1, vpn, 0);
+              t = send(PORT_D, sp[s].ctx, vpn, load_u());
+              wait_accepted(PORT_D, t);
+              accepted = l1[1].accepted_at[t];
+
+              // the change goes in after the walk read the entry
+              next_frame = frame[s];
+              if (change) begin
+                if (last_read_changes) while (last_beat(first) < accepted + rel[s]) #10;
+                else while (!read_logged(first, leaf) && st.cycle < accepted + rel[s] + 20) #10;
+                shift++;
+                if (g_change) begin
+                  next_frame = builder.alloc_host();
+                  builder.map(sp[s].g, gpn[s], next_frame, F_G_ALL);
+                end else begin
+                  gpn[s] = 52'h6000 + VPN_W'(s * 1024 + shift);
+                  next_frame = space_map(sp[s], vpn, gpn[s]);
+                end
+              end
+              if (g_change) f = make_fence(FT_HGVMA, 1, gpn[s], 0, 0, 1, sp[s].ctx.vmid);
+              else f = space_fence(sp[s], form < 2, vpn, form == 0);
+              fence_at(f, accepted + rel[s] + longint'(offset));
+              wait_done(PORT_D, t);
+              for (int k = 0; k < 2; k++) begin
+                access(k, sp[s].ctx, vpn, load_u(), a);
+                expect_ok(a, next_frame, SIZE_4K, $sformatf(
+                          "space %0d, %s %0d cycles after the leaf read%s", s, fence_text(f), offset,
+                          change ? ", leaf changed" : ""));
+              end
+              wait_idle();
+              frame[s] = next_frame;
+              rounds++;
+            end
+          end
+        end
+      end
+      $display("fence_leaf_window: %0d rounds", rounds);
+    endtask
+
+    // Six walks of one set, started a cycle apart with equal memory latency,
+    // answer in adjacent cycles: one page with one frame in six contexts,
+    // one page with six frames, and six pages. Even rounds start from reset
+    // and must then hit every page, odd rounds fill a set that is already
+    // full, so that fills meet evictions.
+    task test_same_set_burst();
+      localparam int CONTEXTS = 6;
+      localparam int ROUNDS = 8;
+      localparam bit [VPN_W-1:0] SET = 52'h35;
+      test_space_t sp[2][CONTEXTS];
+      bit [VPN_W-1:0] vpn[2][3][ROUNDS][CONTEXTS];
+      bit [PPN_W-1:0] frame[2][3][ROUNDS][CONTEXTS];
+      bit [PPN_W-1:0] shared;
+      bit [VPN_W-1:0] page;
+      int families;
+      int t[CONTEXTS];
+
+      families = (hyp != 0) ? 2 : 1;
+      for (int fam = 0; fam < families; fam++)
+        for (int c = 0; c < CONTEXTS; c++)
+          sp[fam][c] = new_space(fam == 1, AMODE_SV39, 14'(c + 1), 16'(c + 1));
+
+      // kind 0 identical, kind 1 one page and six frames, kind 2 six pages
+      for (int fam = 0; fam < families; fam++) begin
+        for (int kind = 0; kind < 3; kind++) begin
+          for (int r = 0; r < ROUNDS; r++) begin
+            shared = builder.alloc_host();
+            for (int c = 0; c < CONTEXTS; c++) begin
+              page = ((52'h100 + VPN_W'(kind * 64 + r * 8 + (kind == 2 ? c : 0))) << SET_W) | SET;
+              vpn[fam][kind][r][c] = page;
+              if (kind == 0) begin
+                if (sp[fam][c].nested) begin
+                  builder.map(sp[fam][c].s1, page, PPN_W'(page), F_URWX);
+                  builder.map(sp[fam][c].g, page, shared, F_G_ALL);
+                end else begin
+                  builder.map(sp[fam][c].s1, page, shared, F_URWX);
+                end
+                frame[fam][kind][r][c] = shared;
+              end else begin
+                frame[fam][kind][r][c] = space_map(sp[fam][c], page, page);
+              end
+            end
+          end
+        end
+      end
+      image.seal();
+      mem_configure(50, 50, 0, 0);
+
+      for (int fam = 0; fam < families; fam++) begin
+        for (int r = 0; r < ROUNDS; r++) begin
+          for (int kind = 0; kind < 3; kind++) begin
+            if (r % 2 == 0) start_block();
+            for (int c = 0; c < CONTEXTS; c++)
+              t[c] = send(c % 2, sp[fam][c].ctx, vpn[fam][kind][r][c], load_u());
+            wait_idle();
+            for (int c = 0; c < CONTEXTS; c++)
+              expect_ok(answer(c % 2, t[c]), frame[fam][kind][r][c], SIZE_4K, $sformatf(
+                        "family %0d kind %0d round %0d context %0d", fam, kind, r, c));
+            wait_cycles(40);
+            for (int c = 0; c < CONTEXTS; c++) begin
+              if (r % 2 == 0)
+                expect_hit(1 - c % 2, sp[fam][c].ctx, vpn[fam][kind][r][c], frame[fam][kind][r][c],
+                           SIZE_4K, $sformatf("family %0d kind %0d round %0d context %0d again", fam,
+                                              kind, r, c));
+              else
+                access_expect(1 - c % 2, sp[fam][c].ctx, vpn[fam][kind][r][c],
+                              frame[fam][kind][r][c]);
+            end
+          end
+        end
+      end
+    endtask
+
+    task access_expect(int port, vt_context_t ctx, bit [VPN_W-1:0] vpn, bit [PPN_W-1:0] ppn);
+      vt_l1_answer_t a;
+      access(port, ctx, vpn, load_u(), a);
+      expect_ok(a, ppn, SIZE_4K, $sformatf("vpn %h in a full set", vpn));
+    endtask

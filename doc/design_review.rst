@@ -46,7 +46,8 @@ First review
      - The first read issues the cycle after L3, the walk caches are looked
        up in the lookup pipeline, and a walk answers two cycles after its
        last R beat.
-     - ``walk_overhead`` (walks of 1, 3, 4, 15 and 24 reads)
+     - ``walk_overhead`` (walks of 1, 3, 4, 15 and 24 reads),
+       ``walk_overhead_six`` (six at once, with AR waits)
    * - 4
      - A store from one VM hit a shared entry whose page was read-only in the
        G stage and needed a guest-page fault with its own guest-physical

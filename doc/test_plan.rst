@@ -155,6 +155,29 @@ the block still shows.
        reads and their neighbour pages. The walk-lane answer, counted from 3
        cycles after acceptance and less the AXI round trips in the memory
        model's log, must be within 3 cycles per read.
+   * - ``walk_overhead_six``
+     - Six walks at once, in 6 waves with ARREADY high and 6 waves with 25%
+       ARREADY stalls and 25% R gaps, all with 40 to 120 cycles of latency.
+       A new wave is sent once every walk of the last one has answered.
+       A wave mixes Sv48 over Sv48x4, Sv39 over Sv39x4, Sv48 and Sv39 (four
+       V=0 contexts in the ``HYP=0`` build), and its last two pages neighbour
+       pages of the wave before, so walks of 1 to 24 reads occur. Each walk's
+       AXI ID is the one whose last read before the answer is the model's
+       last PTE address. A read's round trip runs from the start of the AR
+       channel's busy run before its handshake to its R beat, where a busy
+       cycle has another ID's handshake or ARVALID high with ARREADY low, and
+       the run starts no earlier than the walk's previous R beat (or 3 cycles
+       after acceptance). The walk-lane answer, counted from 3 cycles after
+       acceptance and less these round trips, must be within 3 cycles per
+       read. The ports do not show when a read became ready, so this credits
+       the longest wait that the ports allow. The log also gives each figure
+       with the plain AR-to-R round trips.
+   * - ``walk_overhead_stream``
+     - As ``walk_overhead_six`` with ARREADY high, but 36 pages go out as a
+       stream. A new request is sent as soon as fewer than six are
+       unanswered, so each walk starts while the other five are between
+       reads and just after another walk's answer. The same 3-cycle check
+       applies.
    * - ``global_pointer``
      - Two V=0 ASIDs share an Sv39 table whose level-1 pointer has G set.
        Each loads the 4 KiB leaf under it twice, and every answer must carry
@@ -233,9 +256,18 @@ the block still shows.
    * - ``hit_latency``
      - Both ports present every cycle, mostly to pages that hit, while fences,
        page-table changes, evictions and sweeps run (5-cycle check). Then,
-       after a reset, one accepted request a cycle is required for 200 cycles
-       while six nested Sv48 walks are in flight. Last, 40 isolated hits must
-       answer in exactly 3 cycles.
+       after a reset, six nested Sv48 walks are started and both ports
+       present warm pages for a 200-cycle window. In every cycle of the
+       window the six walk requests must still be unanswered, no walk-lane
+       answer may come, and exactly one request must be accepted. Every
+       request accepted in the window must be answered OK on the hit lane
+       3 cycles later. Once the walks end, each of the six AXI IDs must have
+       a read issued at or before the window's first cycle and one answered
+       at or after its last, which with no walk answer in between means one
+       walk per ID through the window. The reads outstanding in each cycle
+       are printed but not checked, because a walk holds no read between an R
+       beat and its next AR. Last, 40 isolated hits must answer in exactly
+       3 cycles.
    * - ``dedup_workload``
      - 8 V=1 contexts with 400 pages each, 300 mapped to the same host frames
        with the same permissions, 16,000 touches in a seeded random order. It
@@ -623,6 +655,12 @@ report does not read them.
    * - six reads outstanding
      - memory model maximum
      - ``hit_latency``
+   * - one hit a cycle while six walks stay in flight
+     - ``window cycles`` and ``reads outstanding in the window`` lines
+     - ``hit_latency``
+   * - walker overhead with six walks and AR waits
+     - ``walker overhead with six walks`` lines
+     - ``walk_overhead_six``
    * - reset with walks and a fence in flight
      - core reset count
      - ``reset_traffic``, ``random``
@@ -689,7 +727,7 @@ minutes and ``make test-top-variants`` about 3 minutes, most of it in the
 build took 30 seconds to a minute more. Those times were taken when the list
 held 60 tests, before the 17 that followed (among them the fence storms and
 the address-fence tests), and have not been taken again on the current list
-of 77. To keep
+of 84. To keep
 the run short, ``mc_fence_storm`` runs 1,500 requests per port and one seed,
 the directed ordering tests run one seed, and none of them runs in the
 both-off build.

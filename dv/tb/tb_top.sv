@@ -306,6 +306,7 @@ module tb_top
     end
     if (rst_n) begin
       for (int i = 0; i < EVENTS; i++) if (perf_event[i]) st.events[i]++;
+      if (st.ar_trace && m_axi_arvalid && !m_axi_arready) st.ar_stalled[cycle] = 1;
       if (m_axi_arvalid && m_axi_arready) begin
         st.ar_reads++;
         if (st.leaf_pte.exists(m_axi_araddr[PA_W-1:3])) st.leaf_reads++;

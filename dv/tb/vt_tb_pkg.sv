@@ -30,6 +30,16 @@ package vt_tb_pkg;
     longint unsigned cycle;
   } vt_l1_answer_t;
 
+  // acceptance or answer, kept while an agent traces
+  typedef struct {
+    longint unsigned cycle;
+    bit accept;
+    int lane;
+    bit [ID_W-1:0] id;
+    bit [VPN_W-1:0] vpn;
+    bit [ST_W-1:0] status;
+  } vt_l1_event_t;
+
   function automatic vt_l1_req_t make_req(vt_context_t ctx, bit [VPN_W-1:0] vpn, vt_attr_t attr);
     vt_l1_req_t r;
     r.ctx  = ctx;
@@ -108,6 +118,10 @@ package vt_tb_pkg;
     longint unsigned presented_cycles;
     longint unsigned accepted_cycles;
 
+    // cycles with ARVALID high and ARREADY low, kept while ar_trace is set
+    bit ar_trace;
+    bit ar_stalled[longint unsigned];
+
     // memory model knobs, applied by tb_top when dirty
     bit mem_dirty;
     int unsigned mem_lat_min = 40;
@@ -173,6 +187,10 @@ package vt_tb_pkg;
     // answers of directed requests, by tag
     vt_l1_answer_t answers[int];
     longint unsigned accepted_at[int];
+
+    // every acceptance and answer while trace is set
+    bit trace;
+    vt_l1_event_t trace_log[$];
 
     // statistics
     int unsigned errors;
@@ -284,6 +302,19 @@ package vt_tb_pkg;
       return a;
     endfunction
 
+    function void note(bit accept, int lane, bit [ID_W-1:0] id, bit [VPN_W-1:0] vpn,
+                       bit [ST_W-1:0] status);
+      vt_l1_event_t e;
+      if (!trace) return;
+      e.cycle = cycle;
+      e.accept = accept;
+      e.lane = lane;
+      e.id = id;
+      e.vpn = vpn;
+      e.status = status;
+      trace_log.push_back(e);
+    endfunction
+
     function bit pick_id(output bit [ID_W-1:0] id);
       int free[$];
       for (int i = 0; i < IDS; i++) if (!id_busy[i]) free.push_back(i);
@@ -334,6 +365,7 @@ package vt_tb_pkg;
       item = id_item[id];
       id_busy[id] = 0;
       answered++;
+      note(0, lane, id, item.req.vpn, rsp.status);
       if (board != null) void'(board.response(port, lane, id, rsp, cycle));
 
       if (lane == LANE_HIT) begin
@@ -454,6 +486,7 @@ package vt_tb_pkg;
             id_timed[current_id] = current_timed;
             id_strict[current_id] = current_strict;
             if (current.tag >= 0 && current.retries == 0) accepted_at[current.tag] = cycle;
+            note(1, LANE_ANY, current_id, current.req.vpn, ST_OK);
             if (board != null)
               board.request(port, current_id, current.req.vpn, current.req.ctx, current.req.attr,
                             cycle);

@@ -186,6 +186,8 @@
         "walk_nested": test_walk_nested();
         "walk_single": test_walk_single();
         "walk_overhead": test_walk_overhead();
+        "walk_overhead_six": test_walk_overhead_six();
+        "walk_overhead_stream": test_walk_overhead_stream();
         "global_pointer": test_global_pointer();
         "walk_finish_race": test_walk_finish_race();
         "super_fill_pair": test_super_fill_pair();

@@ -383,6 +383,135 @@
       wait_idle();
     endtask
 
+    // Cycle by cycle through the window: the six deep requests stay unanswered,
+    // every cycle with a request presented accepts one, and each accepted
+    // request is an OK answer on the hit lane three cycles later. The AXI IDs
+    // are checked once the walks end, since the log holds finished reads only.
+    task throughput_window(int deep_tags[$], int axi_start, int unsigned length,
+                           int unsigned presented_before, int unsigned accepted_before);
+      longint unsigned first;
+      longint unsigned last;
+      longint unsigned presented_then;
+      longint unsigned accepted_then;
+      longint unsigned accept_cycles[$];
+      int presented;
+      int accepted;
+      int stalls;
+      int hits;
+      int fewest_reads;
+      int six_read_cycles;
+      int read_sum;
+      int deep_open;
+      bit matched;
+      longint unsigned id_first_ar[int];
+      longint unsigned id_last_r[int];
+      vt_l1_event_t e;
+      vt_l1_event_t reply;
+      vt_axi_read_t r;
+
+      foreach (l1[p]) begin
+        l1[p].trace_log.delete();
+        l1[p].trace = 1;
+      end
+      first = st.cycle + 1;
+      last = st.cycle + length;
+      presented_then = st.presented_cycles;
+      accepted_then = st.accepted_cycles;
+      stalls = 0;
+      fewest_reads = WALKS;
+      six_read_cycles = 0;
+      read_sum = 0;
+
+      // per cycle
+      for (int unsigned n = 0; n < length; n++) begin
+        #10;
+        deep_open = 0;
+        foreach (deep_tags[k]) if (!answer(k % 2, deep_tags[k]).done) deep_open++;
+        check(deep_open == deep_tags.size(),
+              $sformatf("cycle %0d of the window: %0d of the %0d deep requests unanswered", n,
+                        deep_open, deep_tags.size()));
+        if (st.presented_cycles != presented_then && st.accepted_cycles == accepted_then) begin
+          stalls++;
+          fail($sformatf("cycle %0d of the window: a request presented and none accepted", n));
+        end
+        presented_then = st.presented_cycles;
+        accepted_then = st.accepted_cycles;
+        if (int'(st.mem_outstanding) < fewest_reads) fewest_reads = int'(st.mem_outstanding);
+        if (st.mem_outstanding == WALKS) six_read_cycles++;
+        read_sum += int'(st.mem_outstanding);
+      end
+
+      // whole-window counts
+      presented = int'(st.presented_cycles - presented_before);
+      accepted = int'(st.accepted_cycles - accepted_before);
+      $display("hit throughput under six walks: %0d accepted in %0d cycles with a request presented",
+               accepted, presented);
+      check(presented > 150 && accepted == presented,
+            $sformatf("hit throughput %0d of %0d cycles with six walks in flight", accepted,
+                      presented));
+
+      // answers of the last acceptances
+      wait_cycles(4);
+      foreach (l1[p]) l1[p].trace = 0;
+
+      // every acceptance in the window is a hit answered three cycles later
+      hits = 0;
+      foreach (l1[p]) begin
+        foreach (l1[p].trace_log[k]) begin
+          e = l1[p].trace_log[k];
+          if (!e.accept && e.lane == LANE_WALK && e.cycle >= first && e.cycle <= last)
+            fail($sformatf("%s walk-lane answer id %0d in cycle %0d of the window", l1[p].name,
+                           e.id, e.cycle - first));
+          if (!e.accept || e.cycle < first || e.cycle > last) continue;
+          accept_cycles.push_back(e.cycle);
+          matched = 0;
+          for (int j = k + 1; j < l1[p].trace_log.size(); j++) begin
+            reply = l1[p].trace_log[j];
+            if (reply.accept || reply.id != e.id) continue;
+            matched = 1;
+            if (reply.lane == LANE_HIT && reply.cycle == e.cycle + 3 && reply.status == ST_OK)
+              hits++;
+            else
+              fail($sformatf(
+                   "%s id %0d vpn %h accepted in cycle %0d of the window: %s lane, %s, after %0d cycles",
+                   l1[p].name, e.id, e.vpn, e.cycle - first,
+                   (reply.lane == LANE_HIT) ? "hit" : "walk", status_name(reply.status),
+                   reply.cycle - e.cycle));
+            break;
+          end
+          if (!matched)
+            fail($sformatf("%s request id %0d accepted in cycle %0d of the window is not answered",
+                           l1[p].name, e.id, e.cycle - first));
+        end
+      end
+      accept_cycles.sort();
+      foreach (accept_cycles[k])
+        if (k > 0 && accept_cycles[k] == accept_cycles[k-1])
+          fail($sformatf("two requests accepted in cycle %0d of the window",
+                         accept_cycles[k] - first));
+      $display(
+          "window cycles %0d to %0d: %0d accepted, %0d OK on the hit lane 3 cycles later, %0d stalled",
+          first, last, accept_cycles.size(), hits, stalls);
+      $display("reads outstanding in the window: fewest %0d, mean %0.2f, six in %0d of %0d cycles",
+               fewest_reads, real'(read_sum) / real'(length), six_read_cycles, length);
+
+      // Each walk holds its AXI ID until its answer and no walk answered in the
+      // window, so an ID whose reads span the window is one walk in flight.
+      wait_idle();
+      for (int k = axi_start; k < st.axi_log.size(); k++) begin
+        r = st.axi_log[k];
+        if (!id_first_ar.exists(int'(r.id)) || r.ar_cycle < id_first_ar[int'(r.id)])
+          id_first_ar[int'(r.id)] = r.ar_cycle;
+        if (!id_last_r.exists(int'(r.id)) || r.r_cycle > id_last_r[int'(r.id)])
+          id_last_r[int'(r.id)] = r.r_cycle;
+      end
+      for (int id = 0; id < WALKS; id++) begin
+        check(id_first_ar.exists(id) && id_first_ar[id] <= first && id_last_r[id] >= last,
+              $sformatf("AXI ID %0d has no walk spanning window cycles %0d to %0d", id, first,
+                        last));
+      end
+    endtask
+
     // Hit latency with both ports presenting every cycle, hit throughput under
     // six walks, and the 3-cycle figure with nothing else going on
     task test_hit_latency();
@@ -397,6 +526,7 @@
       int unsigned presented;
       int unsigned accepted;
       int tags[$];
+      int deep_reads;
 
       build_world();
       // extra contexts on table 0 force evictions and sweeps
@@ -449,6 +579,7 @@
       mem_configure(120, 120, 0, 0);
       foreach (warm[k]) void'(send(k % 2, warm[k].ctx, warm[k].vpn, warm[k].attr));
       wait_idle();
+      deep_reads = st.axi_log.size();
       for (int k = 0; k < 6; k++) tags.push_back(send(k % 2, deep, (VPN_W'(k + 1) << 27) + 52'h5, load_u()));
       while (st.mem_outstanding < 6) #10;
       l1[0].set_targets(warm);
@@ -462,13 +593,7 @@
       wait_cycles(8);
       presented = st.presented_cycles;
       accepted = st.accepted_cycles;
-      wait_cycles(200);
-      presented = int'(st.presented_cycles) - presented;
-      accepted = int'(st.accepted_cycles) - accepted;
-      $display("hit throughput under six walks: %0d accepted in %0d cycles with a request presented",
-               accepted, presented);
-      check(presented > 150 && accepted == presented,
-            $sformatf("hit throughput %0d of %0d cycles with six walks in flight", accepted, presented));
+      throughput_window(tags, deep_reads, 200, presented, accepted);
       wait_idle();
       mem_configure(40, 120, 0, 0);
 

@@ -287,6 +287,282 @@
       end
     endtask
 
+    // walker overhead figures, per phase
+    int six_walks;
+    int six_waits;
+    longint unsigned six_wait_cycles;
+    longint signed six_margin;
+    longint signed six_most[int];
+    longint signed six_most_raw[int];
+
+    // requests sent on alternate ports and not yet answered
+    function int open_requests(int tags[$]);
+      int count;
+      count = 0;
+      foreach (tags[k]) if (!answer(k % 2, tags[k]).done) count++;
+      return count;
+    endfunction
+
+    // Walks of the listed pages, six at a time, and their overhead. With
+    // stream set a new request goes out as soon as fewer than six are open,
+    // so walks start while others are between reads. We take a read's round
+    // trip from the first cycle of the AR channel's busy run before its
+    // handshake (other walks' handshakes, and ARVALID cycles with ARREADY
+    // low), since it may have queued that long. The run never reaches back
+    // past the walk's previous R beat or the walk's start, 3 cycles after
+    // acceptance.
+    task overhead_walks(vt_context_t ctxs[$], bit [VPN_W-1:0] vpns[$], string phase, bit stream);
+      int tags[$];
+      int port;
+      int first;
+      int reads;
+      int waited;
+      int walk_id[$];
+      bit [PA_W-1:0] leaf[$];
+      int ar_id[longint unsigned];
+      vt_axi_read_t trip[$];
+      vt_axi_read_t mine[$];
+      vt_expect expected;
+      vt_l1_answer_t a;
+      longint unsigned accepted;
+      longint unsigned after;
+      longint unsigned earliest;
+      longint unsigned start;
+      longint unsigned trips;
+      longint unsigned raw_trips;
+      longint signed overhead;
+      longint signed raw_overhead;
+      string line;
+
+      // expected last read of each walk
+      foreach (vpns[k]) begin
+        expected = model.translate(ctxs[k], vpns[k], load_u());
+        check(expected.path.size() != 0, $sformatf("%s walk %0d: the model reads nothing", phase, k));
+        leaf.push_back((expected.path.size() != 0) ? expected.path[expected.path.size()-1] : '0);
+      end
+
+      first = st.axi_log.size();
+      foreach (vpns[k]) begin
+        while (open_requests(tags) >= WALKS ||
+               (!stream && k % WALKS == 0 && open_requests(tags) != 0))
+          #10;
+        tags.push_back(send(k % 2, ctxs[k], vpns[k], load_u()));
+      end
+      foreach (tags[k]) wait_done(k % 2, tags[k]);
+
+      // reads of the run, and the handshake cycles of the AR channel
+      for (int k = first; k < st.axi_log.size(); k++) begin
+        trip.push_back(st.axi_log[k]);
+        ar_id[st.axi_log[k].ar_cycle] = int'(st.axi_log[k].id);
+      end
+      trip.sort() with (item.ar_cycle);
+
+      // A walk's ID is the one whose last read before the answer is at the
+      // model's last PTE address for that page.
+      foreach (tags[k]) begin
+        a = answer(k % 2, tags[k]);
+        walk_id.push_back(-1);
+        for (int id = 0; id < WALKS; id++) begin
+          mine = trip.find() with (int'(item.id) == id && item.r_cycle <= a.cycle);
+          if (mine.size() != 0 && mine[mine.size()-1].addr == leaf[k]) walk_id[k] = id;
+        end
+      end
+
+      foreach (tags[k]) begin
+        port = k % 2;
+        a = answer(port, tags[k]);
+        accepted = l1[port].accepted_at[tags[k]];
+        check(a.lane == LANE_WALK && a.rsp.status == ST_OK,
+              $sformatf("%s walk %0d vpn %h: %s on the %s lane", phase, k, vpns[k],
+                        status_name(a.rsp.status), (a.lane == LANE_HIT) ? "hit" : "walk"));
+        if (walk_id[k] < 0) begin
+          fail($sformatf("%s walk %0d vpn %h: no AXI ID ends with its last PTE read %h", phase, k,
+                         vpns[k], leaf[k]));
+          continue;
+        end
+
+        // An ID that an earlier walk of the wave used is taken over after that
+        // walk's answer.
+        after = 0;
+        foreach (tags[other])
+          if (other != k && walk_id[other] == walk_id[k] &&
+              answer(other % 2, tags[other]).cycle < a.cycle &&
+              answer(other % 2, tags[other]).cycle > after)
+            after = answer(other % 2, tags[other]).cycle;
+        mine = trip.find() with (int'(item.id) == walk_id[k] && item.r_cycle <= a.cycle &&
+                                 item.r_cycle > after);
+
+        // round trips, each stretched over the busy run before its handshake
+        reads = mine.size();
+        trips = 0;
+        raw_trips = 0;
+        earliest = accepted + 3;
+        foreach (mine[j]) begin
+          start = mine[j].ar_cycle;
+          while (start > earliest &&
+                 ((ar_id.exists(start - 1) && ar_id[start - 1] != int'(mine[j].id)) ||
+                  st.ar_stalled.exists(start - 1)))
+            start--;
+          waited = int'(mine[j].ar_cycle - start);
+          if (waited != 0) begin
+            six_waits++;
+            six_wait_cycles += longint'(waited);
+          end
+          trips += mine[j].r_cycle - start;
+          raw_trips += mine[j].r_cycle - mine[j].ar_cycle;
+          earliest = mine[j].r_cycle;
+        end
+        overhead = longint'(a.cycle) - longint'(accepted + 3) - longint'(trips);
+        raw_overhead = longint'(a.cycle) - longint'(accepted + 3) - longint'(raw_trips);
+
+        // figures
+        six_walks++;
+        if (longint'(3 * reads) - overhead < six_margin) six_margin = longint'(3 * reads) - overhead;
+        if (!six_most.exists(reads) || overhead > six_most[reads]) six_most[reads] = overhead;
+        if (!six_most_raw.exists(reads) || raw_overhead > six_most_raw[reads])
+          six_most_raw[reads] = raw_overhead;
+        $display("%s walk %0d (%s, port %0d, ID %0d): %0d reads, overhead %0d, %0d over AR-to-R trips",
+                 phase, k, ctx_text(ctxs[k]), port, walk_id[k], reads, overhead, raw_overhead);
+        if (overhead > 3 * reads) begin
+          fail($sformatf("%s walk %0d vpn %h: overhead %0d cycles for %0d reads with six walks",
+                         phase, k, vpns[k], overhead, reads));
+          line = "";
+          foreach (mine[j])
+            line = {line, $sformatf(" %0d/%0d", mine[j].ar_cycle, mine[j].r_cycle)};
+          $display("  accepted %0d, answered %0d, AR/R cycles%s", accepted, a.cycle, line);
+        end
+      end
+      wait_idle();
+      wait_cycles(20);
+    endtask
+
+    // Six walks at once over 40 to 120 cycles of memory latency. A phase is
+    // 0 for waves with ARREADY high, 1 for waves with ARREADY stalls and R
+    // gaps, and 2 for a stream with ARREADY high.
+    task overhead_phases(int phases[$]);
+      localparam int WAVES = 6;
+      vt_table_t s1[4];
+      vt_table_t g[2];
+      vt_context_t kinds[4];
+      vt_context_t ctxs[$];
+      bit [VPN_W-1:0] vpns[$];
+      bit [VPN_W-1:0] last_vpn[4];
+      bit [VPN_W-1:0] last_gpn[4];
+      bit seen[4];
+      bit [VPN_W-1:0] earlier_vpn[4];
+      bit [VPN_W-1:0] earlier_gpn[4];
+      bit earlier_seen[4];
+      int plan_kind[$];
+      bit [VPN_W-1:0] plan_vpn[$];
+      bit [VPN_W-1:0] vpn;
+      bit [VPN_W-1:0] gpn;
+      int kind;
+      int page;
+      string phase;
+      string line;
+
+      // two V=1 kinds over their own G stage when the build has it
+      for (int k = 0; k < 4; k++) begin
+        seen[k] = 0;
+        if (hyp != 0 && k < 2) begin
+          g[k] = builder.new_g(k == 0 ? AMODE_SV48 : AMODE_SV39);
+          s1[k] = builder.new_vs(k == 0 ? AMODE_SV48 : AMODE_SV39, g[k]);
+          kinds[k] = make_context(1, 14'(k + 1), 16'd1, s1[k], g[k]);
+        end else begin
+          s1[k] = builder.new_s1(k[0] ? AMODE_SV39 : AMODE_SV48);
+          kinds[k] = make_context(0, 0, 16'(k + 1), s1[k], bare_table());
+        end
+      end
+
+      // Most pages sit in their own 1 GiB region, with the guest page in its
+      // own 2 MiB. The last two of a wave are neighbours of a page of their
+      // context in the wave before, so that the walk caches give short walks.
+      for (int wave = 0; wave < phases.size() * WAVES; wave++) begin
+        earlier_vpn = last_vpn;
+        earlier_gpn = last_gpn;
+        earlier_seen = seen;
+        for (int j = 0; j < 6; j++) begin
+          page = wave * 6 + j;
+          kind = (wave + j) % 4;
+          if (j >= 4 && earlier_seen[kind]) begin
+            vpn = earlier_vpn[kind] + 1;
+            gpn = earlier_gpn[kind] + 1;
+          end else begin
+            vpn = (VPN_W'(page + 1) << 18) + VPN_W'(page);
+            gpn = 52'h2_0000 + VPN_W'(page * 1024);
+          end
+          if (kinds[kind].v) begin
+            builder.map(s1[kind], vpn, PPN_W'(gpn), F_URWX);
+            builder.map(g[kind], gpn, builder.alloc_host(), F_G_ALL);
+          end else begin
+            builder.map(s1[kind], vpn, builder.alloc_host(), F_URWX);
+          end
+          seen[kind] = 1;
+          last_vpn[kind] = vpn;
+          last_gpn[kind] = gpn;
+          plan_kind.push_back(kind);
+          plan_vpn.push_back(vpn);
+        end
+      end
+      image.seal();
+      start_block();
+      st.ar_trace = 1;
+
+      foreach (phases[phase_index]) begin
+        case (phases[phase_index])
+          0: begin
+            phase = "waves, ARREADY high";
+            mem_configure(40, 120, 0, 0);
+          end
+          1: begin
+            phase = "waves, backpressure";
+            mem_configure(40, 120, 25, 25);
+          end
+          default: begin
+            phase = "stream, ARREADY high";
+            mem_configure(40, 120, 0, 0);
+          end
+        endcase
+        six_walks = 0;
+        six_waits = 0;
+        six_wait_cycles = 0;
+        six_margin = 1000;
+        six_most.delete();
+        six_most_raw.delete();
+        wait_cycles(2);
+
+        ctxs.delete();
+        vpns.delete();
+        for (int n = phase_index * WAVES * 6; n < (phase_index + 1) * WAVES * 6; n++) begin
+          ctxs.push_back(kinds[plan_kind[n]]);
+          vpns.push_back(plan_vpn[n]);
+        end
+        overhead_walks(ctxs, vpns, phase, phases[phase_index] == 2);
+
+        line = "";
+        foreach (six_most[reads])
+          line = {line, $sformatf(" %0d/%0d/%0d", reads, six_most[reads], six_most_raw[reads])};
+        $display("walker overhead with six walks, %s: %0d walks, %0d reads with %0d cycles of AR wait, least margin %0d",
+                 phase, six_walks, six_waits, six_wait_cycles, six_margin);
+        $display("walker overhead with six walks, %s: reads/most overhead/most over AR-to-R trips:%s",
+                 phase, line);
+        check(six_walks == WAVES * 6,
+              $sformatf("%s: %0d of %0d walks measured", phase, six_walks, WAVES * 6));
+      end
+      st.ar_trace = 0;
+      st.ar_stalled.delete();
+    endtask
+
+    task test_walk_overhead_six();
+      overhead_phases('{0, 1});
+    endtask
+
+    // A new walk starts each time one of six answers, so walks start while
+    // the others are between reads
+    task test_walk_overhead_stream();
+      overhead_phases('{2});
+    endtask
+
     // A second request for a page lands on each cycle around the end of the
     // first one's walk
     task test_walk_finish_race();

@@ -345,3 +345,15 @@ Faults that the reviews missed and a top-level test found, with their fix.
      - The assertion also allows a change in the cycle after the fill's walk
        was cancelled. No RTL change.
      - ``random_fastmem`` seed 31, ``HYP=0`` build
+   * - 31
+     - Six walks are kept busy as a stream: each time a walk answers, the L1
+       presents a miss to a new page. The new miss waits for a free walk,
+       because a walk is freed only three cycles after its fill was written,
+       and its first read goes out up to 6 cycles late. A 3-read walk was
+       answered 13 cycles after its round trips, against a budget of 9.
+     - low (performance)
+     - None in this release. Freeing the walker's state at the finish
+       would need the fill and address-fence tracking of a finished walk to
+       move to separate entries in the front end. Listed as a known issue.
+     - ``walk_overhead_stream`` seeds 1 and 2, default and ``HYP=0`` builds
+       (known failure)

@@ -114,9 +114,10 @@ The bare-metal programs are built with Debian's `gcc-riscv64-unknown-elf`.
 | hit answer, no other request or array work | 3 cycles after presentation | 3 cycles in all 3,138 such hits | `make test-top` (every test) |
 | hit-lane answer after acceptance | 3 cycles | 3 cycles, checked on every hit-lane answer | `make test-top` (every test) |
 | hit answer, any traffic, sweeps included | at most 5 cycles | at most 5, checked on every hit presented after the init pass (36,152 at 3, 11,316 at 4 and 7,702 at 5 cycles). `hit_latency_busy` had 4,565 hits at 4 or 5 cycles during 7 sweep passes | `make test-top` (every test) |
-| hit throughput with six walks in flight | one accepted request a cycle | 200 accepted in 200 cycles | `make test-top` (`hit_latency`) |
+| hit throughput with six walks in flight | one accepted request a cycle | 200 accepted in 200 cycles, each answered OK on the hit lane 3 cycles later, with the six walks unanswered in every cycle of the window (default and `DEDUP=0` builds) | `make test-top` (`hit_latency`) |
 | walker overhead beyond the AXI round trips, one walk | at most 3 cycles a read | 2n+1 cycles for n reads (3, 7, 9, 11, 31 and 49 cycles for 1, 3, 4, 5, 15 and 24 reads) | `make test-top` (`walk_overhead`) |
 | walker overhead, six walks | at most 3 cycles a read | 2.01 cycles a read on average over 12,502 reads at the walker, and one more for the lane register. The check leaves out the cycles a read waits for the AR channel behind another walk, and one walk of 2 reads that waited took 6 cycles at the walker (`HYP=0`) | `make test-ptw` |
+| walker overhead, six walks at once at the top level | at most 3 cycles a read | at most 2n+1 cycles for n reads with AR waits counted, in waves of six walks with ARREADY high and with 25% ARREADY stalls and R gaps (default and `HYP=0` builds). Missed when walks are started as a stream: up to 13 cycles for 3 reads (see Known issues) | `make test-top` (`walk_overhead_six`, `walk_overhead_stream`) |
 | reads of one walk from the root | 24 for Sv48 over Sv48x4 | 24 in every cold walk of that kind, and no walk reads past its bound (proof at 2 walks) | `make test-top` (`walk_overhead`, `fence_storm_sv48`), `make formal` |
 | reads outstanding on AXI | at most 6, one per ID | 6 reached, at most 6 and one per ID checked by the AXI checker, one per ID proven at 3 walks | `make test-top` (every test), `make formal` |
 | walks saved by deduplication, 8 contexts of 400 pages, 300 of them identical | at least 40% fewer | 52% fewer (3,371 walks against 7,041 with `DEDUP=0`) | `make dedup-compare` |
@@ -326,14 +327,21 @@ gl-reset`, and only through reset and idle, not under traffic.
   Access faults are compared only for PTE reads where Spike has no memory,
   which stand in for the SLVERR and DECERR answers of the model.
 - `dv/mutants.tsv` has no row on vt_spa, vt_gtlb, vt_nlc or vt_ptw_cache.
-- The walker's overhead of at most 3 cycles a read counts a read's wait for
-  the AR channel behind reads of other walks as part of its round trip
-  (`doc/interface.rst`, performance). With six walks, one 2-read walk of
-  `make test-ptw` in the `HYP=0` build took 6 cycles at the walker with such
-  a wait. The top-level `walk_overhead` test measures one walk at a time.
-- The throughput phase of `hit_latency` checks that six reads are
-  outstanding when its 200-cycle window opens, but not that the walks stay
-  in flight through the window or that the accepted requests hit.
+- The walker misses its overhead of 3 cycles a read when misses arrive as a
+  stream. `walk_overhead_stream` starts a new walk as soon as one of six
+  answers, and 36 of 144 walks of 3 or 4 reads took more than 3 cycles a
+  read, 13 cycles for 3 reads at worst (default and `HYP=0` builds, listed
+  in `dv/tests/known_failures.txt`). A walk is freed only after its fill
+  is written and three more cycles have passed (`doc/microarchitecture.rst`,
+  walk interface), so a miss accepted just after another walk answers can
+  wait up to 6 cycles for a free walk before its first read. In waves of six
+  (`walk_overhead_six`) every walk met the bound. The overhead counts a
+  read's wait for the AR channel behind reads of other walks as part of its
+  round trip (`doc/interface.rst`, timing). The ports do not show when a
+  read was ready, so the test counts the whole busy run of the AR channel
+  before each handshake, which can hide a few cycles. One 2-read walk of
+  `make test-ptw` in the `HYP=0` build took 6 cycles at the walker with
+  such a wait.
 - The top-level tests never fill the superpage array, so its full-array
   victim choice is exercised only by `make test-arr`.
 - The cover points taken from a measured figure count as seen when any run

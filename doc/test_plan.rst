@@ -335,6 +335,27 @@ the block still shows.
      - Two slots fill different pages of one 2 MiB page (identical) and of
        one 1 GiB range (different frames) 0 to 4 cycles apart. Six pages of
        each then hit in both slots.
+   * - ``super_array_full``
+     - Eight contexts (four in the ``HYP=0`` builds) use 56 superpages, 40 of
+       2 MiB and 16 of 1 GiB. Most contexts map them to the same frames, in
+       Sv39, Sv48 and nested form, and one or two map them to frames of
+       their own.
+       In 600 random steps the test hits live pairs, adds sharers, refills
+       evicted translations and fills new ones, so the 32 entries are replaced
+       many times. It keeps its own picture of the array from the replacement
+       rule in the microarchitecture document (section Superpage array): an
+       empty entry is taken first, and a full array replaces the entry at a
+       rotating pointer that moves only when it is used. Every access must
+       then hit or miss as the picture says. A hit must issue no AXI read, and
+       a miss must read its leaf PTE and give one merge or one allocation
+       event, as predicted. Fills whose places are unknown (after reset, after
+       a fence empties several entries, or ten first fills presented at once)
+       form a group that is left alone once the pointer reaches it, until it
+       has passed the whole group. Six fences, with and without an address
+       (sfence.vma, and with ``HYP`` also hfence.vvma and hfence.gvma), must
+       remove the pairs of their targets and keep the rest. Three bursts of 48 hits from both
+       ports must issue no read, and a closing pass must hit in all 32
+       entries.
    * - ``slot_exhaustion``
      - 14 contexts hold slots, then 1, 2 or 4 new contexts send four
        back-to-back requests each. Each new context walks each page once and
@@ -602,6 +623,9 @@ report does not read them.
    * - superpage fills in adjacent cycles
      - both contexts hit afterwards
      - ``super_fill_pair``
+   * - superpage array full, victim at the rotating pointer
+     - ``evictions seen`` and ``closing pass`` lines
+     - ``super_array_full``
    * - dedup merge
      - event 4
      - ``dedup_workload``, ``random``

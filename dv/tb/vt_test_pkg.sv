@@ -54,6 +54,7 @@ package vt_test_pkg;
     `include "vt_tests_protocol.svh"
     `include "vt_tests_fence.svh"
     `include "vt_tests_mix.svh"
+    `include "vt_tests_superpage.svh"
 
   endclass
 

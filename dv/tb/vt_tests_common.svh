@@ -263,6 +263,7 @@
         "super_slot_mix": test_super_slot_mix();
         "reset_in_fence": test_reset_in_fence();
         "slot_reserve_lru": test_slot_reserve_lru();
+        "super_array_full": test_super_array_full();
         default: begin
           fail($sformatf("unknown test %s", name));
         end

@@ -267,6 +267,7 @@
         "slot_reserve_lru": test_slot_reserve_lru();
         "fence_leaf_window": test_fence_leaf_window();
         "same_set_burst": test_same_set_burst();
+        "super_array_full": test_super_array_full();
         default: begin
           fail($sformatf("unknown test %s", name));
         end

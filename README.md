@@ -342,8 +342,12 @@ gl-reset`, and only through reset and idle, not under traffic.
   before each handshake, which can hide a few cycles. One 2-read walk of
   `make test-ptw` in the `HYP=0` build took 6 cycles at the walker with
   such a wait.
-- The top-level tests never fill the superpage array, so its full-array
-  victim choice is exercised only by `make test-arr`.
+- `super_array_full` fills the superpage array far past its 32 entries and
+  checks every hit and miss against its replacement rule (empty entries
+  first, then the rotating pointer). Fills whose places the specification
+  leaves open (after reset, after a fence empties several entries, and fills
+  that finish together) are not checked until the pointer has passed them.
+  It passed with seeds 1 to 23 in all four builds.
 - The cover points taken from a measured figure count as seen when any run
   has that figure above zero, so such a point can be met without the extreme
   case in its name (`doc/test_plan.rst`).

@@ -129,7 +129,7 @@ The bare-metal programs are built with Debian's `gcc-riscv64-unknown-elf`.
 | first request after reset | accepted when the 256-cycle init pass ends | accepted 258 cycles after `rst_n` rose (2 cycles of release and the 256-cycle init pass), and within 256 to 272 cycles of the rise, checked after resets in mid-traffic | `make test-top` (`reset_traffic`, `reset_zero_traffic`) |
 | context slots | 16 | after 16 contexts took slots, 16 more reserved all of them, and a 33rd context was answered RETRY on the hit lane | `make test-top` (`mc_no_slot`) |
 | main array | 2,048 entries, 256 sets of 8 ways | every row and victim checked against a 256-set, 8-way tree-PLRU model (11,493 evictions with seed 1), init pass of 256 cycles | `make test-arr` |
-| superpage array | 32 entries | every entry and victim checked against a 32-entry model (8,748 allocations with seed 1) | `make test-arr` |
+| superpage array | 32 entries | every entry and victim checked against a 32-entry model (8,748 allocations with seed 1). At the top level, every hit and miss of a full array checked against the replacement rule (397 allocations and 243 evictions with seed 1) | `make test-arr`, `make test-top` (`super_array_full`) |
 | G-stage TLB and VS-stage non-leaf cache | 64 and 32 entries | not measured, no test checks their capacity | none |
 | RTL line and branch coverage, test-plan cover points | 90% each, every cover point | 99.6% of lines (254 of 255) and 98.7% of branches (445 of 451) over the four builds, every cover point seen | `make coverage` |
 | planted RTL faults | 30, at most two waived | 37 rows, 35 killed, 2 waived, 0 not killed (2,481 s beside three layout runs) | `make mutants` |

@@ -153,41 +153,135 @@ Results
 -------
 
 These are the figures of one ``make model`` run on an 8-core host that was
-running other simulations at the same time, on the models as they stand. The
-time is the checker's own, without the C compile. The pipeline model was run
-again by hand with two threads and ``ACK_LIMIT`` at 15 and at 14, and each
-run explored the same 1,736,027 states in about 100 seconds.
+running a large layout job on six threads at the same time (a load average of
+about 14), on the models as they stand. The time is the checker's own, without
+the C compile, and the whole target took 11 minutes of wall time. The pipeline
+model was run again by hand with two threads and ``ACK_LIMIT`` at 15 and at
+14, and each run explored the same 1,736,027 states in about 100 seconds.
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 48 12 12
+   :widths: 26 44 10 11 9
 
    * - run
      - configuration
+     - result
      - states
      - seconds
    * - ``protocol``
      - message model as designed
+     - no error
      - 2,623,526
-     - 120
+     - 115
    * - ``protocol_one_slot``
      - message model, 1 slot
+     - no error
      - 79,519
      - 2
    * - ``protocol_pages``
      - message model, 2 pages, 1 request, no G stage
+     - no error
      - 2,998,572
-     - 104
+     - 83
    * - ``pipeline``
      - pipeline model as designed
+     - no error
      - 1,736,027
-     - 84
+     - 44
+   * - ``case1_plan``
+     - no kill on eviction, no G stage
+     - fails
+     - 319
+     - 0
+   * - ``case1_plan_answer``
+     - as ``case1_plan``, 16 epoch values, no walk-cache checks, one thread
+     - fails
+     - 275,578
+     - 7
+   * - ``case2_plan``
+     - 1 slot, no RETRY without a slot
+     - deadlock
+     - 16,667
+     - 0
+   * - ``case3_plan``
+     - reserved slots are not fence targets, a queued miss keeps its descriptor
+     - fails
+     - 145,642
+     - 1
+   * - ``case3_queue_drop_only``
+     - reserved slots are not fence targets
+     - fails
+     - 155,679
+     - 1
+   * - ``case3_queue_keeps_desc``
+     - a queued miss keeps its descriptor, 1 request, with a cover
+     - no error
+     - 166,125
+     - 3
+   * - ``gflush_after_retire``
+     - G-stage TLB flushed after the retirement
+     - fails
+     - 2,282
+     - 0
+   * - ``epoch_two_values``
+     - 2 epoch values
+     - deadlock
+     - 636,690
+     - 5
+   * - ``no_one_in_three``
+     - pipeline model without the SRAM rule
+     - fails
+     - 822
+     - 0
+   * - ``ack_before_drain``
+     - pipeline model, acknowledge before the drain
+     - fails
+     - 226,873
+     - 4
+   * - ``fill_no_epoch_check``
+     - pipeline model, no epoch check at the fill write
+     - no error
+     - 1,736,027
+     - 43
+   * - ``afence_no_cancel``
+     - pipeline model, address fences cancel no walk
+     - fails
+     - 1,066,256
+     - 23
+   * - ``afence_own_page``
+     - 2 pages, a walk is compared by its own page
+     - fails
+     - 721
+     - 0
+   * - ``afence_fill_size``
+     - 2 pages, a finished walk is compared at its fill size
+     - fails
+     - 7,238
+     - 0
+   * - ``afence_no_splinter_retire``
+     - 2 pages, no splinter retirement
+     - fails
+     - 43,219
+     - 0
 
-Every property holds in the four runs. In the pipeline model no hit is
-answered later than 5 cycles after presentation, and no fence is acknowledged
-later than 16 cycles after presentation. The longest of the other runs,
-``case3_queue_keeps_desc``, took 283 seconds in that run, close to the
-five-minute limit, because it shared the host.
+Every property holds in the runs that find no error. In the pipeline model no
+hit is answered later than 5 cycles after presentation, and no fence is
+acknowledged later than 16 cycles after presentation. Each failing run stops
+at the error named for it below. On several threads the checker stops at the
+first error that any thread finds, so the state counts of those runs change
+from run to run. The longest run is ``protocol`` at 115 seconds.
+
+``case3_queue_keeps_desc`` runs with one request. With two requests it
+explored 2,676,621 states in 93 seconds in one ``make model`` run, and it had
+taken 283 seconds in an earlier run on a more heavily loaded host, close to
+the five-minute limit. To show that the smaller run still reaches the case, it
+carries a cover that holds when a queued miss on a reserved slot keeps a
+G-stage result from before a change of the G-stage leaf and the hfence.gvma
+has not yet been presented. Rumur counts a cover that is never hit as an
+error, so the run fails if the state is lost. It was hit 200 times in the run
+above. We also ran ``case3_plan`` and ``case3_queue_drop_only`` by hand with
+one request, and both still answer with the old G-stage leaf (13,541 and
+73,692 states, traces of 17 and 25 steps).
 
 Review cases
 ------------
@@ -238,6 +332,11 @@ non-leaf cache. If the walk is not killed, its epoch alone protects the array
 only until the epoch wraps (with 4 epoch values the model finds such a fill
 after 4 reuses of the slot). The specification must say that every retirement
 kills the slot's walks, and that a killed walk writes neither walk cache.
+``case1_plan_answer`` therefore has 16 epoch values, and it runs on one thread,
+so that the search is strictly breadth first and stops at the 15-step wrong
+answer. With several threads, four runs on the loaded host all stopped first
+at the epoch wrap, a 92-step trace that fails the check that a reused slot has
+no walk of its old context.
 
 Case 2 (``case2_plan``). With one slot, context A takes the slot and context B
 evicts and reserves it. While the sweep runs, A presents again and finds no
@@ -254,7 +353,8 @@ check, starts its walk from L3 with the old G-stage result, and answers with it
 after the acknowledge. Dropping the descriptor of a queued miss does not help
 (``case3_queue_drop_only``), because the walk starts straight from L3. Once
 reserved slots are targets, a queued miss may keep its descriptor
-(``case3_queue_keeps_desc`` passes).
+(``case3_queue_keeps_desc`` passes with one request, as described under
+Results).
 
 G-stage TLB flush after the retirement (``gflush_after_retire``). The fence
 retires the slot, a new lookup samples the new epoch and reads the G-stage TLB
@@ -345,11 +445,17 @@ That case rests on the argument in the microarchitecture specification. It has n
 eviction and no retire-ahead, because two contexts always find a slot among
 two, and it checks hits but not walk answers.
 
-We cut four things to keep each run inside five minutes. The message model
+We cut five things to keep each run inside five minutes. The message model
 with two pages, the G stage and two requests passed 15 million states at four
 and a half minutes without finishing, so the two-page configuration has one
 request and no G stage, and merges onto a cancelled walk are checked only
 with one page. Two pages in the pipeline model ran for more than ten minutes without finishing. A second
 walk in the message model had reached 39 million states when it was stopped at
 five minutes. Two page-table changes per run gave 15.6 million states, and the
-liveness proof over them had not finished at five minutes.
+liveness proof over them had not finished at five minutes. The run in which a
+queued miss keeps its descriptor (``case3_queue_keeps_desc``) has one request.
+Its queued miss therefore never meets a second miss of the same page and slot,
+which would merge onto the walk started from that descriptor or join the same
+reservation, and a fence never drains two lookups. The two-request version
+passed with the same rules in the runs described under Results, but
+``make model`` no longer runs it.

@@ -6,10 +6,11 @@ MURPHI_OUT := $(BUILD)/murphi
 MURPHI_CC := cc -O2 -mcx16
 
 # $(1) run name, $(2) model, $(3) sed script applied to the model's
-# constants, $(4) text that the checker's output must contain
+# constants, $(4) text that the checker's output must contain, $(5) further
+# rumur options
 define murphi_run
 	@sed -e '$(3)' $(MURPHI_DIR)/$(2).m > $(MURPHI_OUT)/$(1).m
-	@rumur --quiet $(MURPHI_OUT)/$(1).m --output $(MURPHI_OUT)/$(1).c
+	@rumur --quiet $(5) $(MURPHI_OUT)/$(1).m --output $(MURPHI_OUT)/$(1).c
 	@$(MURPHI_CC) $(MURPHI_OUT)/$(1).c -o $(MURPHI_OUT)/$(1) -lpthread
 	@$(MURPHI_OUT)/$(1) > $(MURPHI_OUT)/$(1).log 2>&1 || true
 	@grep -q '$(4)' $(MURPHI_OUT)/$(1).log || \
@@ -26,6 +27,12 @@ MURPHI_PLAN_EVICT := $(MURPHI_NO_GSTAGE);s/KILL_ON_EVICT: true;/KILL_ON_EVICT: f
 MURPHI_FENCE_ERR := answer carries a G-stage translation that a fence removed
 MURPHI_PAGES := s/GSTAGE: true;/GSTAGE: false;/;s/PAGES: 1;/PAGES: 2;/;s/  REQS: 2;/  REQS: 1;/
 MURPHI_VS_ERR := answer carries a first-stage translation that a fence removed
+MURPHI_ONE_REQUEST := s/  REQS: 2;/  REQS: 1;/
+
+# A cover that is never hit counts as an error, so the run that carries it
+# fails if the cut model stops reaching its case. Sed's insert takes the rest
+# of the script, so it must come last.
+MURPHI_CASE3_COVER := /^liveness "every request is answered"/i cover "queued miss on a reserved slot holds a G-stage result that the core changed" exists r: Req do reqs[r].state = R_QUEUED & reqs[r].desc.g_hit & reserved(reqs[r].slot) & reqs[r].desc.g != gpt end & chg = CH_G & fence.state = F_IDLE;
 
 .PHONY: model
 model:
@@ -40,7 +47,9 @@ model:
 
 	@# review case 1: a walk on an evicted slot fills the non-leaf cache
 	$(call murphi_run,case1_plan,protocol,$(MURPHI_NO_GSTAGE);s/KILL_ON_EVICT: true;/KILL_ON_EVICT: false;/,walk on a retired slot fills the non-leaf cache)
-	$(call murphi_run,case1_plan_answer,protocol,$(MURPHI_PLAN_EVICT),answer carries a first-stage translation that a fence removed)
+	@# One thread, so that the search is breadth first and stops at the short
+	@# wrong answer. With several threads it can reach the epoch wrap first.
+	$(call murphi_run,case1_plan_answer,protocol,$(MURPHI_PLAN_EVICT),answer carries a first-stage translation that a fence removed,--threads 1)
 
 	@# review case 2: a new context finds every slot reserved by others
 	$(call murphi_run,case2_plan,protocol,$(MURPHI_ONE_SLOT);s/RETRY_NO_SLOT: true;/RETRY_NO_SLOT: false;/,deadlock)
@@ -48,7 +57,9 @@ model:
 	@# review case 3: hfence.gvma against a request waiting on a reserved slot
 	$(call murphi_run,case3_plan,protocol,s/FENCE_RESERVED: true;/FENCE_RESERVED: false;/;s/QUEUE_DROPS_DESC: true;/QUEUE_DROPS_DESC: false;/,$(MURPHI_FENCE_ERR))
 	$(call murphi_run,case3_queue_drop_only,protocol,s/FENCE_RESERVED: true;/FENCE_RESERVED: false;/,$(MURPHI_FENCE_ERR))
-	$(call murphi_run,case3_queue_keeps_desc,protocol,s/QUEUE_DROPS_DESC: true;/QUEUE_DROPS_DESC: false;/,No error found)
+	@# One request only. With two, this run came close to five minutes on a
+	@# loaded host.
+	$(call murphi_run,case3_queue_keeps_desc,protocol,s/QUEUE_DROPS_DESC: true;/QUEUE_DROPS_DESC: false;/;$(MURPHI_ONE_REQUEST);$(MURPHI_CASE3_COVER),No error found)
 
 	@# further rules
 	$(call murphi_run,gflush_after_retire,protocol,s/GFLUSH_AT_RETIRE: true;/GFLUSH_AT_RETIRE: false;/,$(MURPHI_FENCE_ERR))

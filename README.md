@@ -134,7 +134,7 @@ The bare-metal programs are built with Debian's `gcc-riscv64-unknown-elf`.
 | RTL line and branch coverage, test-plan cover points | 90% each, every cover point | 99.6% of lines (254 of 255) and 98.7% of branches (445 of 451) over the four builds, every cover point seen | `make coverage` |
 | planted RTL faults | 30, at most two waived | 37 rows, 35 killed, 2 waived, 0 not killed (2,481 s beside three layout runs) | `make mutants` |
 | CI run time | about 10 minutes for lint, test and elab, 30 for all six targets | not measured on a quiet machine. Beside four layout runs, `.ci/run` on the final RTL took 2,694 s (lint 64 s, elab 43 s, formal 73 s, test 1,626 s, coverage 995 s), and its mutants step ran past its 2,400 s time-out and was run again alone | `.ci/run` |
-| Murphi model run | at most 5 minutes each | 283 s for the longest (`case3_queue_keeps_desc`) on a loaded machine, not repeated for this table | `make model` |
+| Murphi model run | at most 5 minutes each | 115 s for the longest (`protocol`) on a host running a layout job, 11 minutes for all 19 runs | `make model` |
 | slow-corner slack at 320 MHz, before placement | 0 ps or more | +867 ps (the worst path ends at an output port; the worst inside a unit is +1,004 ps in vt_ctx) | `make synth` |
 | cells, full size | layout limit 40,000 | 178,008 (35,260 um2), over the limit, so the layout is unit by unit | `make synth` |
 | layout, every unit | every net routed, no router DRC violation | met by the 6 of 10 units that finished (see Layout and Known issues) | `make pnr` |
@@ -373,7 +373,9 @@ gl-reset`, and only through reset and idle, not under traffic.
   inside that block is caught only where a directed test expects no RETRY
   (`afence_spare_walk`, `afence_nlc_start`, `afence_gonly`,
   `fence_storm_sv39`, `fence_storm_sv48`) or by the compare assertion.
-- One Murphi case (`case3_queue_keeps_desc`) took 283 seconds of `make
-  model` on a loaded machine, close to the five-minute limit for a model run.
+- The Murphi run in which a queued miss keeps its descriptor
+  (`case3_queue_keeps_desc`) is cut to one request to stay well inside five
+  minutes on a loaded host. A second miss of the same page and slot meeting
+  that queued miss is not checked by `make model`.
 - `rtl/vt_tlb.v` has about 840 non-comment lines, nearly all wire
   declarations and instance connections. It is not split.

@@ -455,14 +455,18 @@
       st.busy_hint = 1;
       mem_configure(40, 100, 0, 0);
       start_block();
-      start_random(1500, 80);
+      // slot pressure alone sweeps less often without the hypervisor
+      start_random((hyp != 0) ? 1500 : 4000, 80);
       fences = 0;
       while (random_running()) begin
         sweeps = st.events[EV_SWEEP];
         while (st.events[EV_SWEEP] == sweeps && random_running()) #10;
         wait_cycles($urandom_range(0, 3));
+        // without the hypervisor hfence.gvma retires nothing, so a whole
+        // address space is fenced instead to keep the sweeps coming
         if ($urandom_range(1)) random_fence();
-        else fence_now(make_fence(FT_HGVMA, 0, 0, 0, 0, 1, 14'd1));
+        else if (hyp != 0) fence_now(make_fence(FT_HGVMA, 0, 0, 0, 0, 1, 14'd1));
+        else fence_now(make_fence(FT_SFENCE, 0, 0, 1, world_ctx[$urandom_range(1)].asid));
         fences++;
       end
       wait_idle();

@@ -527,13 +527,28 @@ def run(args):
     return 0 if killed + waived == len(results) else 1
 
 
+def apply_one(args):
+    rows = {r["id"]: r for r in read_table()}
+    ids = args.ids.replace(",", " ").split()
+    if len(ids) != 1 or ids[0] not in rows or not args.dest:
+        sys.exit("mutants: apply takes one known id in --ids and a --dest folder")
+    dest = os.path.abspath(args.dest)
+    if os.path.exists(dest):
+        shutil.rmtree(dest)
+    shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(dest, "rtl"))
+    if not apply(dest, rows[ids[0]]):
+        sys.exit("mutants: %s: line not found" % ids[0])
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("mode", choices=["draw", "run"])
+    parser.add_argument("mode", choices=["draw", "run", "apply"])
     parser.add_argument("--units", default=os.environ.get("UNITS", ""))
     parser.add_argument("--build", default=os.environ.get("BUILD", "build"))
     parser.add_argument("--per-class", type=int, default=PER_CLASS)
     parser.add_argument("--ids", default=os.environ.get("IDS", ""))
+    parser.add_argument("--dest", default="")
     parser.add_argument("--jobs", type=int, default=int(os.environ.get("MUTANT_JOBS", 3)))
     parser.add_argument("--timeout", type=int, default=int(
         os.environ.get("MUTANT_TIMEOUT", 2400)))
@@ -543,6 +558,8 @@ def main():
     if args.mode == "draw":
         draw(args)
         return 0
+    if args.mode == "apply":
+        return apply_one(args)
     return run(args)
 
 

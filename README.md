@@ -93,7 +93,8 @@ SymbiYosys proofs of single units at reduced sizes (`dv/formal/README.rst`
 gives the sizes, depths and limits). CI runs these six targets through
 `.ci/run`.
 
-`make model` runs the Murphi models (Debian package `rumur`), and `make
+`make model` runs the Murphi models (Debian package `rumur`), `make
+mutants-eqy` proves the two waived mutants equivalent with eqy, and `make
 synth` synthesizes the full design for ASAP7 with the OpenROAD flow scripts
 and times it at the slow corner before placement. `make synth-units` and
 `make pnr` synthesize and lay out single units (see Layout). None of these is
@@ -319,8 +320,12 @@ gl-reset`, and only through reset and idle, not under traffic.
   in `random` seed 204 and `random_fastmem` seeds 302, 303 and 309 of the
   `HYP=0` build and 305 of the `DEDUP=0` `HYP=0` build. After the checker
   change only `random_fastmem` seed 31 was run again.
-- Two mutants (m11, m15) are waived as equivalent by a written argument; no
-  equivalence checker was run on them.
+- Two mutants (m11, m15) stay waived. `make mutants-eqy` (outside CI, about
+  15 minutes) proves both equivalent with eqy at their unit's ports at
+  reduced sizes: m15 on vt_arr at 4 sets, 4 ways and 4 slots in the sharer
+  format only, and m11 on vt_ptw at 2 walks with `ptw_rd_addr` and
+  `ptw_fin_res` compared only under their valids. The tag format of m15 was
+  not run.
 - The Spike cross-check (272 cases, 390 runs, all agreeing with the model)
   runs no misaligned access, because neither the interface specification
   nor the model defines one, and of the AMOs it runs only `amoswap.d`.

@@ -133,7 +133,7 @@ The bare-metal programs are built with Debian's `gcc-riscv64-unknown-elf`.
 | superpage array | 32 entries | every entry and victim checked against a 32-entry model (8,748 allocations with seed 1). At the top level, every hit and miss of a full array checked against the replacement rule (397 allocations and 243 evictions with seed 1) | `make test-arr`, `make test-top` (`super_array_full`) |
 | G-stage TLB and VS-stage non-leaf cache | 64 and 32 entries | not measured, no test checks their capacity | none |
 | RTL line and branch coverage, test-plan cover points | 90% each, every cover point | 99.6% of lines (254 of 255) and 98.7% of branches (445 of 451) over the four builds, every cover point seen | `make coverage` |
-| planted RTL faults | 30, at most two waived | 37 rows, 35 killed, 2 waived, 0 not killed (2,481 s beside three layout runs) | `make mutants` |
+| planted RTL faults | 30, at most two waived | 37 rows, 35 killed, 2 waived, 0 not killed (2,481 s beside three layout runs). The two waived rows proved equivalent at reduced sizes (280 s and 606 s) | `make mutants`, `make mutants-eqy` |
 | CI run time | about 10 minutes for lint, test and elab, 30 for all six targets | not measured on a quiet machine. Beside four layout runs, `.ci/run` on the final RTL took 2,694 s (lint 64 s, elab 43 s, formal 73 s, test 1,626 s, coverage 995 s), and its mutants step ran past its 2,400 s time-out and was run again alone | `.ci/run` |
 | Murphi model run | at most 5 minutes each | 115 s for the longest (`protocol`) on a host running a layout job, 11 minutes for all 19 runs | `make model` |
 | slow-corner slack at 320 MHz, before placement | 0 ps or more | +867 ps (the worst path ends at an output port; the worst inside a unit is +1,004 ps in vt_ctx) | `make synth` |

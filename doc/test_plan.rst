@@ -800,7 +800,7 @@ report does not read them.
      - test
    * - walk of each kind and leaf size
      - OK answers with each size and stage flags
-     - ``walk_*``
+     - ``walk_v0``, ``walk_nested``, ``walk_single``, ``walk_overhead``, ``walk_overhead_six``, ``walk_finish_race``
    * - each structural fault, per stage and level
      - hand-checked PF and GPF
      - ``fault_struct``

@@ -132,9 +132,9 @@ The bare-metal programs are built with Debian's `gcc-riscv64-unknown-elf`.
 | main array | 2,048 entries, 256 sets of 8 ways | every row and victim checked against a 256-set, 8-way tree-PLRU model (11,493 evictions with seed 1), init pass of 256 cycles | `make test-arr` |
 | superpage array | 32 entries | every entry and victim checked against a 32-entry model (8,748 allocations with seed 1). At the top level, every hit and miss of a full array checked against the replacement rule (397 allocations and 243 evictions with seed 1) | `make test-arr`, `make test-top` (`super_array_full`) |
 | G-stage TLB and VS-stage non-leaf cache | 64 and 32 entries | not measured, no test checks their capacity | none |
-| RTL line and branch coverage, test-plan cover points | 90% each, every cover point | 99.6% of lines (254 of 255) and 98.7% of branches (445 of 451) over the four builds, every cover point seen | `make coverage` |
+| RTL line and branch coverage, test-plan cover points | 90% each, every cover point | 99.6% of lines (254 of 255) and 99.3% of branches (448 of 451) over the four builds, every cover point seen | `make coverage` |
 | planted RTL faults | 30, at most two waived | 37 rows, 35 killed, 2 waived, 0 not killed (2,481 s beside three layout runs). The two waived rows proved equivalent at reduced sizes (280 s and 606 s) | `make mutants`, `make mutants-eqy` |
-| CI run time | about 10 minutes for lint, test and elab, 30 for all six targets | not measured on a quiet machine. Beside four layout runs, `.ci/run` on the final RTL took 2,694 s (lint 64 s, elab 43 s, formal 73 s, test 1,626 s, coverage 995 s), and its mutants step ran past its 2,400 s time-out and was run again alone | `.ci/run` |
+| CI run time | about 10 minutes for lint, test and elab, 30 for all six targets | not measured on a quiet machine. The previous release took 1,729 s on a clean checkout. Beside the vt_arr layout in detailed routing, `.ci/run` on this release took 2,588 s (lint 126 s, elab 51 s, formal 72 s, test 1,041 s, coverage 1,475 s), and its mutants step was stopped under that load and run again with `make mutants` | `.ci/run` |
 | Murphi model run | at most 5 minutes each | 115 s for the longest (`protocol`) on a host running a layout job, 11 minutes for all 19 runs | `make model` |
 | slow-corner slack at 320 MHz, before placement | 0 ps or more | +867 ps (the worst path ends at an output port; the worst inside a unit is +1,004 ps in vt_ctx) | `make synth` |
 | cells, full size | layout limit 40,000 | 178,008 (35,260 um2), over the limit, so the layout is unit by unit | `make synth` |
@@ -150,10 +150,10 @@ most tests. The counts of the `make test-top` rows are sums over 85 runs on
 the RTL before the last slot-table change (design review row 29), and
 `make coverage` ran the same tests with the same checks on all four builds
 (213 runs), where the largest hit latency (5 cycles) and fence acknowledge
-(12 cycles) were the same. On the final RTL, `.ci/run` passed the checks
-behind every row again, in 90 runs of the default build and 139 of the other
-three, and `make coverage` gave the same line and branch figures over 229
-runs. Latencies count from
+(12 cycles) were the same. In the last `.ci/run`, the top-level tests passed
+in 97 runs of the default build and 154 of the other three, apart from the
+four known failures of `walk_overhead_stream`, and `make coverage` ran the
+same 255 runs. Latencies count from
 the cycle in which a request or fence is first presented, and walker overhead
 from 3 cycles after the acceptance. The proofs of `make formal` are at the
 small sizes that `dv/formal/README.rst` gives. The synthesis figures are for

@@ -223,8 +223,8 @@ they are far above a quiet machine's.
 | vt_spa | full | 26,986 | 3,706 | 20.8% | +370.8 ps | +27.3 ps | +1,244.5 ps | +14.9 ps | 0 | 221 min, 9.2 GB | `make pnr PNR_UNITS=vt_spa` |
 | vt_ctx | full | 20,168 | 2,637 | 16.7% | +681.0 ps | +18.2 ps | +1,284.9 ps | +13.6 ps | 0 | 116 min, 10.0 GB | `make pnr PNR_UNITS=vt_ctx` |
 | vt_fe | full | 17,045 | 2,123 | 42.0% | +505.3 ps | +13.5 ps | +1,191.1 ps | +5.4 ps | 0 | 86 min, 5.0 GB | `make pnr PNR_UNITS=vt_fe` |
+| vt_arr | full | 44,057 | 16,247 (8 RAM macros included) | 42.5% | +683.5 ps | +30.6 ps | +1,408.7 ps | +12.6 ps | 0 | 212 min, 16.7 GB | `make pnr PNR_UNITS=vt_arr` |
 | vt_nlc | full | | | | | | | | | detailed routing not finished | `make pnr PNR_UNITS=vt_nlc` |
-| vt_arr | full | | | | | | | | | stopped in detailed routing | `make pnr PNR_UNITS=vt_arr` |
 | vt_ptw | `GTLB_ENTRIES` 16, `NLC_ENTRIES` 8 | | | | | | | | | stopped in detailed routing | `make pnr PNR_UNITS=vt_ptw` |
 | vt_gtlb | `GTLB_ENTRIES` 32 | | | | | | | | | not run on the final RTL | `make pnr PNR_UNITS=vt_gtlb` |
 

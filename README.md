@@ -133,14 +133,14 @@ The bare-metal programs are built with Debian's `gcc-riscv64-unknown-elf`.
 | superpage array | 32 entries | every entry and victim checked against a 32-entry model (8,748 allocations with seed 1). At the top level, every hit and miss of a full array checked against the replacement rule (397 allocations and 243 evictions with seed 1) | `make test-arr`, `make test-top` (`super_array_full`) |
 | G-stage TLB and VS-stage non-leaf cache | 64 and 32 entries | not measured, no test checks their capacity | none |
 | RTL line and branch coverage, test-plan cover points | 90% each, every cover point | 99.6% of lines (254 of 255) and 99.3% of branches (448 of 451) over the four builds, every cover point seen | `make coverage` |
-| planted RTL faults | 30, at most two waived | 37 rows, 35 killed, 2 waived, 0 not killed (2,481 s beside three layout runs). The two waived rows proved equivalent at reduced sizes (280 s and 606 s) | `make mutants`, `make mutants-eqy` |
+| planted RTL faults | 30, at most two waived | 37 rows, 35 killed, 2 waived, 0 not killed (3,447 s with two jobs beside two layout runs). The two waived rows proved equivalent at reduced sizes (280 s and 606 s) | `make mutants`, `make mutants-eqy` |
 | CI run time | about 10 minutes for lint, test and elab, 30 for all six targets | not measured on a quiet machine. The previous release took 1,729 s on a clean checkout. Beside the vt_arr layout in detailed routing, `.ci/run` on this release took 2,588 s (lint 126 s, elab 51 s, formal 72 s, test 1,041 s, coverage 1,475 s), and its mutants step was stopped under that load and run again with `make mutants` | `.ci/run` |
 | Murphi model run | at most 5 minutes each | 115 s for the longest (`protocol`) on a host running a layout job, 11 minutes for all 19 runs | `make model` |
 | slow-corner slack at 320 MHz, before placement | 0 ps or more | +867 ps (the worst path ends at an output port; the worst inside a unit is +1,004 ps in vt_ctx) | `make synth` |
 | cells, full size | layout limit 40,000 | 178,008 (35,260 um2), over the limit, so the layout is unit by unit | `make synth` |
-| layout, every unit | every net routed, no router DRC violation | met by the 6 of 10 units that finished (see Layout and Known issues) | `make pnr` |
-| layout slack at 3,125 ps, slow and fast corners | 0 ps or more, setup and hold | met by the 6 units that finished, worst +370.8 ps setup and +5.4 ps hold (see Layout) | `make pnr` |
-| block past 40,000 cells | laid out at reduced sizes or unit by unit | unit by unit, every unit at full size except vt_gtlb (44,971 cells) and the walker with its caches (84,052), which are laid out reduced | `make synth-units` |
+| layout, every unit | every net routed, no router DRC violation | met by the 8 of 10 units that finished. The walker and vt_gtlb did not finish (see Layout and Known issues) | `make pnr` |
+| layout slack at 3,125 ps, slow and fast corners | 0 ps or more, setup and hold | met by the 8 units that finished, worst +370.8 ps setup and +5.4 ps hold (see Layout) | `make pnr` |
+| block past 40,000 cells | laid out at reduced sizes or unit by unit | unit by unit, every unit at full size except vt_gtlb (44,971 cells) and the walker with its caches (84,052), which are configured at reduced sizes | `make synth-units` |
 | synthesized netlist, one top-level test | passes | `random` seed 21 passed, 1,350,879 cycles on the full-size netlist (see Gate-level runs) | `make gl-test` |
 | synthesized netlist from unknown state in Icarus | every control output known after reset | known from the first reset cycle on, ready 258 cycles after the release (see Gate-level runs) | `make gl-reset` |
 
@@ -211,9 +211,9 @@ The slacks below are the worst of each corner on the extracted final layout,
 from the flow's own final report step. Cells are the standard cells after
 layout, tap cells and repair buffers included and fillers excluded. Every run
 is of the final RTL. Time and peak memory are the sums and the largest of the
-flow's steps, synthesis included, with three or four layout runs, a full
-synthesis and the test suite sharing an 8-core, 23 GB machine with swap, so
-they are far above a quiet machine's.
+flow's steps, synthesis included, with other layout runs, synthesis or the
+test suite sharing an 8-core, 23 GB machine with swap, so they are far above
+a quiet machine's.
 
 | unit | size | cells | area (um2) | utilization | WNS WC | WHS WC | WNS BC | WHS BC | DRC | time, peak | make target |
 |---|---|---|---|---|---|---|---|---|---|---|---|
@@ -224,21 +224,30 @@ they are far above a quiet machine's.
 | vt_ctx | full | 20,168 | 2,637 | 16.7% | +681.0 ps | +18.2 ps | +1,284.9 ps | +13.6 ps | 0 | 116 min, 10.0 GB | `make pnr PNR_UNITS=vt_ctx` |
 | vt_fe | full | 17,045 | 2,123 | 42.0% | +505.3 ps | +13.5 ps | +1,191.1 ps | +5.4 ps | 0 | 86 min, 5.0 GB | `make pnr PNR_UNITS=vt_fe` |
 | vt_arr | full | 44,057 | 16,247 (8 RAM macros included) | 42.5% | +683.5 ps | +30.6 ps | +1,408.7 ps | +12.6 ps | 0 | 212 min, 16.7 GB | `make pnr PNR_UNITS=vt_arr` |
-| vt_nlc | full | | | | | | | | | detailed routing not finished | `make pnr PNR_UNITS=vt_nlc` |
-| vt_ptw | `GTLB_ENTRIES` 16, `NLC_ENTRIES` 8 | | | | | | | | | stopped in detailed routing | `make pnr PNR_UNITS=vt_ptw` |
-| vt_gtlb | `GTLB_ENTRIES` 32 | | | | | | | | | not run on the final RTL | `make pnr PNR_UNITS=vt_gtlb` |
+| vt_nlc | full | 19,841 | 2,780 | 26.0% | +715.5 ps | +24.9 ps | +1,616.7 ps | +13.4 ps | 0 | 74 min, 9.1 GB | `make pnr PNR_UNITS=vt_nlc` |
+| vt_ptw | `GTLB_ENTRIES` 16, `NLC_ENTRIES` 8 | | | | | | | | | stopped in the first pass of detailed routing | `make pnr PNR_UNITS=vt_ptw` |
+| vt_gtlb | `GTLB_ENTRIES` 32 | | | | | | | | | not run at the present settings | `make pnr PNR_UNITS=vt_gtlb` |
 
-The main array and the walker were stopped in the first pass of detailed
-routing, after 3 hours 27 minutes each, at peaks of 12.4 GB and 13.7 GB, to
-leave memory for the other runs. After global routing, with the flow's
-estimated parasitics at the slow corner, vt_arr had 44,057 cells, +647.5 ps
-of setup slack and +3.5 ps of hold slack, and the walker 43,604 cells,
-+249.1 ps and +23.9 ps. The hold repair of vt_arr added about 1,300 buffers
-at the data inputs of the RAM macros. In an earlier layout round, vt_nlc
-(19,222 cells) and vt_gtlb at 32 entries (22,706 cells) had worst slacks over both corners of +602 ps and
-+464 ps for setup and +11.9 ps and +12.6 ps for hold after global routing,
-at 40% utilization and 0.55 density, and their detailed routing did not
-finish.
+The main array's detailed routing took 1 hour 58 minutes on 6 threads and
+peaked at 17.1 GB, and it went from 15,035 violations after the first pass
+to none after the fourth. The walker's detailed routing had to wait for that
+memory, and it was stopped in its first pass after 34 minutes, because on
+4 threads it would have needed several more hours. An earlier run of the walker
+was stopped the same way, after 3 hours 27 minutes at a peak of 13.7 GB.
+After global routing, with the flow's estimated parasitics, the walker had
+43,604 cells, +249.1 ps of setup slack at the slow corner and +10.6 ps of
+hold slack at the fast corner.
+
+The detailed routing of vt_nlc was first run on 2 threads beside the main
+array. It had 5,969 violations after its first pass and was stopped in the
+second to leave memory to the main array. Run again on 6 threads from the
+same global route, it took 36 minutes and four passes to reach none. The
+time in the table is that of the flow's steps, without the stopped run.
+
+vt_gtlb has not been laid out at its present utilization (25%) and density
+(0.40). In an earlier layout round, at 40% and 0.55 and on the same RTL, it
+had 22,706 cells, +464 ps of setup slack and +12.6 ps of hold slack after
+global routing, and its detailed routing did not finish.
 
 ## Gate-level runs
 
@@ -284,14 +293,18 @@ gl-reset`, and only through reset and idle, not under traffic.
 - The full-size design is 4.5 times the 40,000-cell layout limit, so it is
   laid out only unit by unit, and the G-stage TLB and the walker only at
   reduced sizes (see Layout). No layout of the whole block has been run.
-- `make pnr` finished on the final RTL for vt_axi, vt_rsp, vt_fnc, vt_spa,
-  vt_fe and vt_ctx, with every net routed, no DRC violation and no negative
-  slack at either corner. vt_nlc had not finished detailed routing when this
-  release was cut, vt_arr and the walker were stopped in detailed routing
-  (their figures after global routing are under Layout), and vt_gtlb was not
-  run on the final RTL. The layout targets are not shown to be met for those
-  four units. The detailed routing of the main array or the walker
-  takes 12 to 14 GB and should run alone.
+- `make pnr` finished on the final RTL for eight of the ten units (vt_axi,
+  vt_rsp, vt_fnc, vt_spa, vt_ctx, vt_fe, vt_arr and vt_nlc), with every net
+  routed, no DRC violation and no negative slack at either corner. The
+  walker (`GTLB_ENTRIES` 16, `NLC_ENTRIES` 8) was stopped in the first pass
+  of detailed routing in both of its runs, for lack of memory and then of
+  time. Its best figures are those after global routing: +249.1 ps of setup
+  and +10.6 ps of hold slack with estimated parasitics. vt_gtlb at 32
+  entries has had one run, at 40% utilization and 0.55 density, whose
+  detailed routing did not finish (+464 ps and +12.6 ps after global
+  routing). The layout targets are not shown to be met for these two units.
+  The detailed routing of the main array peaked at 17.1 GB, and the walker's
+  is expected to need as much, so it must run alone on a 23 GB machine.
 - The formal proofs are bounded or small. The front end's 17-cycle answer
   bound is checked to depth 24 from reset and fails in a 40-cycle check, at
   cycle 26, with a request answered 19 cycles after acceptance. No answer

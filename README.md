@@ -327,12 +327,13 @@ gl-reset`, and only through reset and idle, not under traffic.
   outstanding as used.
 - A seed sweep of `super_slot_mix` (18 seeds on three builds) against the
   RTL before the slot-recency fix (design review row 29) failed 10, 10 and
-  17 of them. After the fix and the scoreboard change, seeds 32, 201 to 206
-  and 209 to 211 pass in the default build, and the rest of that sweep was
-  not repeated. The same sweep fired `a_fill_stable` (design review row 30)
-  in `random` seed 204 and `random_fastmem` seeds 302, 303 and 309 of the
-  `HYP=0` build and 305 of the `DEDUP=0` `HYP=0` build. After the checker
-  change only `random_fastmem` seed 31 was run again.
+  17 of them, and it fired `a_fill_stable` (design review row 30) in five
+  `random` and `random_fastmem` runs of the `HYP=0` builds. On this release
+  all of those runs pass again (seeds 32 and 201 to 211 on three builds,
+  `random` 204, `random_fastmem` 302, 303, 309 and 305), and so did a fresh
+  sweep of 825 runs on the four builds (`random` and `random_fastmem` seeds
+  400 to 411, more `super_slot_mix`, `random_fastmem` and directed-test
+  seeds). These sweeps are not part of `make test`.
 - Two mutants (m11, m15) stay waived. `make mutants-eqy` (outside CI, about
   15 minutes) proves both equivalent with eqy at their unit's ports at
   reduced sizes: m15 on vt_arr at 4 sets, 4 ways and 4 slots in the sharer

@@ -330,10 +330,14 @@ gl-reset`, and only through reset and idle, not under traffic.
   17 of them, and it fired `a_fill_stable` (design review row 30) in five
   `random` and `random_fastmem` runs of the `HYP=0` builds. On this release
   all of those runs pass again (seeds 32 and 201 to 211 on three builds,
-  `random` 204, `random_fastmem` 302, 303, 309 and 305), and so did a fresh
-  sweep of 825 runs on the four builds (`random` and `random_fastmem` seeds
-  400 to 411, more `super_slot_mix`, `random_fastmem` and directed-test
-  seeds). These sweeps are not part of `make test`.
+  `random` 204, `random_fastmem` 302, 303, 309 and 305). A further sweep of
+  825 runs on the four builds (`random` and `random_fastmem` seeds 400 to
+  411, more `super_slot_mix`, `random_fastmem` and directed-test seeds) had
+  no scoreboard, checker or assertion error. Its only failures were 12 of 40
+  `mc_fence_storm` seeds of the `HYP=0` build, which ended below the test's
+  own count of sweep passes. The test now fences whole address spaces in
+  that build, and seeds 9 and 500 to 539 pass. These sweeps are not part of
+  `make test`, and they ran before the corner-case monitor was added.
 - Two mutants (m11, m15) stay waived. `make mutants-eqy` (outside CI, about
   15 minutes) proves both equivalent with eqy at their unit's ports at
   reduced sizes: m15 on vt_arr at 4 sets, 4 ways and 4 slots in the sharer

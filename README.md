@@ -343,7 +343,8 @@ gl-reset`, and only through reset and idle, not under traffic.
   reduced sizes: m15 on vt_arr at 4 sets, 4 ways and 4 slots in the sharer
   format only, and m11 on vt_ptw at 2 walks with `ptw_rd_addr` and
   `ptw_fin_res` compared only under their valids. The tag format of m15 was
-  not run.
+  not run. The m11 proof sends its hardest partition to k-induction by the
+  name eqy gives it, so a walker change that renames it will time out.
 - The Spike cross-check (272 cases, 390 runs, all agreeing with the model)
   runs no misaligned access, because neither the interface specification
   nor the model defines one, and of the AMOs it runs only `amoswap.d`.
@@ -371,6 +372,11 @@ gl-reset`, and only through reset and idle, not under traffic.
   leaves open (after reset, after a fence empties several entries, and fills
   that finish together) are not checked until the pointer has passed them.
   It passed with seeds 1 to 23 in all four builds.
+- `random` never resets while a fence is in progress and never maps one
+  frame with two page sizes, and `random_fastmem` reaches only four reads
+  outstanding. The cover point of a reset with walks and a fence in flight
+  counts any reset, so the reset-in-fence case rests on the checked claims
+  of `reset_traffic` and `reset_in_fence`.
 - The cover points taken from a measured figure count as seen when any run
   has that figure above zero, so such a point can be met without the extreme
   case in its name (`doc/test_plan.rst`).

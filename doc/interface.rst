@@ -360,6 +360,53 @@ a stage that is absent does not count. A 512 GiB leaf (Sv48 or Sv48x4 level 3)
 is cached as the 1 GiB piece that holds the address and reported with size
 1 GiB. The ``ppn`` is always that of the 4 KiB page that holds the address.
 
+Walk caches
+~~~~~~~~~~~
+
+Two caches under the walker save page-table reads. They never change an
+answer, but they decide which PTEs a walk reads, so the AXI reads of a walk
+show what they held.
+
+The non-leaf cache (``NLC_ENTRIES`` entries) holds first-stage page tables
+below the root. When a walk reads a first-stage pointer PTE, the table it
+points to is filled, keyed by the context, the table's level and the address
+bits above the range that the table maps. A table reached through a pointer
+with G set is never cached. A later walk of the same
+context starts at the deepest cached table that maps its address and reads
+from there down, or at the root if none does. Every context with a first
+stage uses it, V=0 or V=1. For example, once an Sv39 walk of VA 0x4020_3000
+has filled its level-1 and level-0 tables, a walk of VA 0x4020_5000 in the
+same context reads only its leaf PTE, one of VA 0x4060_0000 reads its level-1
+PTE and its leaf PTE, and a walk of either page in another context starts at
+the root.
+
+The G-stage TLB (``GTLB_ENTRIES`` entries, absent with ``HYP`` = 0) holds
+G-stage translations keyed by VMID and guest page, at the size of the G-stage
+leaf. A nested walk looks up every guest-physical address that it must
+translate, which are the first-stage root, each first-stage table that it
+reads and the final address. A table given by the non-leaf cache is already a
+host address and is not looked up. Only a miss reads the G-stage tables, from
+the G-stage root, and fills an entry. Every context of a VMID shares these
+entries.
+
+Each cache fills its entries in turn, one entry per fill, and a hit changes
+nothing. After a reset, and with no fence and no slot retirement since, a
+cache therefore holds exactly its last 32 (non-leaf cache) or 64 (G-stage TLB)
+fills, and anything filled earlier is read from memory again when it is next
+needed. A walk that a fence cancels, or whose slot is retired, fills neither
+cache. A retired slot loses its non-leaf cache entries, and hfence.gvma drops
+the G-stage TLB entries of the VMIDs it covers. A walk that started from a
+cached table and ends in a first-stage page fault walks again from the root.
+
+Some cases are left open: the order of the fills of one walk, whether an entry
+emptied by a retirement or a flush is taken before the next one in turn,
+whether two walks that miss the same key at the same time fill it twice,
+whether a walk that ends in a fault fills, and whether a walk of a context
+without a first stage uses the G-stage TLB. A testbench can therefore predict
+reuse exactly only for walks made one at a time after a reset, with no fence,
+retirement or fault in between, and where the boundary of the last 32 or 64
+fills does not split the fills of one walk.
+
 Fence port
 ----------
 

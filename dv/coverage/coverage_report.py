@@ -210,7 +210,6 @@ PRINTED = {
         ("5 cycles", lambda r: r["l1"][2]),
     ],
     "six reads outstanding": [("6 outstanding", lambda r: r["axi"][3] if r["axi"][3] >= 6 else 0)],
-    "reset with walks and a fence in flight": [("resets after power-on", lambda r: r["core"][2] - 1)],
     "old translation accepted before a fence": [("old translations accepted", lambda r: r["old"][0])],
 }
 

@@ -121,6 +121,7 @@ package vt_corner_pkg;
         "reset_mid_traffic",
         "reset_walks",
         "reset_fence",
+        "reset_walks_fence",
         "first_cycle_request",
         "first_ready_accept",
         "first_cycle_fence",
@@ -205,6 +206,7 @@ package vt_corner_pkg;
       else bump("reset_mid_traffic");
       if (reads != 0) bump("reset_walks");
       if (fence_open) bump("reset_fence");
+      if (reads != 0 && fence_open) bump("reset_walks_fence");
 
       // the block forgets everything
       foreach (reqs[p, i]) reqs[p][i] = null;
@@ -513,8 +515,9 @@ package vt_corner_pkg;
         "mc_no_slot", "slot_reserve_lru": names = '{"no_free_slot", "sweep_wait"};
         "walk_overhead": names = '{"walk_24_reads"};
         "reset_traffic":
-          names = '{"reset_mid_traffic", "reset_walks", "reset_fence", "first_cycle_request",
-                    "first_ready_accept"};
+          names = '{"reset_mid_traffic", "reset_walks", "reset_fence", "reset_walks_fence",
+                    "first_cycle_request", "first_ready_accept"};
+        "random": names = '{"reset_walks_fence", "size_mix_hit"};
         "reset_zero_traffic": names = '{"first_cycle_request", "first_ready_accept"};
         "reset_in_fence":
           names = '{"reset_mid_traffic", "reset_fence", "first_cycle_fence", "first_ready_fence",
@@ -541,9 +544,10 @@ package vt_corner_pkg;
                count("no_free_slot"), count("sweep_wait"), count("sweep_then_walk"));
       $display("  corners: longest walk %0d reads, %0d walks of 24 reads", longest_walk_reads,
                count("walk_24_reads"));
-      $display("  corners: resets %0d idle, %0d in traffic (%0d with reads, %0d with a fence), first cycle %0d requests %0d fences, first ready %0d requests %0d fences",
+      $display("  corners: resets %0d idle, %0d in traffic (%0d with reads, %0d with a fence, %0d with both), first cycle %0d requests %0d fences, first ready %0d requests %0d fences",
                count("reset_idle"), count("reset_mid_traffic"), count("reset_walks"),
-               count("reset_fence"), count("first_cycle_request"), count("first_cycle_fence"),
+               count("reset_fence"), count("reset_walks_fence"), count("first_cycle_request"),
+               count("first_cycle_fence"),
                count("first_ready_accept"), count("first_ready_fence"));
       if (fence_offsets.num() != 0) begin
         $write("  corners: fence offsets from the leaf read:");

@@ -188,6 +188,8 @@
         "walk_overhead": test_walk_overhead();
         "walk_overhead_six": test_walk_overhead_six();
         "walk_overhead_stream": test_walk_overhead_stream();
+        "walk_overhead_stream_fence": test_walk_overhead_stream_fence();
+        "walk_overhead_stream_stall": test_walk_overhead_stream_stall();
         "global_pointer": test_global_pointer();
         "walk_finish_race": test_walk_finish_race();
         "super_fill_pair": test_super_fill_pair();
@@ -268,6 +270,8 @@
         "fence_leaf_window": test_fence_leaf_window();
         "same_set_burst": test_same_set_burst();
         "super_array_full": test_super_array_full();
+        "wcache_capacity": test_wcache_capacity();
+        "fence_ack_worst": test_fence_ack_worst();
         default: begin
           fail($sformatf("unknown test %s", name));
         end

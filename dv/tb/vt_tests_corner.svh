@@ -178,3 +178,103 @@
       access(port, ctx, vpn, load_u(), a);
       expect_ok(a, ppn, SIZE_4K, $sformatf("vpn %h in a full set", vpn));
     endtask
+
+    // The longest address fence: a fill reads the fence's set two cycles
+    // before the fence is presented and a sweep operation reads another set
+    // in the cycle before, with the request ports idle until the fence and
+    // busy from then on. The fill's read is not visible at the ports, so a
+    // walk ends at every phase of a running sweep pass and the fence follows
+    // its last R beat at every offset. The acknowledge must reach 14 cycles
+    // and never pass it.
+    task test_fence_ack_worst();
+      test_space_t retired;
+      test_space_t walker;
+      test_space_t warm;
+      bit [VPN_W-1:0] page;
+      bit [VPN_W-1:0] hot[4];
+      int latency_count[int];
+      int worst_cases;
+      int first;
+      int t;
+      int tags[$];
+      int latency;
+      longint unsigned walk_time;
+      longint unsigned accepted;
+      longint unsigned sweeps;
+      longint unsigned fence_at_cycle;
+      string line;
+      vt_fence_t f;
+      vt_l1_answer_t a;
+
+      retired = new_space(0, AMODE_SV39, 0, 16'd1);
+      walker = new_space(0, AMODE_SV39, 0, 16'd2);
+      warm = new_space(0, AMODE_SV39, 0, 16'd3);
+      void'(space_map(retired, 52'h1_0000, 0));
+      page = 52'h2_3456;
+      void'(space_map(walker, page, 0));
+      for (int k = 0; k < 4; k++) begin
+        hot[k] = 52'h3_0000 + VPN_W'(k * 33);
+        void'(space_map(warm, hot[k], 0));
+      end
+      image.seal();
+      mem_configure(40, 40, 0, 0);
+      worst_cases = 0;
+
+      for (int lead = -1; lead < 4; lead++) begin
+        for (int offset = -3; offset <= 10; offset++) begin
+          if ((lead < 0) != (offset == -3)) continue;
+
+          // fresh block, warm pages, then a sweep pass that retires one slot
+          start_block();
+          tags.delete();
+          for (int k = 0; k < 4; k++) tags.push_back(send(k % 2, warm.ctx, hot[k], load_u()));
+          tags.push_back(send(PORT_D, retired.ctx, 52'h1_0000, load_u()));
+          wait_idle();
+          wait_cycles(20);
+          sweeps = st.events[EV_SWEEP];
+          fence_now(space_fence(retired, 0, 0, 1));
+          wait_cycles((lead < 0) ? 0 : lead);
+
+          // the walk whose fill meets the fence, timed once on the first pass
+          first = st.axi_log.size();
+          t = send(PORT_D, walker.ctx, page, load_u());
+          wait_accepted(PORT_D, t);
+          accepted = l1[1].accepted_at[t];
+          if (lead < 0) begin
+            wait_done(PORT_D, t);
+            walk_time = last_beat(first) - accepted;
+            $display("fence_ack_worst: last R beat %0d cycles after acceptance", walk_time);
+            check(st.events[EV_SWEEP] == sweeps, "the sweep pass ended before the walk did");
+            continue;
+          end
+
+          // the fence and both ports from P on
+          fence_at_cycle = accepted + walk_time + longint'(offset);
+          wait_until(fence_at_cycle - 2);
+          for (int k = 0; k < 16; k++) begin
+            void'(send(PORT_I, warm.ctx, hot[k % 4], load_u()));
+            void'(send(PORT_D, warm.ctx, hot[(k + 2) % 4], load_u()));
+          end
+          f = space_fence(walker, 1, page, 1);
+          fence_now(f);
+          check(core.present_cycle == fence_at_cycle && core.accept_cycle == fence_at_cycle,
+                $sformatf("lead %0d offset %0d: fence presented in %0d and accepted in %0d, planned %0d",
+                          lead, offset, core.present_cycle, core.accept_cycle, fence_at_cycle));
+          check(st.events[EV_SWEEP] == sweeps, $sformatf(
+                "lead %0d offset %0d: the sweep pass ended before the fence", lead, offset));
+          latency = int'(core.ack_cycle - core.present_cycle);
+          latency_count[latency]++;
+          if (latency == 14) worst_cases++;
+          $display("fence_ack_worst: walk %0d cycles after the sweep fence, fence %0d cycles after the last R beat: ack after %0d cycles",
+                   lead, offset, latency);
+          check(latency <= 14, $sformatf(
+                "lead %0d offset %0d: address fence acknowledged after %0d cycles, past the 14 of the design's worst case",
+                lead, offset, latency));
+          wait_idle();
+        end
+      end
+      line = "";
+      foreach (latency_count[n]) line = {line, $sformatf(" %0d:%0d", n, latency_count[n])};
+      $display("fence_ack_worst: ack after N cycles:%s", line);
+      check(worst_cases != 0, "no address fence reached the 14-cycle worst case");
+    endtask

@@ -10,10 +10,26 @@
       mem_configure(0, 3, 0, 0);
       start_block();
       start_random(1500, 100);
+      fork
+        fastmem_slowdowns();
+      join_none
       core_activity(1, 1, 150);
       wait_idle();
-      check(st.mem_max_outstanding >= 4,
+      $display("random_fastmem: at most %0d reads outstanding", st.mem_max_outstanding);
+      check(st.mem_max_outstanding >= WALKS,
             $sformatf("only %0d reads outstanding at most", st.mem_max_outstanding));
+    endtask
+
+    // With R beats 0 to 3 cycles after AR six walks rarely overlap. Every
+    // 2,000 to 4,000 cycles the memory slows to 20 to 40 cycles for 150
+    // cycles, so that the misses of both ports pile up six reads.
+    task fastmem_slowdowns();
+      while (random_running()) begin
+        wait_cycles($urandom_range(2000, 4000));
+        mem_configure(20, 40, 0, 0);
+        wait_cycles(150);
+        mem_configure(0, 3, 0, 0);
+      end
     endtask
 
     // 20 V=0 address spaces on one Sv39 table and, with HYP, 8 V=1 ones on

@@ -240,22 +240,68 @@
         end else if (roll < 88 && allow_errors) begin
           mem_error_rate($urandom_range(1) ? 0 : 10, $urandom_range(1) ? RESP_SLVERR : RESP_DECERR);
         end else if (roll < 91 && allow_reset) begin
-          reset_block($urandom_range(1, 30));
+          if (world_reset_in_fence && $urandom_range(1)) reset_during_fence();
+          else reset_block($urandom_range(1, 30));
           while (!st.ready_seen) #10;
         end
       end
       mem_error_rate(0, RESP_SLVERR);
     endtask
 
+    // Half the resets of random come 0 to 4 cycles after a fence was
+    // accepted, so the fence is still in progress
+    bit world_reset_in_fence;
+    int world_fence_resets;
+
+    task reset_during_fence();
+      int resets;
+      core.requests.push_back(random_world_fence());
+      while (!(core.state == 2 && !core.present_now)) #10;
+      wait_cycles($urandom_range(4));
+      if (core.state == 2) world_fence_resets++;
+      resets = int'(core.resets_done);
+      core.reset_cycles = $urandom_range(1, 20);
+      while (int'(core.resets_done) == resets) #10;
+    endtask
+
+    // One frame at two page sizes: a 2 MiB leaf of the first Sv39 table over
+    // frames that the Sv48 table maps 4 KiB at a time, and a 1 GiB leaf of
+    // the Sv48 table over frames that the Sv39 table maps by 2 MiB leaves
+    function void world_size_pairs();
+      bit [PPN_W-1:0] big;
+      bit [PPN_W-1:0] giant;
+      int picks[4];
+      big = builder.alloc_host(PAGES_2M, PAGES_2M);
+      builder.map(world_s1[0], 52'h4_0000, big, F_URWX, PG_2M);
+      picks = '{0, 5, 77, 300};
+      foreach (picks[k]) begin
+        builder.map(world_s1[2], 52'h6_1000 + VPN_W'(picks[k]), big + PPN_W'(picks[k]), F_URWX);
+        add_target(0, 52'h4_0000 + VPN_W'(picks[k]));
+        add_target(1, 52'h4_0000 + VPN_W'(picks[k]));
+        add_target(2, 52'h6_1000 + VPN_W'(picks[k]));
+      end
+      giant = builder.alloc_host(int'(PAGES_1G), int'(PAGES_1G));
+      builder.map(world_s1[2], 52'h100_0000, giant, F_URWX, PG_1G);
+      for (int j = 0; j < 2; j++) begin
+        builder.map(world_s1[0], 52'hC_0000 + VPN_W'(j * 1536), giant + PPN_W'(j * 1536), F_URWX, PG_2M);
+        add_target(0, 52'hC_0000 + VPN_W'(j * 1536 + 9));
+        add_target(2, 52'h100_0000 + VPN_W'(j * 1536 + 9));
+      end
+    endfunction
+
     task test_random();
       build_world();
+      world_size_pairs();
       image.seal();
       st.busy_hint = 1;
+      world_reset_in_fence = 1;
       mem_configure(40, 120, 10, 10);
       start_block();
       start_random(6000, 70);
       core_activity(1, 1);
       wait_idle();
+      $display("random: %0d resets with a fence in progress", world_fence_resets);
+      check(world_fence_resets != 0, "no reset came while a fence was in progress");
     endtask
 
     task test_ar_backpressure();

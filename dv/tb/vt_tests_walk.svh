@@ -292,6 +292,8 @@
     int six_waits;
     longint unsigned six_wait_cycles;
     longint signed six_margin;
+    int six_over;
+    int six_late_starts;
     longint signed six_most[int];
     longint signed six_most_raw[int];
 
@@ -311,8 +313,10 @@
     // low), since it may have queued that long. The run never reaches back
     // past the walk's previous R beat or the walk's start, 3 cycles after
     // acceptance.
-    task overhead_walks(vt_context_t ctxs[$], bit [VPN_W-1:0] vpns[$], string phase, bit stream);
+    task overhead_walks(vt_context_t ctxs[$], bit [VPN_W-1:0] vpns[$], string phase, bit stream,
+                        bit fences = 0);
       int tags[$];
+      bit on_path[int][bit [PA_W-4:0]];
       int port;
       int first;
       int reads;
@@ -332,6 +336,7 @@
       longint unsigned raw_trips;
       longint signed overhead;
       longint signed raw_overhead;
+      longint signed first_wait;
       string line;
 
       // expected last read of each walk
@@ -339,16 +344,25 @@
         expected = model.translate(ctxs[k], vpns[k], load_u());
         check(expected.path.size() != 0, $sformatf("%s walk %0d: the model reads nothing", phase, k));
         leaf.push_back((expected.path.size() != 0) ? expected.path[expected.path.size()-1] : '0);
+        foreach (expected.path[j]) on_path[k][expected.path[j][PA_W-1:3]] = 1;
       end
 
       first = st.axi_log.size();
+      stream_stop = 0;
+      if (fences) begin
+        fork
+          stream_fences(ctxs, leaf);
+        join_none
+      end
       foreach (vpns[k]) begin
-        while (open_requests(tags) >= WALKS ||
+        while (open_requests(tags) + stream_extra_open() >= WALKS ||
                (!stream && k % WALKS == 0 && open_requests(tags) != 0))
           #10;
         tags.push_back(send(k % 2, ctxs[k], vpns[k], load_u()));
       end
       foreach (tags[k]) wait_done(k % 2, tags[k]);
+      stream_stop = 1;
+      while (stream_fencing != 0) #10;
 
       // reads of the run, and the handshake cycles of the AR channel
       for (int k = first; k < st.axi_log.size(); k++) begin
@@ -390,7 +404,7 @@
               answer(other % 2, tags[other]).cycle > after)
             after = answer(other % 2, tags[other]).cycle;
         mine = trip.find() with (int'(item.id) == walk_id[k] && item.r_cycle <= a.cycle &&
-                                 item.r_cycle > after);
+                                 item.r_cycle > after && on_path[k].exists(item.addr[PA_W-1:3]));
 
         // round trips, each stretched over the busy run before its handshake
         reads = mine.size();
@@ -403,6 +417,7 @@
                  ((ar_id.exists(start - 1) && ar_id[start - 1] != int'(mine[j].id)) ||
                   st.ar_stalled.exists(start - 1)))
             start--;
+          if (j == 0) first_wait = longint'(start) - longint'(accepted + 3) - 1;
           waited = int'(mine[j].ar_cycle - start);
           if (waited != 0) begin
             six_waits++;
@@ -423,9 +438,13 @@
           six_most_raw[reads] = raw_overhead;
         $display("%s walk %0d (%s, port %0d, ID %0d): %0d reads, overhead %0d, %0d over AR-to-R trips",
                  phase, k, ctx_text(ctxs[k]), port, walk_id[k], reads, overhead, raw_overhead);
+        if (overhead > 3 * reads) six_over++;
         if (overhead > 3 * reads) begin
-          fail($sformatf("%s walk %0d vpn %h: overhead %0d cycles for %0d reads with six walks",
-                         phase, k, vpns[k], overhead, reads));
+          // A walk that started late, behind six busy walks, meets the
+          // bound once the wait before its first read is left out
+          if (overhead - first_wait <= 3 * reads) six_late_starts++;
+          fail($sformatf("%s walk %0d vpn %h: overhead %0d cycles for %0d reads with six walks, %0d of them before its first read",
+                         phase, k, vpns[k], overhead, reads, first_wait));
           line = "";
           foreach (mine[j])
             line = {line, $sformatf(" %0d/%0d", mine[j].ar_cycle, mine[j].r_cycle)};
@@ -436,9 +455,84 @@
       wait_cycles(20);
     endtask
 
+    // Fences and slot kills beside a stream of walks. When the last R beat
+    // of a walk arrives and no fence is in progress, a fence is presented 2
+    // to 4 cycles later, between the walk's finish and its fill. It is an
+    // address fence of the walk's own context in a 512 GiB region where no
+    // walk runs (with or without the ASID), or a fence with no address of a
+    // bystander context, which kills the bystander's slot. The bystander
+    // then sends a request again to take a new slot, and that request counts
+    // as one of the six walks.
+    bit stream_stop;
+    int stream_fencing;
+    vt_context_t stream_bystander;
+    int stream_extra_tags[$];
+    int stream_offsets[int];
+    int stream_address_fences;
+    int stream_kills;
+
+    function int stream_extra_open();
+      int count;
+      count = 0;
+      foreach (stream_extra_tags[k]) if (!answer(PORT_I, stream_extra_tags[k]).done) count++;
+      return count;
+    endfunction
+
+    function void stream_bystander_request();
+      stream_extra_tags.push_back(send(PORT_I, stream_bystander,
+                                       52'h7_7000 + VPN_W'($urandom_range(7)), load_u()));
+    endfunction
+
+    task stream_fences(vt_context_t ctxs[$], bit [PA_W-1:0] leaf[$]);
+      vt_axi_read_t r;
+      vt_fence_t f;
+      bit [VPN_W-1:0] far;
+      longint unsigned beat;
+      int seen;
+      int walk;
+      bit kill;
+      stream_fencing = 1;
+      stream_bystander_request();
+      seen = st.axi_log.size();
+      while (!stream_stop) begin
+        #10;
+        walk = -1;
+        while (seen < st.axi_log.size()) begin
+          r = st.axi_log[seen];
+          seen++;
+          foreach (leaf[k])
+            if (leaf[k][PA_W-1:3] == r.addr[PA_W-1:3] && r.r_cycle + 1 >= st.cycle) begin
+              walk = k;
+              beat = r.r_cycle;
+            end
+        end
+        if (walk < 0 || core.in_progress() || core.requests.size() != 0) continue;
+
+        // A kill needs the bystander to hold a slot, which its answered
+        // request shows
+        kill = $urandom_range(2) == 0 && stream_extra_open() == 0;
+        far = (VPN_W'($urandom_range(1, 200)) << 27) + VPN_W'($urandom_range(511));
+        if (kill) f = make_fence(FT_SFENCE, 0, 0, 1, stream_bystander.asid);
+        else if (hyp != 0 && ctxs[walk].v)
+          f = make_fence(FT_HVVMA, 1, far, $urandom_range(1), ctxs[walk].asid, 1, ctxs[walk].vmid);
+        else f = make_fence(FT_SFENCE, 1, far, $urandom_range(1), ctxs[walk].asid);
+        wait_cycles($urandom_range(2));
+        fence_now(f);
+        stream_offsets[int'(core.present_cycle) - int'(beat)]++;
+        if (kill) begin
+          stream_kills++;
+          stream_bystander_request();
+        end else begin
+          stream_address_fences++;
+        end
+      end
+      stream_fencing = 0;
+    endtask
+
     // Six walks at once over 40 to 120 cycles of memory latency. A phase is
     // 0 for waves with ARREADY high, 1 for waves with ARREADY stalls and R
-    // gaps, and 2 for a stream with ARREADY high.
+    // gaps, 2 for a stream with ARREADY high, 3 for a stream with fences and
+    // slot kills, and 4 for that stream with ARREADY stalls and R gaps.
     task overhead_phases(int phases[$]);
       localparam int WAVES = 6;
       vt_table_t s1[4];
@@ -504,6 +598,14 @@
           plan_vpn.push_back(vpn);
         end
       end
+      // the bystander of the fence phases, on a table of its own
+      foreach (phases[k])
+        if (phases[k] >= 3 && stream_bystander.s1_mode == AMODE_BARE) begin
+          vt_table_t t;
+          t = builder.new_s1(AMODE_SV39);
+          for (int j = 0; j < 8; j++) builder.map(t, 52'h7_7000 + VPN_W'(j), builder.alloc_host(), F_URWX);
+          stream_bystander = make_context(0, 0, 16'd9, t, bare_table());
+        end
       image.seal();
       start_block();
       st.ar_trace = 1;
@@ -518,15 +620,28 @@
             phase = "waves, backpressure";
             mem_configure(40, 120, 25, 25);
           end
-          default: begin
+          2: begin
             phase = "stream, ARREADY high";
             mem_configure(40, 120, 0, 0);
           end
+          3: begin
+            phase = "stream with fences, ARREADY high";
+            mem_configure(40, 120, 0, 0);
+          end
+          default: begin
+            phase = "stream with fences, backpressure";
+            mem_configure(40, 120, 25, 25);
+          end
         endcase
+        stream_offsets.delete();
+        stream_address_fences = 0;
+        stream_kills = 0;
         six_walks = 0;
         six_waits = 0;
         six_wait_cycles = 0;
         six_margin = 1000;
+        six_over = 0;
+        six_late_starts = 0;
         six_most.delete();
         six_most_raw.delete();
         wait_cycles(2);
@@ -537,7 +652,16 @@
           ctxs.push_back(kinds[plan_kind[n]]);
           vpns.push_back(plan_vpn[n]);
         end
-        overhead_walks(ctxs, vpns, phase, phases[phase_index] == 2);
+        overhead_walks(ctxs, vpns, phase, phases[phase_index] >= 2, phases[phase_index] >= 3);
+        if (phases[phase_index] >= 3) begin
+          line = "";
+          foreach (stream_offsets[n]) line = {line, $sformatf(" %0d:%0d", n, stream_offsets[n])};
+          $display("walker overhead with six walks, %s: %0d address fences and %0d slot kills, presented N cycles after a walk's last R beat:%s",
+                   phase, stream_address_fences, stream_kills, line);
+          check(stream_address_fences >= 10 && stream_kills >= 3, $sformatf(
+                "%s: only %0d address fences and %0d slot kills", phase, stream_address_fences,
+                stream_kills));
+        end
 
         line = "";
         foreach (six_most[reads])
@@ -546,6 +670,12 @@
                  phase, six_walks, six_waits, six_wait_cycles, six_margin);
         $display("walker overhead with six walks, %s: reads/most overhead/most over AR-to-R trips:%s",
                  phase, line);
+        if (six_over != 0)
+          $display("walker overhead with six walks, %s: %0d walks over the bound, %0d of them within it once the wait before the first read is left out",
+                   phase, six_over, six_late_starts);
+        check(six_over == six_late_starts, $sformatf(
+              "%s: %0d walks over the bound even without the wait before their first read", phase,
+              six_over - six_late_starts));
         check(six_walks == WAVES * 6,
               $sformatf("%s: %0d of %0d walks measured", phase, six_walks, WAVES * 6));
       end
@@ -561,6 +691,14 @@
     // the others are between reads
     task test_walk_overhead_stream();
       overhead_phases('{2});
+    endtask
+
+    task test_walk_overhead_stream_fence();
+      overhead_phases('{3});
+    endtask
+
+    task test_walk_overhead_stream_stall();
+      overhead_phases('{4});
     endtask
 
     // A second request for a page lands on each cycle around the end of the

@@ -177,7 +177,23 @@ the block still shows.
        stream. A new request is sent as soon as fewer than six are
        unanswered, so each walk starts while the other five are between
        reads and just after another walk's answer. The same 3-cycle check
-       applies.
+       applies. A walk over the bound is also printed with the cycles
+       before its first read, and the test fails on any walk that stays over
+       the bound once that wait is left out.
+   * - ``walk_overhead_stream_fence``
+     - As ``walk_overhead_stream``, with fences beside the stream. When the
+       last R beat of a walk arrives and no fence is in progress, a fence is
+       presented 3 to 5 cycles later, which is 2 to 4 cycles after the walk's
+       finish and before it is freed. Two in three are address fences of the
+       walk's own context (with and without the ASID) in a 512 GiB region
+       where no walk runs, and the rest are sfence.vma of a bystander V=0
+       context, which kills its slot. The bystander then sends a request
+       again, which counts as one of the six walks. At least 10 address
+       fences and 3 kills must land, every measured walk must end OK, and
+       the 3-cycle check applies to the measured walks.
+   * - ``walk_overhead_stream_stall``
+     - As ``walk_overhead_stream_fence`` with 25% ARREADY stalls and 25% R
+       gaps, where the round trips are counted as in ``walk_overhead_six``.
    * - ``global_pointer``
      - Two V=0 ASIDs share an Sv39 table whose level-1 pointer has G set.
        Each loads the 4 KiB leaf under it twice, and every answer must carry
@@ -279,7 +295,12 @@ the block still shows.
        random attributes, with page-table changes and covering fences, other
        fences, context switches, AXI errors, ARREADY stalls and resets. The
        core acts every 1 to 400 cycles, so fences can follow each other one
-       cycle after an acknowledge.
+       cycle after an acknowledge. Half the resets are asserted 0 to 4 cycles
+       after a fence was accepted, and at least one must find the fence in
+       progress. One frame range is mapped at two sizes in two address
+       spaces: a 2 MiB leaf of the Sv39 table over frames that the Sv48
+       table maps 4 KiB at a time, and a 1 GiB leaf of the Sv48 table over
+       frames that the Sv39 table maps by 2 MiB leaves.
    * - ``reset_zero_traffic``
      - ``rst_n`` is low from time zero with no falling edge. One request is
        presented through that reset and one in the first cycle after it, and
@@ -583,8 +604,10 @@ the block still shows.
    * - ``random_fastmem``
      - As ``random`` with 0 to 3 cycles of memory latency, R beats back to
        back and both ports presenting every cycle, so that every request ID
-       is in use and both lanes of a port answer in one cycle. At least four
-       reads must have been outstanding at once.
+       is in use and both lanes of a port answer in one cycle. Every 2,000 to
+       4,000 cycles the memory slows to 20 to 40 cycles for 150 cycles, so
+       that the misses pile up, and six reads must have been outstanding at
+       once.
    * - ``super_slot_mix``
      - 20 V=0 ASIDs of one Sv39 table and, with ``HYP``, 8 ASIDs of one VM
        touch a 2 MiB leaf, a 1 GiB leaf and 4 KiB pages with random
@@ -625,6 +648,37 @@ the block still shows.
        frames, and six pages. Even rounds start from reset and every page
        must then hit. Odd rounds fill a set that is already full, and every
        page must then give its frame.
+   * - ``wcache_capacity``
+     - The non-leaf cache and the G-stage TLB are filled far past their 32
+       and 64 entries, one walk at a time, and the AXI reads of every walk
+       must be exactly those that the replacement rule of the interface
+       specification (section Walk caches) predicts. Every walk is to a page
+       no access has touched, so it misses both arrays. The test keeps each
+       cache as the keys of its fills, oldest first, and a key whose walk's
+       fills straddle the oldest entry is unknown, so a page whose walk
+       depends on one is not chosen. The first phase has ten address spaces
+       (V=0 Sv39 and Sv48, two of them on one table, VS-only Sv39 and Sv48,
+       and two nested Sv39 over one Sv39x4 G stage), with 2 MiB blocks in
+       several 1 GiB and 512 GiB regions. It walks each block's pages in
+       turn twice, then backwards, then 200 at random, so walks start from
+       every level. The second phase (``HYP`` builds) starts from reset with
+       four VMs (Sv39x4 and Sv48x4) of two address spaces each, whose pages
+       in one 2 MiB block map to 24 guest pages per VM. After the cold walks
+       every walk reads its leaf PTE and, on a G-stage TLB miss, the G
+       stage. The 96 guest pages go in order twice, so the second pass
+       misses throughout, then backwards, where the last 64 hit, then 200 at
+       random. Each phase must fill its cache at least three times over and
+       reuse and walk again some translations.
+   * - ``fence_ack_worst``
+     - An address fence presented while two main-array operations are in
+       flight, with the ports idle until the fence and presenting every
+       cycle from then on, waits for both writes before its set operation
+       and is acknowledged in 14 cycles (microarchitecture document, worst
+       case of an address fence). A sweep pass retires one slot, a walk
+       ends at each of four phases of the pass, and the fence of the walked
+       page follows the walk's last R beat by -2 to 10 cycles, from a fresh
+       reset each time. Every fence must be accepted when presented and
+       acknowledged within 14 cycles, and at least one must take 14.
 
 Corner cases at the ports
 -------------------------
@@ -693,7 +747,7 @@ walk has already answered.
    * - ``resets``
      - A reset is idle when no request, read or fence is outstanding, and in
        traffic otherwise, counted apart when reads or a fence were in
-       progress. ``first cycle`` counts requests and fences valid in the
+       progress, and when both were. ``first cycle`` counts requests and fences valid in the
        first whole cycle after ``rst_n`` rises, which is the cycle after the
        one in which it rises. ``first ready`` counts those accepted in the
        first cycle in which a ready is high after the init pass.
@@ -722,8 +776,8 @@ the reduced builds that the list gives them.
        ``global_bare_context``
      - 20, 32, 32, 16
    * - size mix, hit-lane answers
-     - ``super_mix``, ``super_4k_concurrent``
-     - 12, 12
+     - ``super_mix``, ``super_4k_concurrent``, ``random``
+     - 12, 12, 10 to 18
    * - retire with walk, by fence
      - ``retire_walk_in_flight``, ``fence_global_new_slot``, ``random``
      - 5, 72, 1265 to 1334
@@ -756,9 +810,10 @@ the reduced builds that the list gives them.
    * - walks of 24 reads
      - ``walk_overhead``, ``fence_leaf_window``
      - 1, 41
-   * - resets in traffic, with reads, with a fence
-     - ``reset_traffic`` (seeds 5 and 6), ``reset_in_fence``
-     - 6, 6, 2 each, and 16, 16, 16
+   * - resets in traffic, with reads, with a fence, with both
+     - ``reset_traffic`` (seeds 5 and 6), ``reset_in_fence``, ``random``
+     - 6, 6, 2, 2 each, 16, 16, 16, 16, and 153 to 167, 153 to 166, 77 to 81,
+       77 to 81
    * - first cycle, first ready (requests, fences)
      - ``reset_traffic``, ``reset_in_fence``, ``reset_zero_traffic``
      - 6 and 6 requests each, 16 of each, 74 and 90 requests
@@ -770,13 +825,13 @@ cycle after the release, so both were changed. ``fence_around_miss`` and
 ``fence_leaf_window`` and ``same_set_burst`` were added. A fence in the window
 lands only 0 or 1 cycles after the leaf read in every directed test except
 ``mc_fill_hold`` (3 to 10), where the answer waits behind other walks'
-answers. ``random`` never resets the block with a fence in progress and never
-mixes page sizes of one frame.
+answers. ``random`` used to reset the block only between fences and to map
+every frame at one size, and now does both.
 
 Cover points
 ------------
 
-``make coverage`` reads this table. Eleven of the cover points are figures
+``make coverage`` reads this table. Ten of the cover points are figures
 of the end-of-test summary, which prints the performance-event counts, the
 hit-latency histogram, the largest fence acknowledge latency, the most AXI
 reads outstanding, the reset count and the scoreboard totals. Such a point
@@ -784,9 +839,8 @@ counts as seen when any run of any test has a figure above zero (six or more
 for the outstanding reads), whatever its test column says. Such a figure
 shows only that the event happened somewhere. For example, ``fence of every
 type and form`` is seen once any fence was accepted, ``fence acknowledge at
-its largest`` once any fence was acknowledged (the 14-cycle worst case is not
-required), and ``reset with walks and a fence in flight`` once any test reset
-the block after power-on. Every other point is checked inside the tests of
+its largest`` once any fence was acknowledged (the 14-cycle worst case is a
+point of its own). Every other point is checked inside the tests of
 its last column, and it counts as seen when every run of those tests has
 passed. The middle column names the log lines that show the case, and the
 report does not read them.
@@ -845,7 +899,10 @@ report does not read them.
      - ``hit_latency``
    * - six reads outstanding
      - memory model maximum
-     - ``hit_latency``
+     - ``hit_latency``, ``random_fastmem``
+   * - address fence behind two array operations (14 cycles)
+     - ``fence_ack_worst: ack after N cycles`` line
+     - ``fence_ack_worst``
    * - one hit a cycle while six walks stay in flight
      - ``window cycles`` and ``reads outstanding in the window`` lines
      - ``hit_latency``
@@ -853,8 +910,15 @@ report does not read them.
      - ``walker overhead with six walks`` lines
      - ``walk_overhead_six``
    * - reset with walks and a fence in flight
-     - core reset count
+     - ``corners: resets``, with both
      - ``reset_traffic``, ``random``
+   * - walk caches filled past their size, reuse and eviction as predicted
+     - ``walk caches`` lines
+     - ``wcache_capacity``
+   * - fences and slot kills between a walk's finish and its free, beside a
+       stream of walks
+     - ``address fences and slot kills`` lines
+     - ``walk_overhead_stream_fence``, ``walk_overhead_stream_stall``
    * - old translation accepted before a fence
      - scoreboard ``old translations accepted``
      - ``super_mix``, ``random``
@@ -902,7 +966,7 @@ report does not read them.
      - ``ctx_alias``, ``alias_concurrent``, ``rev_tag_bare``, ``global_bare_context``
    * - a 2 MiB and a 4 KiB mapping of one frame
      - ``corners: size mix`` hits
-     - ``super_mix``, ``super_4k_concurrent``
+     - ``super_mix``, ``super_4k_concurrent``, ``random``
    * - slot retired while its walk is in flight
      - ``corners: retire with walk``
      - ``retire_walk_in_flight``, ``rev_evict_walk``, ``evict_walk_in_flight``, ``mc_evict_reuse``

@@ -319,12 +319,24 @@ gl-reset`, and only through reset and idle, not under traffic.
   cycle an address fence is accepted cannot be reached at the ports, because
   the fence's set operation takes that SRAM cycle. `afence_global_new_slot`
   covers the cycles on either side.
-- The ports do not show when a sweep pass ends or when a waiting context's
-  slot becomes ready, which counts as a use, so the victim and cycle of a
-  slot-table retirement cannot be predicted at the ports. The scoreboard
-  accepts such a RETRY wherever the slot table may retire the context under
-  the rule in `dv/model/README.rst`, which counts a context with a request
-  outstanding as used.
+- With 15 or more contexts on slots, the scoreboard accepts a RETRY from
+  slot pressure where the slot table may have retired the context, not only
+  where it did. A context may hold a slot from its first accepted request
+  until a fence without an address or an hfence.gvma covers it with no
+  request outstanding. A hit-lane RETRY is accepted for a request accepted
+  while 16 other contexts may hold slots. A walk-lane RETRY to a request of
+  context C is accepted if, between its acceptance and its answer, a request
+  of another context was accepted while 16 others may hold slots, or 15 or
+  more contexts may hold slots and 14 of the others may have been used since
+  C's last accepted request. A context counts as used in every cycle in
+  which it has a request outstanding and at each walk-lane answer it gets.
+  The ports cannot tell more, because a context is also used when the slot
+  that it waits for becomes ready at the end of a sweep pass. Event 7 shows
+  that a pass ended, but not which contexts were waiting on a reserved slot
+  rather than holding a FREE one, since the start of a pass (which decides
+  when a retired slot is FREE again) is not visible, and neither is the
+  cycle in which retire-ahead acts. With 14 or fewer contexts on slots every
+  slot-pressure RETRY is an error.
 - A seed sweep of `super_slot_mix` (18 seeds on three builds) against the
   RTL before the slot-recency fix (design review row 29) failed 10, 10 and
   17 of them, and it fired `a_fill_stable` (design review row 30) in five
@@ -372,11 +384,6 @@ gl-reset`, and only through reset and idle, not under traffic.
   leaves open (after reset, after a fence empties several entries, and fills
   that finish together) are not checked until the pointer has passed them.
   It passed with seeds 1 to 23 in all four builds.
-- `random` never resets while a fence is in progress and never maps one
-  frame with two page sizes, and `random_fastmem` reaches only four reads
-  outstanding. The cover point of a reset with walks and a fence in flight
-  counts any reset, so the reset-in-fence case rests on the checked claims
-  of `reset_traffic` and `reset_in_fence`.
 - The cover points taken from a measured figure count as seen when any run
   has that figure above zero, so such a point can be met without the extreme
   case in its name (`doc/test_plan.rst`).

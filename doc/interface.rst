@@ -371,10 +371,10 @@ The non-leaf cache (``NLC_ENTRIES`` entries) holds first-stage page tables
 below the root. When a walk reads a first-stage pointer PTE, the table it
 points to is filled, keyed by the context, the table's level and the address
 bits above the range that the table maps. A table reached through a pointer
-with G set is never cached. A later walk of the same
-context starts at the deepest cached table that maps its address and reads
-from there down, or at the root if none does. Every context with a first
-stage uses it, V=0 or V=1. For example, once an Sv39 walk of VA 0x4020_3000
+with G set is never cached. A later walk of the same context starts at the
+deepest cached table that maps its address and reads from there down, or at
+the root if none does. Every context with a first stage uses it, V=0 or
+V=1. For example, once an Sv39 walk of VA 0x4020_3000
 has filled its level-1 and level-0 tables, a walk of VA 0x4020_5000 in the
 same context reads only its leaf PTE, one of VA 0x4060_0000 reads its level-1
 PTE and its leaf PTE, and a walk of either page in another context starts at

@@ -1036,7 +1036,7 @@ minutes and ``make test-top-variants`` about 3 minutes, most of it in the
 build took 30 seconds to a minute more. Those times were taken when the list
 held 60 tests, before the 17 that followed (among them the fence storms and
 the address-fence tests), and have not been taken again on the current list
-of 84. To keep
+of 91. To keep
 the run short, ``mc_fence_storm`` runs 1,500 requests per port and one seed,
 the directed ordering tests run one seed, and none of them runs in the
 both-off build.

@@ -118,20 +118,20 @@ The bare-metal programs are built with Debian's `gcc-riscv64-unknown-elf`.
 | hit throughput with six walks in flight | one accepted request a cycle | 200 accepted in 200 cycles, each answered OK on the hit lane 3 cycles later, with the six walks unanswered in every cycle of the window (default and `DEDUP=0` builds) | `make test-top` (`hit_latency`) |
 | walker overhead beyond the AXI round trips, one walk | at most 3 cycles a read | 2n+1 cycles for n reads (3, 7, 9, 11, 31 and 49 cycles for 1, 3, 4, 5, 15 and 24 reads) | `make test-top` (`walk_overhead`) |
 | walker overhead, six walks | at most 3 cycles a read | 2.01 cycles a read on average over 12,502 reads at the walker, and one more for the lane register. The check leaves out the cycles a read waits for the AR channel behind another walk, and one walk of 2 reads that waited took 6 cycles at the walker (`HYP=0`) | `make test-ptw` |
-| walker overhead, six walks at once at the top level | at most 3 cycles a read | at most 2n+1 cycles for n reads with AR waits counted, in waves of six walks with ARREADY high and with 25% ARREADY stalls and R gaps (default and `HYP=0` builds). Missed when walks are started as a stream: up to 13 cycles for 3 reads (see Known issues) | `make test-top` (`walk_overhead_six`, `walk_overhead_stream`) |
+| walker overhead, six walks at once at the top level | at most 3 cycles a read | at most 2n+1 cycles for n reads with AR waits counted, in waves of six walks with ARREADY high and with 25% ARREADY stalls and R gaps (default and `HYP=0` builds). Missed when walks are started as a stream: up to 13 cycles for 3 reads, and with address fences and slot kills between a walk's finish and its free up to 16 cycles for 3 reads and 18 for 4, with ARREADY high or with stalls. Every walk over the bound was within it once the wait before its first read is left out (see Known issues) | `make test-top` (`walk_overhead_six`, `walk_overhead_stream`, `walk_overhead_stream_fence`, `walk_overhead_stream_stall`) |
 | reads of one walk from the root | 24 for Sv48 over Sv48x4 | 24 in every cold walk of that kind, and no walk reads past its bound (proof at 2 walks) | `make test-top` (`walk_overhead`, `fence_storm_sv48`), `make formal` |
-| reads outstanding on AXI | at most 6, one per ID | 6 reached, at most 6 and one per ID checked by the AXI checker, one per ID proven at 3 walks | `make test-top` (every test), `make formal` |
+| reads outstanding on AXI | at most 6, one per ID | 6 reached (`hit_latency`, and `random_fastmem` with 0 to 3 cycles of latency and short slow stretches), at most 6 and one per ID checked by the AXI checker, one per ID proven at 3 walks | `make test-top` (every test, `random_fastmem`), `make formal` |
 | walks saved by deduplication, 8 contexts of 400 pages, 300 of them identical | at least 40% fewer | 52% fewer (3,371 walks against 7,041 with `DEDUP=0`) | `make dedup-compare` |
 | nested walks under address fences of their own context, outside their regions | every walk ends and fills, with no RETRY | every walk ended and filled with no RETRY, in 16 waves (Sv39 over Sv39x4) and 10 waves (Sv48 over Sv48x4) of six walks under fences 20 to 200 cycles apart for over 20,000 cycles, longest 1,488 cycles from acceptance to answer for 15 reads and 2,304 for 24 | `make test-top` (`fence_storm_sv39`, `fence_storm_sv48`) |
-| fence acknowledge | at most 16 cycles after presentation, whatever walks are in flight | at most 16, checked on all 16,348 fences, largest 12, and 5 to 7 cycles for the 60 fences of `fence_walks_random`, 57 of them with five or six reads outstanding | `make test-top` (every test, `fence_walks_random`) |
+| fence acknowledge | at most 16 cycles after presentation, whatever walks are in flight | at most 16, checked on all 16,348 fences, largest 12 (14 in `fence_ack_worst`, added later), and 5 to 7 cycles for the 60 fences of `fence_walks_random`, 57 of them with five or six reads outstanding | `make test-top` (every test, `fence_walks_random`) |
 | fence acknowledge, proof | at most 16 cycles after presentation | proven at 4 sets, 4 ways and 4 slots | `make formal` |
-| fence acknowledge, design worst case | 14 cycles (an address fence behind two array operations) | not checked by any test, largest seen 12 | none |
+| fence acknowledge, design worst case | 14 cycles (an address fence behind two array operations) | 14 cycles reached and never passed. Of the 52 address fences of `fence_ack_worst`, presented behind a running sweep pass and a walk's fill with the ports busy from the fence on, 13 took 14 cycles, 26 took 11 and 13 took 8 (default, `DEDUP=0` and `HYP=0` builds) | `make test-top` (`fence_ack_worst`) |
 | RETRY after a fence | only to requests accepted by P+2 and not answered before P | none outside the rules. A RETRY from slot pressure is accepted only where the slot table may retire the context (see Known issues) | `make test-top` (every test) |
 | first request after reset | accepted when the 256-cycle init pass ends | accepted 258 cycles after `rst_n` rose (2 cycles of release and the 256-cycle init pass), and within 256 to 272 cycles of the rise, checked after resets in mid-traffic | `make test-top` (`reset_traffic`, `reset_zero_traffic`) |
 | context slots | 16 | after 16 contexts took slots, 16 more reserved all of them, and a 33rd context was answered RETRY on the hit lane | `make test-top` (`mc_no_slot`) |
 | main array | 2,048 entries, 256 sets of 8 ways | every row and victim checked against a 256-set, 8-way tree-PLRU model (11,493 evictions with seed 1), init pass of 256 cycles | `make test-arr` |
 | superpage array | 32 entries | every entry and victim checked against a 32-entry model (8,748 allocations with seed 1). At the top level, every hit and miss of a full array checked against the replacement rule (397 allocations and 243 evictions with seed 1) | `make test-arr`, `make test-top` (`super_array_full`) |
-| G-stage TLB and VS-stage non-leaf cache | 64 and 32 entries | not measured, no test checks their capacity | none |
+| G-stage TLB and VS-stage non-leaf cache | 64 and 32 entries | the AXI reads of every walk were those of caches that keep their last 64 and 32 fills (`doc/interface.rst`, walk caches). With seed 1, 454 walks of ten address spaces made 678 non-leaf cache fills, 552 of them tables read again after eviction, and 496 walks of four VMs made 319 G-stage TLB fills, 199 of them translations walked again after eviction, with 201 hits (seeds 1 and 2, default, `DEDUP=0` and `HYP=0` builds, the last without a G-stage TLB) | `make test-top` (`wcache_capacity`) |
 | RTL line and branch coverage, test-plan cover points | 90% each, every cover point | 99.6% of lines (254 of 255) and 99.3% of branches (448 of 451) over the four builds, every cover point seen | `make coverage` |
 | planted RTL faults | 30, at most two waived | 37 rows, 35 killed, 2 waived, 0 not killed (3,447 s with two jobs beside two layout runs). The two waived rows proved equivalent at reduced sizes (280 s and 606 s) | `make mutants`, `make mutants-eqy` |
 | CI run time | about 10 minutes for lint, test and elab, 30 for all six targets | not measured on a quiet machine. The previous release took 1,729 s on a clean checkout. Beside the vt_arr layout in detailed routing, `.ci/run` on this release took 2,588 s (lint 126 s, elab 51 s, formal 72 s, test 1,041 s, coverage 1,475 s), and its mutants step was stopped under that load and run again with `make mutants` | `.ci/run` |
@@ -377,7 +377,20 @@ gl-reset`, and only through reset and idle, not under traffic.
   read was ready, so the test counts the whole busy run of the AR channel
   before each handshake, which can hide a few cycles. One 2-read walk of
   `make test-ptw` in the `HYP=0` build took 6 cycles at the walker with
-  such a wait.
+  such a wait. `walk_overhead_stream_fence` and `walk_overhead_stream_stall`
+  add address fences and slot kills 2 to 4 cycles after a walk's finish
+  (the second with ARREADY stalls and R gaps) and miss the bound the same
+  way, by up to 16 cycles for 3 reads and 18 for 4, because set operations
+  and sweeps go before fills in the main array and so hold back the free.
+  They are listed in `dv/tests/known_failures.txt` too. In all eight of
+  their runs every walk over the bound was within it once the wait before
+  its first read was left out, and the tests fail on a walk that is not.
+- The walk caches' rule is checked only where it is specified exactly:
+  walks one at a time after a reset, with no fence, retirement or fault in
+  between (`doc/interface.rst`, walk caches). Where an entry emptied by a
+  retirement or a flush goes, two fills of one key by concurrent walks, the
+  order of one walk's fills, fills by faulting walks and G-only walks are
+  not specified, and `wcache_capacity` does not test them.
 - `super_array_full` fills the superpage array far past its 32 entries and
   checks every hit and miss against its replacement rule (empty entries
   first, then the rotating pointer). Fills whose places the specification

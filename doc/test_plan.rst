@@ -915,10 +915,6 @@ report does not read them.
    * - walk caches filled past their size, reuse and eviction as predicted
      - ``walk caches`` lines
      - ``wcache_capacity``
-   * - fences and slot kills between a walk's finish and its free, beside a
-       stream of walks
-     - ``address fences and slot kills`` lines
-     - ``walk_overhead_stream_fence``, ``walk_overhead_stream_stall``
    * - old translation accepted before a fence
      - scoreboard ``old translations accepted``
      - ``super_mix``, ``random``

@@ -179,13 +179,14 @@
       expect_ok(a, ppn, SIZE_4K, $sformatf("vpn %h in a full set", vpn));
     endtask
 
-    // The longest address fence: a fill reads the fence's set two cycles
-    // before the fence is presented and a sweep operation reads another set
-    // in the cycle before, with the request ports idle until the fence and
-    // busy from then on. The fill's read is not visible at the ports, so a
-    // walk ends at every phase of a running sweep pass and the fence follows
-    // its last R beat at every offset. The acknowledge must reach 14 cycles
-    // and never pass it.
+    // The longest address fence waits behind two main-array operations that
+    // read in the two cycles before it, with the request ports idle until
+    // the fence and busy from then on. A running sweep pass has two reads in
+    // flight in one cycle of four, and the walk's fill of the fence's own
+    // set joins them at some offsets. Neither read is visible at the ports,
+    // so the walk ends at every phase of the pass and the fence follows its
+    // last R beat at every offset. The acknowledge must reach 14 cycles and
+    // never pass it.
     task test_fence_ack_worst();
       test_space_t retired;
       test_space_t walker;

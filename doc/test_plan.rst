@@ -183,8 +183,8 @@ the block still shows.
    * - ``walk_overhead_stream_fence``
      - As ``walk_overhead_stream``, with fences beside the stream. When the
        last R beat of a walk arrives and no fence is in progress, a fence is
-       presented 3 to 5 cycles later, which is 2 to 4 cycles after the walk's
-       finish and before it is freed. Two in three are address fences of the
+       presented 2 to 4 cycles later, which is 1 to 3 cycles after the walk's
+       finish and before it can be freed. Two in three are address fences of the
        walk's own context (with and without the ASID) in a 512 GiB region
        where no walk runs, and the rest are sfence.vma of a bystander V=0
        context, which kills its slot. The bystander then sends a request

@@ -310,7 +310,12 @@ module tb_top
     if (rst_n) begin
       for (int i = 0; i < EVENTS; i++) if (perf_event[i]) st.events[i]++;
       if (st.ar_trace && m_axi_arvalid && !m_axi_arready) st.ar_stalled[cycle] = 1;
+      if (m_axi_rvalid && m_axi_rready) begin
+        st.beat_cycle = cycle;
+        st.beat_addr = st.ar_addr_of[int'(m_axi_rid)];
+      end
       if (m_axi_arvalid && m_axi_arready) begin
+        st.ar_addr_of[int'(m_axi_arid)] = m_axi_araddr;
         st.ar_reads++;
         if (st.leaf_pte.exists(m_axi_araddr[PA_W-1:3])) st.leaf_reads++;
       end

@@ -122,6 +122,11 @@ package vt_tb_pkg;
     bit ar_trace;
     bit ar_stalled[longint unsigned];
 
+    // the R beat of this cycle and the address its read asked for
+    bit [PA_W-1:0] ar_addr_of[int];
+    longint unsigned beat_cycle;
+    bit [PA_W-1:0] beat_addr;
+
     // memory model knobs, applied by tb_top when dirty
     bit mem_dirty;
     int unsigned mem_lat_min = 40;

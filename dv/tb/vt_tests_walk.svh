@@ -457,7 +457,7 @@
 
     // Fences and slot kills beside a stream of walks. When the last R beat
     // of a walk arrives and no fence is in progress, a fence is presented 2
-    // to 4 cycles later, between the walk's finish and its fill. It is an
+    // to 4 cycles later, 1 to 3 cycles after the walk's finish. It is an
     // address fence of the walk's own context in a 512 GiB region where no
     // walk runs (with or without the ASID), or a fence with no address of a
     // bystander context, which kills the bystander's slot. The bystander
@@ -484,28 +484,19 @@
     endfunction
 
     task stream_fences(vt_context_t ctxs[$], bit [PA_W-1:0] leaf[$]);
-      vt_axi_read_t r;
       vt_fence_t f;
       bit [VPN_W-1:0] far;
       longint unsigned beat;
-      int seen;
       int walk;
       bit kill;
       stream_fencing = 1;
       stream_bystander_request();
-      seen = st.axi_log.size();
       while (!stream_stop) begin
         #10;
         walk = -1;
-        while (seen < st.axi_log.size()) begin
-          r = st.axi_log[seen];
-          seen++;
-          foreach (leaf[k])
-            if (leaf[k][PA_W-1:3] == r.addr[PA_W-1:3] && r.r_cycle + 1 >= st.cycle) begin
-              walk = k;
-              beat = r.r_cycle;
-            end
-        end
+        beat = st.beat_cycle;
+        if (beat == st.cycle)
+          foreach (leaf[k]) if (leaf[k][PA_W-1:3] == st.beat_addr[PA_W-1:3]) walk = k;
         if (walk < 0 || core.in_progress() || core.requests.size() != 0) continue;
 
         // A kill needs the bystander to hold a slot, which its answered

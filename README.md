@@ -378,7 +378,7 @@ gl-reset`, and only through reset and idle, not under traffic.
   before each handshake, which can hide a few cycles. One 2-read walk of
   `make test-ptw` in the `HYP=0` build took 6 cycles at the walker with
   such a wait. `walk_overhead_stream_fence` and `walk_overhead_stream_stall`
-  add address fences and slot kills 2 to 4 cycles after a walk's finish
+  add address fences and slot kills 1 to 3 cycles after a walk's finish
   (the second with ARREADY stalls and R gaps) and miss the bound the same
   way, by up to 16 cycles for 3 reads and 18 for 4, because set operations
   and sweeps go before fills in the main array and so hold back the free.

@@ -123,9 +123,9 @@ The bare-metal programs are built with Debian's `gcc-riscv64-unknown-elf`.
 | reads outstanding on AXI | at most 6, one per ID | 6 reached (`hit_latency`, and `random_fastmem` with 0 to 3 cycles of latency and short slow stretches), at most 6 and one per ID checked by the AXI checker, one per ID proven at 3 walks | `make test-top` (every test, `random_fastmem`), `make formal` |
 | walks saved by deduplication, 8 contexts of 400 pages, 300 of them identical | at least 40% fewer | 52% fewer (3,371 walks against 7,041 with `DEDUP=0`) | `make dedup-compare` |
 | nested walks under address fences of their own context, outside their regions | every walk ends and fills, with no RETRY | every walk ended and filled with no RETRY, in 16 waves (Sv39 over Sv39x4) and 10 waves (Sv48 over Sv48x4) of six walks under fences 20 to 200 cycles apart for over 20,000 cycles, longest 1,488 cycles from acceptance to answer for 15 reads and 2,304 for 24 | `make test-top` (`fence_storm_sv39`, `fence_storm_sv48`) |
-| fence acknowledge | at most 16 cycles after presentation, whatever walks are in flight | at most 16, checked on all 16,348 fences, largest 12 (14 in `fence_ack_worst`, added later), and 5 to 7 cycles for the 60 fences of `fence_walks_random`, 57 of them with five or six reads outstanding | `make test-top` (every test, `fence_walks_random`) |
+| fence acknowledge | at most 16 cycles after presentation, whatever walks are in flight | at most 16, checked on all 16,348 fences, largest 12 (14 in `fence_ack_worst`, which is not in that count), and 5 to 7 cycles for the 60 fences of `fence_walks_random`, 57 of them with five or six reads outstanding | `make test-top` (every test, `fence_walks_random`) |
 | fence acknowledge, proof | at most 16 cycles after presentation | proven at 4 sets, 4 ways and 4 slots | `make formal` |
-| fence acknowledge, design worst case | 14 cycles (an address fence behind two array operations) | 14 cycles reached and never passed. Of the 52 address fences of `fence_ack_worst`, presented behind a running sweep pass and a walk's fill with the ports busy from the fence on, 13 took 14 cycles, 26 took 11 and 13 took 8 (default, `DEDUP=0` and `HYP=0` builds) | `make test-top` (`fence_ack_worst`) |
+| fence acknowledge, design worst case | 14 cycles (an address fence behind two array operations) | 14 cycles reached and never passed. Of the 52 address fences of `fence_ack_worst`, presented during a sweep pass and around a walk's fill, with the ports busy from the fence on, 13 took 14 cycles, 26 took 11 and 13 took 8 (default, `DEDUP=0` and `HYP=0` builds) | `make test-top` (`fence_ack_worst`) |
 | RETRY after a fence | only to requests accepted by P+2 and not answered before P | none outside the rules. A RETRY from slot pressure is accepted only where the slot table may retire the context (see Known issues) | `make test-top` (every test) |
 | first request after reset | accepted when the 256-cycle init pass ends | accepted 258 cycles after `rst_n` rose (2 cycles of release and the 256-cycle init pass), and within 256 to 272 cycles of the rise, checked after resets in mid-traffic | `make test-top` (`reset_traffic`, `reset_zero_traffic`) |
 | context slots | 16 | after 16 contexts took slots, 16 more reserved all of them, and a 33rd context was answered RETRY on the hit lane | `make test-top` (`mc_no_slot`) |

@@ -16,8 +16,11 @@ TOP_SOURCES := \
   $(VT_ROOT)/dv/tb/vt_core_model.sv \
   $(VT_ROOT)/dv/tb/tb_top.sv
 
+# checkers of the TLB; the shootdown agent's bind to modules outside it
+TOP_CHECKERS = $(filter-out $(VT_ROOT)/rtl/sva/vt_sda_%,$(wildcard $(VT_ROOT)/rtl/sva/*.sv))
+
 TOP_DEPS = $(TOP_SOURCES) $(wildcard $(VT_ROOT)/dv/tb/*.svh) $(wildcard $(VT_ROOT)/rtl/*.v) \
-  $(wildcard $(VT_ROOT)/rtl/*.vh) $(wildcard $(VT_ROOT)/rtl/sva/*.sv) $(VT_ROOT)/rtl/vt_tlb.f
+  $(wildcard $(VT_ROOT)/rtl/*.vh) $(TOP_CHECKERS) $(VT_ROOT)/rtl/vt_tlb.f
 
 # Warnings are lint's job; the testbench build only has to succeed.
 TOP_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
@@ -37,7 +40,7 @@ define top_variant
 $(TOP_BUILD)/$(1)/Vtb_top: $(TOP_DEPS)
 	@mkdir -p $(TOP_BUILD)/$(1)
 	VT_ROOT=$(VT_ROOT) $(VERILATOR) $(TOP_FLAGS) $(TOP_G_$(1)) --Mdir $(TOP_BUILD)/$(1) \
-	  -f $(VT_ROOT)/rtl/vt_tlb.f $(wildcard $(VT_ROOT)/rtl/sva/*.sv) $(TOP_SOURCES) \
+	  -f $(VT_ROOT)/rtl/vt_tlb.f $(TOP_CHECKERS) $(TOP_SOURCES) \
 	  > $(TOP_BUILD)/$(1)/build.log 2>&1 || { tail -n 40 $(TOP_BUILD)/$(1)/build.log; exit 1; }
 endef
 $(foreach v,$(TOP_VARIANTS),$(eval $(call top_variant,$(v))))

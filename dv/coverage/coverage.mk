@@ -27,7 +27,7 @@ $(COV_BUILD)/obj/$(1)/Vtb_top: $(TOP_DEPS) $(COV_DIR)/rtl_only.vlt $(COV_DIR)/vt
 	@mkdir -p $(COV_BUILD)/obj/$(1)
 	@echo "coverage: building $(1)"
 	@VT_ROOT=$(VT_ROOT) $(VERILATOR) $(COV_FLAGS) $(TOP_G_$(1)) --Mdir $(COV_BUILD)/obj/$(1) \
-	  -f $(VT_ROOT)/rtl/vt_tlb.f $(wildcard $(VT_ROOT)/rtl/sva/*.sv) $(TOP_SOURCES) \
+	  -f $(VT_ROOT)/rtl/vt_tlb.f $(TOP_CHECKERS) $(TOP_SOURCES) \
 	  $(COV_DIR)/vt_cov_reset.sv > $(COV_BUILD)/obj/$(1)/build.log 2>&1 || { tail -n 40 $(COV_BUILD)/obj/$(1)/build.log; exit 1; }
 
 $(COV_BUILD)/$(1)/Vtb_top: $(COV_BUILD)/obj/$(1)/Vtb_top $(COV_DIR)/run_variant.sh

@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
-# Yosys elaboration of the four builds: no latch, loop, undriven or multiply driven net
+# Yosys elaboration of the TLB builds and the shootdown agent: no latch, loop,
+# undriven or multiply driven net
 set -euo pipefail
 
 out="${BUILD:-build}/elab"
@@ -15,15 +16,16 @@ fi
 # once more at full size.
 elaborate() {
   local name=$1
-  local params=$2
+  local top=$2
+  local params=$3
   local log="$out/$name.log"
   local latches="$out/$name.latches"
   local findings="$out/$name.findings"
   rm -f "$latches"
   : > "$findings"
   if ! yosys -q -l "$log" -p "
-      read_slang -f rtl/vt_tlb.f --top vt_tlb $params
-      hierarchy -check -top vt_tlb
+      read_slang -f rtl/$top.f --top $top $params
+      hierarchy -check -top $top
       proc
       flatten
       tee -q -o $latches dump t:\$dlatch t:\$adlatch t:\$dlatchsr
@@ -46,17 +48,20 @@ elaborate() {
   fi
 }
 
-# The five runs are independent and mostly single-threaded, so they run at once.
+# The runs are independent and mostly single-threaded, so they run at once.
 names=()
 for dedup in 0 1; do
   for hyp in 0 1; do
     name="dedup${dedup}_hyp${hyp}_sets16"
     names+=("$name")
-    elaborate "$name" "-G DEDUP=$dedup -G HYP=$hyp -G SETS=16" > "$out/$name.result" &
+    elaborate "$name" vt_tlb "-G DEDUP=$dedup -G HYP=$hyp -G SETS=16" > "$out/$name.result" &
   done
 done
 names+=("dedup1_hyp1_full")
-elaborate "dedup1_hyp1_full" "" > "$out/dedup1_hyp1_full.result" &
+elaborate "dedup1_hyp1_full" vt_tlb "" > "$out/dedup1_hyp1_full.result" &
+names+=("sda_full" "sda_nodes4")
+elaborate "sda_full" vt_sda "" > "$out/sda_full.result" &
+elaborate "sda_nodes4" vt_sda "-G NODES=4 -G TQ_DEPTH=2" > "$out/sda_nodes4.result" &
 wait
 
 for name in "${names[@]}"; do

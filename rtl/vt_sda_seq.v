@@ -116,17 +116,6 @@ module vt_sda_seq (
   localparam OWN_SEQ = 1'b0;
   localparam OWN_CORE = 1'b1;
 
-  // out of reset
-  reg seq_run_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      seq_run_q <= 1'b0;
-    end else begin
-      seq_run_q <= 1'b1;
-    end
-  end
-
   // job
   reg seq_job_q;
   reg [FT_W-1:0] seq_type_q;
@@ -137,7 +126,6 @@ module vt_sda_seq (
   reg seq_addr_valid_q;
   reg [VPN_W-1:0] seq_page_q;
   reg [PAGES_W-1:0] seq_left_q;
-  reg seq_done_q;
 
   // fence port arbiter
   reg [ARB_W-1:0] seq_arb_q;
@@ -148,6 +136,7 @@ module vt_sda_seq (
   reg seq_pend_q;
   reg [VPN_W-1:0] seq_pend_page_q;
   reg seq_l1_valid_q;
+  reg seq_l1_new_q;
   reg seq_l1_wait_q;
   reg seq_l1_cur_q;
 
@@ -158,7 +147,7 @@ module vt_sda_seq (
   // requests for the port
   wire seq_want = seq_job_q && !tgt_job_abort && seq_left_q != {PAGES_W{1'b0}} &&
       !seq_pend_q && !seq_open;
-  wire seq_core_want = seq_run_q && core_fence_valid;
+  wire seq_core_want = core_fence_valid;
 
   // The hart wins a tie unless the last fence was its own. Once offered, a
   // fence keeps the port until the TLB takes it.
@@ -195,7 +184,9 @@ module vt_sda_seq (
     end
   end
 
-  assign tlb_fence_valid = seq_offer_core || seq_offer_seq;
+  // The hart's fence passes through, so the port is gated in reset, when
+  // the arbiter state alone would not hold it off.
+  assign tlb_fence_valid = rst_n && (seq_offer_core || seq_offer_seq);
   assign tlb_fence_type = seq_offer_core ? core_fence_type : seq_type_q;
   assign tlb_fence_addr_valid = seq_offer_core ? core_fence_addr_valid : seq_addr_valid_q;
   assign tlb_fence_addr = seq_offer_core ? core_fence_addr : seq_page_q;
@@ -204,13 +195,15 @@ module vt_sda_seq (
   assign tlb_fence_vmid_valid = seq_offer_core ? core_fence_vmid_valid : seq_vmid_valid_q;
   assign tlb_fence_vmid = seq_offer_core ? core_fence_vmid : seq_vmid_q;
 
-  assign core_fence_ready = seq_offer_core && tlb_fence_ready;
+  assign core_fence_ready = rst_n && seq_offer_core && tlb_fence_ready;
   assign core_fence_ack = seq_tlb_ack && seq_owner_q == OWN_CORE;
 
-  // L1 flush of each acknowledged page, one outstanding
-  wire seq_l1_take = seq_l1_valid_q && l1_flush_ready;
+  // L1 flush of each acknowledged page, one outstanding. A flush about to
+  // be offered in the cycle its job is aborted is dropped instead.
+  wire seq_l1_drop = seq_l1_new_q && tgt_job_abort;
+  wire seq_l1_take = seq_l1_valid_q && !seq_l1_drop && l1_flush_ready;
   wire seq_l1_ack = seq_l1_wait_q && l1_flush_ack;
-  wire seq_l1_free = !seq_l1_valid_q && (!seq_l1_wait_q || l1_flush_ack);
+  wire seq_l1_free = (!seq_l1_valid_q || seq_l1_drop) && (!seq_l1_wait_q || l1_flush_ack);
   wire seq_page_done = seq_own_ack && !tgt_job_abort;
   wire seq_pend_go = seq_pend_q && !tgt_job_abort;
   wire seq_l1_load = (seq_page_done || seq_pend_go) && seq_l1_free;
@@ -219,27 +212,26 @@ module vt_sda_seq (
   // already offered stays on the port until its acknowledge.
   wire seq_pend_next = (seq_pend_go && !seq_l1_load) || (seq_page_done && !seq_l1_free);
   wire seq_l1_next = seq_l1_load ||
-      (seq_l1_cur_q && (seq_l1_valid_q || (seq_l1_wait_q && !l1_flush_ack)));
+      (seq_l1_cur_q && ((seq_l1_valid_q && !seq_l1_drop) || (seq_l1_wait_q && !l1_flush_ack)));
 
   // end of the job
   wire seq_fence_left = seq_open && !seq_own_ack;
   wire seq_finish = seq_job_q && !seq_fence_left &&
       (tgt_job_abort || (seq_left_q == {PAGES_W{1'b0}} && !seq_pend_next && !seq_l1_next));
 
-  assign seq_job_ready = seq_run_q && !seq_job_q;
-  assign seq_job_done  = seq_done_q;
+  assign seq_job_ready = !seq_job_q;
+  assign seq_job_done  = seq_finish;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seq_job_q <= 1'b0;
-      seq_done_q <= 1'b0;
       seq_left_q <= {PAGES_W{1'b0}};
       seq_pend_q <= 1'b0;
       seq_l1_valid_q <= 1'b0;
+      seq_l1_new_q <= 1'b0;
       seq_l1_wait_q <= 1'b0;
       seq_l1_cur_q <= 1'b0;
     end else begin
-      seq_done_q <= seq_finish;
       if (seq_job_take) begin
         seq_job_q  <= 1'b1;
         seq_left_q <= tgt_job_addr_valid ? tgt_job_count : {{(PAGES_W - 1) {1'b0}}, 1'b1};
@@ -251,7 +243,8 @@ module vt_sda_seq (
       seq_pend_q <= seq_pend_next;
 
       if (seq_l1_load) seq_l1_valid_q <= 1'b1;
-      else if (seq_l1_take) seq_l1_valid_q <= 1'b0;
+      else if (seq_l1_take || seq_l1_drop) seq_l1_valid_q <= 1'b0;
+      seq_l1_new_q <= seq_l1_load;
       if (seq_l1_take) seq_l1_wait_q <= 1'b1;
       else if (seq_l1_ack) seq_l1_wait_q <= 1'b0;
       if (seq_l1_load) seq_l1_cur_q <= 1'b1;
@@ -315,7 +308,7 @@ module vt_sda_seq (
     end
   end
 
-  assign l1_flush_valid = seq_l1_valid_q;
+  assign l1_flush_valid = seq_l1_valid_q && !seq_l1_drop;
   assign l1_flush_type = seq_l1_type_q;
   assign l1_flush_addr_valid = seq_l1_addr_valid_q;
   assign l1_flush_addr = seq_l1_addr_q;

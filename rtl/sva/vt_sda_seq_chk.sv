@@ -281,18 +281,10 @@ module vt_sda_seq_chk (
   assert property (@(posedge clk) disable iff (!check_on)
       tlb_offered |-> tlb_fence_valid && seq_offer_core == offer_core);
 
-  // No fence waits at a free port. The hart's fence is held off in the
-  // first cycle out of reset.
-  reg running;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) running <= 1'b0;
-    else running <= 1'b1;
-  end
-
+  // no fence waits at a free port
   a_port_used :
   assert property (@(posedge clk) disable iff (!check_on)
-      running && !tlb_offered && !tlb_busy && (core_fence_valid || seq_want) |-> tlb_fence_valid);
+      !tlb_offered && !tlb_busy && (core_fence_valid || seq_want) |-> tlb_fence_valid);
 
   // At a free port with both waiting, the hart goes first unless the last
   // fence was its own.
@@ -375,6 +367,7 @@ module vt_sda_seq_chk (
 
   wire seq_ack = tlb_fence_ack && tlb_busy && !tlb_core;
   wire l1_new = l1_flush_valid && !l1_offered;
+  wire l1_ack_of_job = l1_flush_ack && l1_busy && l1_of_job;
   wire [FIELDS_W-1:0] job_fence = {job_type, job_addr_valid, job_page, job_ids};
   wire [FIELDS_W-1:0] job_flush = {job_type, job_addr_valid, acked_page, job_ids};
 
@@ -401,9 +394,9 @@ module vt_sda_seq_chk (
         if (tgt_job_abort && job_on) job_aborted <= 1'b1;
         if (seq_take) job_sent <= job_sent + 1'b1;
         if (l1_new) job_flushed <= job_flushed + 1'b1;
-        if (l1_flush_ack && l1_busy && l1_of_job) job_l1_acked <= job_l1_acked + 1'b1;
+        if (l1_ack_of_job) job_l1_acked <= job_l1_acked + 1'b1;
       end
-      if (l1_new && !seq_job_done) l1_of_job <= 1'b1;
+      if (l1_new) l1_of_job <= 1'b1;
       else if (seq_job_done) l1_of_job <= 1'b0;
       if (tgt_job_abort) l1_credit <= 1'b0;
       else if (seq_ack) l1_credit <= 1'b1;
@@ -437,14 +430,17 @@ module vt_sda_seq_chk (
   assert property (@(posedge clk) disable iff (!check_on)
       tlb_fence_valid && !seq_offer_core |-> tlb_fields == job_fence);
 
+  // A job ends in the cycle of its last acknowledge.
+  wire [PAGES_W:0] job_l1_acked_now = job_l1_acked + {{PAGES_W{1'b0}}, l1_ack_of_job};
+
   a_done_complete :
   assert property (@(posedge clk) disable iff (!check_on)
-      seq_job_done && !job_aborted |->
-      job_sent == job_expect && job_flushed == job_expect && job_l1_acked == job_expect);
+      seq_job_done && !job_aborted && !tgt_job_abort |->
+      job_sent == job_expect && job_flushed == job_expect && job_l1_acked_now == job_expect);
 
   a_done_no_fence :
   assert property (@(posedge clk) disable iff (!check_on)
-      seq_job_done |-> !seq_on_port && !(tlb_fence_valid && !seq_offer_core));
+      seq_job_done |-> !(seq_on_port && !seq_ack) && !(tlb_fence_valid && !seq_offer_core));
 
   // one L1 flush outstanding, each after the TLB acknowledge of its page
   a_l1_one :

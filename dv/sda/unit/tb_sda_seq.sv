@@ -210,9 +210,13 @@ module tb_sda_seq;
     cycle <= cycle + 1;
   end
 
+  // In reset the hart may present anything, and nothing may pass.
   always @(negedge clk) begin
     if (!rst_n) begin
       reset_models();
+      if ($urandom_range(0, 1) == 0) new_core_fence();
+      tlb_fence_ready = 1'($urandom);
+      l1_flush_ready  = 1'($urandom);
     end else begin
       // checks of the last cycle's handshakes happen at posedge below
       tlb_fence_ack = 1'b0;
@@ -252,7 +256,10 @@ module tb_sda_seq;
 
   // model state and checks at the clock edge
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (!rst_n && cycle > 0) begin
+      if (tlb_fence_valid || core_fence_ready || core_fence_ack || l1_flush_valid || seq_job_done)
+        fail("output high in reset");
+    end else if (rst_n) begin
       // TLB takes a fence
       if (tlb_fence_valid && tlb_fence_ready) begin
         if (tlb_busy) fail("TLB fence taken while busy");
@@ -382,7 +389,7 @@ module tb_sda_seq;
     tlb_slow = 0;
     reset_models();
     repeat (5) @(posedge clk);
-    rst_n = 1'b1;
+    #2 rst_n = 1'b1;
     for (int c = 0; c < CYCLES; c += 2000) begin
       core_rate = $urandom_range(0, 3) == 0 ? 400 : $urandom_range(5, 150);
       job_rate = $urandom_range(5, 100);

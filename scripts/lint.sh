@@ -22,7 +22,7 @@ if [ -n "$unexplained" ]; then
   status=1
 fi
 
-# the TLB's checkers; those of the agent bind to its own modules
+# the agent's checkers bind to agent modules, so the TLB builds leave them out
 tlb_checkers=$(ls rtl/sva/*.sv | grep -v '/vt_sda_')
 
 for dedup in 0 1; do

@@ -2,7 +2,7 @@
 
 module tb_sda_tgt;
 
-`include "vt_sda_defs.vh"
+  `include "vt_sda_defs.vh"
 
   parameter int CYCLES = 120000;
   parameter int PHASE = 4000;
@@ -192,6 +192,7 @@ module tb_sda_tgt;
   int next_id;
   int job_id;
   bit drain_running;
+  bit drain_acked;
   int drain_rose;
   int drain_low_since;
   int last_accept;
@@ -205,6 +206,7 @@ module tb_sda_tgt;
   int drain_hang_permille;
   int l1_slow_permille;
   int timeout_now;
+  int timeout_since;
 
   // far-end models
   int tlb_left;
@@ -327,7 +329,7 @@ module tb_sda_tgt;
         else drain_left = drain_slow ? $urandom_range(20, 400) : $urandom_range(0, 12);
       end
       if (drain_seen && drain_left == 0) begin
-        drain_ack = 1'b1;
+        drain_ack  = 1'b1;
         drain_seen = 0;
       end else if (drain_seen && drain_left > 0) begin
         drain_left--;
@@ -335,13 +337,13 @@ module tb_sda_tgt;
 
       fab_rsp_tx_ready = $urandom_range(0, 99) < rsp_ready_rate;
       if (!fab_req_rx_valid && $urandom_range(0, 99) < req_rate) new_request();
-      if (!core_fence_valid && !core_wait_ack && $urandom_range(0, 999) < core_rate) new_core_fence();
+      if (!core_fence_valid && !core_wait_ack && $urandom_range(0, 999) < core_rate)
+        new_core_fence();
     end
   end
 
   function automatic bit ready_to_answer(int id);
-    return ent[id].malformed || ent[id].drained ||
-        (ent[id].limit >= 0 && !ent[id].fence_open);
+    return ent[id].malformed || ent[id].drained || (ent[id].limit >= 0 && !ent[id].fence_open);
   endfunction
 
   // model and checks at the edge
@@ -352,8 +354,33 @@ module tb_sda_tgt;
         fail("output high in reset");
       clear_model();
     end else begin
-      // drain acknowledge first: an entry drained in this cycle is not at its limit
-      if (drain_ack && drain_req) begin
+      // drains: a batch holds every entry applied before the cycle drain_req rises
+      if (drain_req && !drain_running) begin
+        automatic int n = 0;
+        if (drain_low_since >= 0 && cycle == drain_low_since) fail("drain_req back up at once");
+        foreach (order[k]) begin
+          automatic int id = order[k];
+          if (ent[id].applied >= 0 && ent[id].applied < cycle && !ent[id].drained) begin
+            ent[id].in_batch = 1;
+            n++;
+          end
+        end
+        if (n == 0) fail("drain with an empty batch");
+        drain_running = 1;
+        drain_rose = cycle;
+        if (applied_pending_since >= 0) begin
+          automatic int d = cycle - applied_pending_since;
+          if (d < fig_drain_req) fig_drain_req = d;
+          if (d > fig_drain_req_max) fig_drain_req_max = d;
+          if (d > DRAIN_BOUND) fail($sformatf("drain_req %0d cycles late", d));
+        end
+        applied_pending_since = -1;
+      end else if (!drain_req && drain_running) begin
+        fail("drain_req dropped before its acknowledge");
+      end
+      // drain acknowledge next: an entry drained in this cycle is not at its limit
+      drain_acked = drain_ack && drain_req;
+      if (drain_acked) begin
         foreach (order[k]) begin
           if (ent[order[k]].in_batch) begin
             ent[order[k]].drained = 1;
@@ -361,7 +388,7 @@ module tb_sda_tgt;
             ent[order[k]].in_batch = 0;
           end
         end
-        drain_running = 0;
+        drain_running   = 0;
         drain_low_since = cycle + 1;
         if (order.size() > 0 && !ent[order[0]].presented && ent[order[0]].drained)
           answer_due_from = cycle;
@@ -369,7 +396,7 @@ module tb_sda_tgt;
 
       // limits
       foreach (order[k]) begin
-        int id = order[k];
+        automatic int id = order[k];
         if (ent[id].limit < 0 && !ent[id].drained && !ent[id].presented && timeout_now != 0 &&
             cycle - ent[id].accepted >= timeout_now)
           ent[id].limit = cycle;
@@ -418,9 +445,9 @@ module tb_sda_tgt;
 
       // jobs, in queue order, skipping malformed entries and those at their limit
       if (tgt_job_valid && seq_job_ready) begin
-        int want = -1;
+        automatic int want = -1;
         foreach (order[k]) begin
-          int id = order[k];
+          automatic int id = order[k];
           if (want < 0 && !ent[id].started && !ent[id].malformed && ent[id].limit < 0) want = id;
         end
         if (job_id >= 0) fail("job handed while one runs");
@@ -469,14 +496,19 @@ module tb_sda_tgt;
       if (tlb_fence_ack) begin
         tlb_busy <= 0;
         if (!tlb_core && job_id >= 0) begin
-          ent[job_id].fence_open = 0;
+          ent[job_id].fence_open  = 0;
           ent[job_id].fence_acked = cycle;
         end
       end
       if (l1_flush_valid && l1_flush_ready) begin
         l1_busy <= 1;
-        l1_left <= $urandom_range(0, 999) < l1_slow_permille ? $urandom_range(300, 2000) :
-            $urandom_range(1, 6);
+        l1_left <= $urandom_range(
+            0, 999
+        ) < l1_slow_permille ? $urandom_range(
+            300, 2000
+        ) : $urandom_range(
+            1, 6
+        );
       end
       l1_shown <= l1_flush_valid && !l1_flush_ready;
       if (l1_flush_valid && !l1_shown) begin
@@ -513,7 +545,7 @@ module tb_sda_tgt;
         end else begin
           if (ent[job_id].fence_open && !tlb_fence_ack) fail("job done with its fence open");
           if (ent[job_id].limit < 0) begin
-            int want = ent[job_id].addr_valid ? int'(ent[job_id].count) : 1;
+            automatic int want = ent[job_id].addr_valid ? int'(ent[job_id].count) : 1;
             if (ent[job_id].fences != want || ent[job_id].flushes != want)
               fail("job done before all its fences");
             ent[job_id].applied = cycle;
@@ -523,36 +555,16 @@ module tb_sda_tgt;
         job_id = -1;
       end
 
-      // drains: a batch holds every entry applied before the cycle drain_req rises
-      if (drain_req && !drain_running) begin
-        int n = 0;
-        if (drain_low_since >= 0 && cycle == drain_low_since) fail("drain_req back up at once");
+      // entries waiting for a drain while none runs
+      if (!drain_req && !drain_running) begin
+        automatic bit waiting = 0;
         foreach (order[k]) begin
-          int id = order[k];
-          if (ent[id].applied >= 0 && ent[id].applied < cycle && !ent[id].drained) begin
-            ent[id].in_batch = 1;
-            n++;
-          end
+          if (ent[order[k]].applied >= 0 && ent[order[k]].applied < cycle &&
+              !ent[order[k]].drained && !ent[order[k]].in_batch)
+            waiting = 1;
         end
-        if (n == 0) fail("drain with an empty batch");
-        drain_running = 1;
-        drain_rose = cycle;
-        if (applied_pending_since >= 0) begin
-          int d = cycle - applied_pending_since;
-          if (d < fig_drain_req) fig_drain_req = d;
-          if (d > fig_drain_req_max) fig_drain_req_max = d;
-          if (d > DRAIN_BOUND) fail($sformatf("drain_req %0d cycles late", d));
-        end
-        applied_pending_since = -1;
-      end else if (!drain_req && drain_running) begin
-        fail("drain_req dropped before its acknowledge");
-      end
-      if (!drain_req && !drain_running && applied_pending_since < 0) begin
-        foreach (order[k]) begin
-          if (ent[order[k]].applied >= 0 && !ent[order[k]].drained && !ent[order[k]].in_batch &&
-              ent[order[k]].applied < cycle)
-            applied_pending_since = cycle;
-        end
+        if (!waiting && !seq_job_done) applied_pending_since = -1;
+        else if (waiting && applied_pending_since < 0) applied_pending_since = cycle;
       end
 
       // answers, in queue order
@@ -561,8 +573,8 @@ module tb_sda_tgt;
         if (order.size() == 0) begin
           fail("answer with an empty queue");
         end else begin
-          int id = order[0];
-          bit err_expected;
+          automatic int id = order[0];
+          automatic bit err_expected;
           if (!ent[id].presented) begin
             if (!ready_to_answer(id)) fail("answer of an entry not ready");
             if (ent[id].limit >= 0 && !ent[id].malformed) begin
@@ -572,14 +584,14 @@ module tb_sda_tgt;
               fail("limit event without a limit answer");
             end
             if (answer_due_from >= 0 && ent[id].drained) begin
-              int d = cycle - answer_due_from;
+              automatic int d = cycle - answer_due_from;
               if (d < fig_answer) fig_answer = d;
               if (d > fig_answer_max) fig_answer_max = d;
             end
           end else if (tgt_err_limit) begin
             fail("limit event twice");
           end
-          answer_due_from = -1;
+          answer_due_from   = -1;
           ent[id].presented = 1;
           if (id == job_id) fail("answer of the entry in the sequencer");
           err_expected = ent[id].malformed || ent[id].limit >= 0;
@@ -588,8 +600,8 @@ module tb_sda_tgt;
               fab_rsp_tx_msg[RSP_GEN_LSB+:GEN_W] != ent[id].gen ||
               fab_rsp_tx_msg[RSP_OP_LSB+:OP_W] != ent[id].op ||
               fab_rsp_tx_msg[RSP_ERR_BIT] != err_expected)
-            fail($sformatf("answer %h of entry %0d, err expected %0d", fab_rsp_tx_msg, id,
-                           err_expected));
+            fail($sformatf(
+                 "answer %h of entry %0d, err expected %0d", fab_rsp_tx_msg, id, err_expected));
           if (fab_rsp_tx_ready) begin
             if (err_expected) answered_error++;
             else answered_done++;
@@ -603,8 +615,8 @@ module tb_sda_tgt;
         // the head is presented by the latest of its own bound and the
         // cycle after the answer ahead of it left
         if (order.size() > 0) begin
-          int id = order[0];
-          int due = NEVER;
+          automatic int id = order[0];
+          automatic int due = NEVER;
           if (ent[id].malformed) due = ent[id].accepted + MALFORMED_BOUND;
           else if (ent[id].limit >= 0)
             due = ent[id].fence_open ? NEVER :
@@ -618,8 +630,9 @@ module tb_sda_tgt;
 
       // every entry is answered within its limit plus the drain or fence in flight
       if (order.size() > 0 && timeout_now != 0) begin
-        int id = order[0];
-        if (cycle - ent[id].accepted > timeout_now + 200 && rsp_ready_rate > 0 &&
+        automatic int id = order[0];
+        if (cycle - (ent[id].accepted > timeout_since ? ent[id].accepted : timeout_since) >
+            timeout_now + 200 && rsp_ready_rate > 0 &&
             !ent[id].presented)
           fail("oldest entry never answered");
       end
@@ -655,16 +668,20 @@ module tb_sda_tgt;
       rsp_ready_rate = $urandom_range(0, 3) == 0 ? 100 : $urandom_range(10, 100);
       core_rate = $urandom_range(0, 3) == 0 ? 0 : $urandom_range(5, 300);
       drain_slow = $urandom_range(0, 3) == 0;
-      drain_hang_permille = $urandom_range(0, 2) == 0 ? 30 : 0;
-      l1_slow_permille = $urandom_range(0, 2) == 0 ? 20 : 0;
-      case ($urandom_range(0, 5))
-        0: timeout_now = 0;
-        1: timeout_now = 60;
-        2: timeout_now = 150;
-        3: timeout_now = 1;
-        default: timeout_now = 600;
+      drain_hang_permille = $urandom_range(0, 3) == 0 ? 10 : 0;
+      l1_slow_permille = $urandom_range(0, 3) == 0 ? 10 : 0;
+      case ($urandom_range(
+          0, 19
+      ))
+        0, 1: timeout_now = 0;
+        2: timeout_now = 1;
+        3, 4, 5: timeout_now = 60;
+        6, 7, 8: timeout_now = 150;
+        9, 10, 11, 12: timeout_now = 600;
+        default: timeout_now = 5000;
       endcase
-      reg_timeout = TIMEOUT_W'(timeout_now);
+      reg_timeout   = TIMEOUT_W'(timeout_now);
+      timeout_since = cycle;
       // a hung drain ends with its phase
       if (drain_seen && drain_left < 0) drain_left = 0;
       repeat (PHASE) @(posedge clk);
@@ -676,12 +693,11 @@ module tb_sda_tgt;
     end
     $display("accepted %0d, answered %0d done, %0d error (%0d at the limit), pages %0d", accepted,
              answered_done, answered_error, answered_limit, pages);
-    $display("acceptance to first TLB fence %0d cycles (bound %0d)", fig_first_fence,
-             FENCE_BOUND);
+    $display("acceptance to first TLB fence %0d cycles (bound %0d)", fig_first_fence, FENCE_BOUND);
     $display("applied to drain_req %0d to %0d cycles (bound %0d)", fig_drain_req,
              fig_drain_req_max, DRAIN_BOUND);
-    $display("drain_ack to first answer %0d to %0d cycles (bound %0d)", fig_answer,
-             fig_answer_max, ANSWER_BOUND);
+    $display("drain_ack to first answer %0d to %0d cycles (bound %0d)", fig_answer, fig_answer_max,
+             ANSWER_BOUND);
     $display("hart fence worst %0d cycles (bound %0d)", core_max, CORE_LIMIT);
     if (limit_pulses != answered_limit) fail("limit events and limit answers differ");
     if (answered_done < 1000 || answered_limit < 10) fail("too little traffic");

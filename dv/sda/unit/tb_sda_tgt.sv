@@ -234,6 +234,13 @@ module tb_sda_tgt;
   longint accepted;
   longint pages;
 
+  // cases of the protocol model's counterexamples seen
+  int seen_limit_fence;
+  int seen_limit_flush;
+  int seen_applied_in_drain;
+  int seen_batch_left;
+  int l1_owner;
+
   int first_fence_from = -1;
   int applied_pending_since = -1;
   int answer_due_from = -1;
@@ -399,7 +406,11 @@ module tb_sda_tgt;
         automatic int id = order[k];
         if (ent[id].limit < 0 && !ent[id].drained && !ent[id].presented && timeout_now != 0 &&
             cycle - ent[id].accepted >= timeout_now)
+        begin
           ent[id].limit = cycle;
+          if (ent[id].fence_open) seen_limit_fence++;
+          if (l1_busy && l1_owner == id) seen_limit_flush++;
+        end
       end
 
       // acceptance
@@ -502,6 +513,7 @@ module tb_sda_tgt;
       end
       if (l1_flush_valid && l1_flush_ready) begin
         l1_busy <= 1;
+        l1_owner <= job_id;
         l1_left <= $urandom_range(
             0, 999
         ) < l1_slow_permille ? $urandom_range(
@@ -549,6 +561,7 @@ module tb_sda_tgt;
             if (ent[job_id].fences != want || ent[job_id].flushes != want)
               fail("job done before all its fences");
             ent[job_id].applied = cycle;
+            if (drain_running) seen_applied_in_drain++;
             if (!drain_running && applied_pending_since < 0) applied_pending_since = cycle;
           end
         end
@@ -605,6 +618,7 @@ module tb_sda_tgt;
           if (fab_rsp_tx_ready) begin
             if (err_expected) answered_error++;
             else answered_done++;
+            if (ent[id].in_batch) seen_batch_left++;
             order.pop_front();
             ent.delete(id);
             head_since = cycle;
@@ -644,6 +658,11 @@ module tb_sda_tgt;
   initial begin
     next_id = 0;
     accepted = 0;
+    seen_limit_fence = 0;
+    seen_limit_flush = 0;
+    seen_applied_in_drain = 0;
+    seen_batch_left = 0;
+    l1_owner = -1;
     pages = 0;
     answered_done = 0;
     answered_error = 0;
@@ -699,6 +718,13 @@ module tb_sda_tgt;
     $display("drain_ack to first answer %0d to %0d cycles (bound %0d)", fig_answer, fig_answer_max,
              ANSWER_BOUND);
     $display("hart fence worst %0d cycles (bound %0d)", core_max, CORE_LIMIT);
+    $display("limit with its fence in the TLB %0d, with its flush outstanding %0d",
+             seen_limit_fence, seen_limit_flush);
+    $display("applied while a drain runs %0d, batch entries answered at the limit %0d",
+             seen_applied_in_drain, seen_batch_left);
+    if (seen_limit_fence == 0 || seen_limit_flush == 0 || seen_applied_in_drain == 0 ||
+        seen_batch_left == 0)
+      fail("a protocol case was not reached");
     if (limit_pulses != answered_limit) fail("limit events and limit answers differ");
     if (answered_done < 1000 || answered_limit < 10) fail("too little traffic");
     if (errors == 0) $display("1 passed, 0 failed");

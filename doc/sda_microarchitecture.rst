@@ -104,19 +104,18 @@ reset clears.
 Timing
 ~~~~~~
 
-The agent has not been synthesized yet, so the delays below are estimates
-for the slow corner, against 3.125 ns at 320 MHz.
+No path searches over cycles, and the only arithmetic is one ``TIMEOUT_W``-bit
+increment and compare per entry.
 
 .. list-table::
    :header-rows: 1
    :widths: 40 60
 
    * - path
-     - why it fits
+     - logic
    * - entry ages to the limit, the due vector and the answer stage
-     - ``TQ_DEPTH`` compares of ``TIMEOUT_W`` bits in parallel (about
-       0.3 ns), an AND-OR per entry, a ``TQ_DEPTH``:1 mux and the stage's
-       load enable, about 15 levels in all.
+     - ``TQ_DEPTH`` compares of ``TIMEOUT_W`` bits in parallel, an AND-OR
+       per entry, a ``TQ_DEPTH``:1 mux and the stage's load enable
    * - ``fab_rsp_tx_ready`` to the stage, head pointer and flags
      - The load enable and the free vector are two gates from the input.
    * - ``fab_req_rx_valid`` to the entry fields
@@ -130,6 +129,14 @@ for the slow corner, against 3.125 ns at 320 MHz.
 The ages cost ``TQ_DEPTH`` x ``TIMEOUT_W`` flops (192 at the defaults) and
 as many incrementers. A single cycle counter with acceptance stamps would
 need a subtract per entry instead, which is no cheaper.
+
+Synthesized alone at the default parameters with ``make sta-unit-vt_sda_tgt``
+(6,900 cells) and timed at the slow corner against ``syn/vt_tlb.sdc``, which
+gives every port a fifth of the period on each side, the unit has a worst
+slack of 1,342 ps, on the path from ``reg_timeout`` through an entry's limit
+compare to ``tgt_job_valid`` (483 ps of logic). The worst path between flops
+is the saturating age increment, 679 ps. These figures are for the netlist
+before placement, with an ideal clock and no wires.
 
 Fence sequencer
 ---------------
@@ -217,29 +224,34 @@ for the flush of the aborted one.
 Timing
 ~~~~~~
 
-Every register of the sequencer is loaded from a few levels of logic. The
-longer paths are listed below, with estimated delays as for the target.
+Every register of the sequencer is loaded from a few levels of logic.
 
 .. list-table::
    :header-rows: 1
    :widths: 40 60
 
    * - path
-     - why it fits
+     - logic
    * - ``core_fence_*`` to ``tlb_fence_*``
-     - A 2:1 mux, selected by the grant, which is two gates from
-       ``core_fence_valid`` and flops. The path goes from port to port, so
-       its share of the cycle is set by the input and output delays of the
-       agent's constraints.
+     - a 2:1 mux, selected by the grant, which is two gates from
+       ``core_fence_valid`` and flops
    * - ``tlb_fence_ready`` to ``core_fence_ready``, ``tlb_fence_ack`` to
        ``core_fence_ack``
-     - One AND gate each.
-   * - entry age to ``tgt_job_abort`` to ``tlb_fence_valid``
-     - A ``TIMEOUT_W``-bit compare in the target (about 0.3 ns), a one-bit
-       ``TQ_DEPTH``:1 mux and four gates in the arbiter.
+     - one AND gate each
+   * - ``tgt_job_abort`` to ``tlb_fence_valid`` and the field mux
+     - ``seq_want``, the grant and the 2:1 mux of 87 field bits
    * - ``seq_page_q`` + 1
-     - A 52-bit incrementer between two flops, under 0.5 ns with a prefix
-       carry.
-   * - ``l1_flush_ack`` to ``seq_job_done`` to the target's drain and applied
+     - a 52-bit incrementer between two flops
+   * - ``l1_flush_ack`` to ``seq_job_done``
+     - about six gates, then four in the target to its drain and applied
        flags
-     - About six gates in the sequencer and four in the target.
+
+Synthesized alone at the default parameters with ``make sta-unit-vt_sda_seq``
+(1,565 cells) and timed in the same way, the unit has a worst slack of
+1,479 ps, on the path from ``tgt_job_abort`` through the grant to the fence
+fields (346 ps of logic). The worst path between flops is the page
+increment, 570 ps. The two units were not synthesized together. Inside the
+agent, the abort path runs from the ``TIMEOUT`` flop of the register
+interface through the target's compare (468 ps) and the sequencer's grant
+(346 ps) to the TLB fence port, which leaves the port's fifth of the period
+and more than a nanosecond to spare.

@@ -61,7 +61,17 @@ module tb_sda_seq;
   logic tgt_job_abort;
   wire seq_job_done;
 
-  vt_sda_seq dut (
+  vt_sda_seq #(
+      .NODES(NODES),
+      .OPS(OPS),
+      .CQ_DEPTH(CQ_DEPTH),
+      .TQ_DEPTH(TQ_DEPTH),
+      .PAGES_W(PAGES_W),
+      .GEN_W(GEN_W),
+      .TIMEOUT_W(TIMEOUT_W),
+      .RANGE_MAX_RESET(RANGE_MAX_RESET),
+      .TIMEOUT_RESET(TIMEOUT_RESET)
+  ) dut (
       .clk(clk),
       .rst_n(rst_n),
       .core_fence_valid(core_fence_valid),

@@ -76,7 +76,17 @@ module tb_sda_tgt;
   wire tgt_job_abort;
   wire seq_job_done;
 
-  vt_sda_tgt u_tgt (
+  vt_sda_tgt #(
+      .NODES(NODES),
+      .OPS(OPS),
+      .CQ_DEPTH(CQ_DEPTH),
+      .TQ_DEPTH(TQ_DEPTH),
+      .PAGES_W(PAGES_W),
+      .GEN_W(GEN_W),
+      .TIMEOUT_W(TIMEOUT_W),
+      .RANGE_MAX_RESET(RANGE_MAX_RESET),
+      .TIMEOUT_RESET(TIMEOUT_RESET)
+  ) u_tgt (
       .clk(clk),
       .rst_n(rst_n),
       .node_id(OWN_NODE),
@@ -104,7 +114,17 @@ module tb_sda_tgt;
       .tgt_err_limit(tgt_err_limit)
   );
 
-  vt_sda_seq u_seq (
+  vt_sda_seq #(
+      .NODES(NODES),
+      .OPS(OPS),
+      .CQ_DEPTH(CQ_DEPTH),
+      .TQ_DEPTH(TQ_DEPTH),
+      .PAGES_W(PAGES_W),
+      .GEN_W(GEN_W),
+      .TIMEOUT_W(TIMEOUT_W),
+      .RANGE_MAX_RESET(RANGE_MAX_RESET),
+      .TIMEOUT_RESET(TIMEOUT_RESET)
+  ) u_seq (
       .clk(clk),
       .rst_n(rst_n),
       .core_fence_valid(core_fence_valid),

@@ -719,6 +719,17 @@ module tb_sda_tgt;
         9, 10, 11, 12: timeout_now = 600;
         default: timeout_now = 5000;
       endcase
+      // The first phase is quiet, so that the latency from acceptance to the
+      // first fence is measured in every run.
+      if (phase == 0) begin
+        req_rate = 2;
+        rsp_ready_rate = 100;
+        core_rate = 0;
+        drain_slow = 0;
+        drain_hang_permille = 0;
+        l1_slow_permille = 0;
+        timeout_now = 5000;
+      end
       reg_timeout   = TIMEOUT_W'(timeout_now);
       timeout_since = cycle;
       // a hung drain ends with its phase
@@ -742,6 +753,7 @@ module tb_sda_tgt;
              seen_limit_fence, seen_limit_flush);
     $display("applied while a drain runs %0d, batch entries answered at the limit %0d",
              seen_applied_in_drain, seen_batch_left);
+    if (fig_first_fence > FENCE_BOUND) fail("latency to the first fence not measured");
     if (seen_limit_fence == 0 || seen_limit_flush == 0 || seen_applied_in_drain == 0 ||
         seen_batch_left == 0)
       fail("a protocol case was not reached");

@@ -138,6 +138,18 @@ compare to ``tgt_job_valid`` (483 ps of logic). The worst path between flops
 is the saturating age increment, 679 ps. These figures are for the netlist
 before placement, with an ideal clock and no wires.
 
+Checks
+~~~~~~
+
+``rtl/sva/vt_sda_tgt_chk.sv`` keeps its own shadow of the queue, with its own
+ages, limits, applies and drain batches, and checks the answers, their order
+and status, the job order, the abort, the drain handshake and the fabric
+handshakes against it. ``make test-sda-tgt`` runs the target with the
+sequencer against models of the TLB, the L1 TLBs, the drain and the fabric,
+at the default size and with two and sixteen entries, and ``make formal``
+proves the answer order and the drain batches with two entries (run
+``sdatgt``).
+
 Fence sequencer
 ---------------
 
@@ -255,3 +267,14 @@ agent, the abort path runs from the ``TIMEOUT`` flop of the register
 interface through the target's compare (468 ps) and the sequencer's grant
 (346 ps) to the TLB fence port, which leaves the port's fifth of the period
 and more than a nanosecond to spare.
+
+Checks
+~~~~~~
+
+``rtl/sva/vt_sda_seq_chk.sv`` checks the three ports and the job handshake:
+one fence on the TLB port, the hart's fence passed on unchanged with its
+acknowledge, the tie rule, at most one fence of the other side for each
+waiting side, the 33-cycle bound once the TLB has left its init pass, the
+pages of each job in order, and each flush after the TLB acknowledge of its
+page. ``make formal`` proves the port sharing, the hart's bound and the
+flush order with a 2-bit page count (run ``sdaseq``).

@@ -9,11 +9,12 @@ PYTHON ?= python3
 UNITS ?=
 IDS ?=
 
-TESTS := test-model test-arr test-ptw test-top test-top-variants dedup-compare test-spike
+TESTS := test-model test-arr test-ptw test-top test-top-variants dedup-compare test-spike test-sda-tgt
 
 .DEFAULT_GOAL := help
 
 include $(wildcard dv/unit/*/*.mk)
+include $(wildcard dv/sda/unit/*.mk)
 include dv/model/model.mk
 include dv/top.mk
 include dv/coverage/coverage.mk

@@ -14,6 +14,7 @@ TESTS := test-model test-arr test-ptw test-top test-top-variants dedup-compare t
 .DEFAULT_GOAL := help
 
 include $(wildcard dv/unit/*/*.mk)
+include $(wildcard dv/sda/unit/*.mk)
 include dv/model/model.mk
 include dv/top.mk
 include dv/coverage/coverage.mk

@@ -104,10 +104,9 @@ module vt_sda_reg (
   localparam [TIMEOUT_W-1:0] TIMEOUT_INIT = TIMEOUT_RESET[TIMEOUT_W-1:0];
   localparam [WORD_W-1:0] MASK_WORD0 = REG_CMD_MASK[APB_ADDR_W-1:2];
 
-  // access decode
-  reg reg_ready_q;
-
-  wire reg_access = apb_psel && apb_penable && reg_ready_q;
+  // The slave is ready in every cycle out of reset, the first one included,
+  // so the released reset itself is PREADY.
+  wire reg_access = apb_psel && apb_penable && rst_n;
   wire reg_write = reg_access && apb_pwrite;
   wire [WORD_W-1:0] reg_word = apb_paddr[APB_ADDR_W-1:2];
 
@@ -354,7 +353,6 @@ module vt_sda_reg (
   wire [EV_W-1:0] reg_event_clear = reg_wr_event ? apb_pwdata[EV_W-1:0] & reg_lanes[EV_W-1:0] :
       {EV_W{1'b0}};
   wire [EV_W-1:0] reg_event_d = (reg_event_q & ~reg_event_clear) | reg_event_set;
-  wire [EV_W-1:0] reg_irq_enable_d = reg_wr_irq_enable ? reg_irq_enable_new : reg_irq_enable_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -362,7 +360,7 @@ module vt_sda_reg (
       reg_irq_q   <= 1'b0;
     end else begin
       reg_event_q <= reg_event_d;
-      reg_irq_q   <= |(reg_event_d & reg_irq_enable_d);
+      reg_irq_q   <= |(reg_event_q & reg_irq_enable_q);
     end
   end
 
@@ -383,15 +381,7 @@ module vt_sda_reg (
   end
 
   // APB response
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      reg_ready_q <= 1'b0;
-    end else begin
-      reg_ready_q <= 1'b1;
-    end
-  end
-
-  assign apb_pready  = reg_ready_q;
+  assign apb_pready  = rst_n;
   assign apb_pslverr = reg_push_no_gen || reg_push_malformed || reg_push_full;
 
   // read data

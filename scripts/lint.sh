@@ -22,6 +22,9 @@ if [ -n "$unexplained" ]; then
   status=1
 fi
 
+# the agent's checkers bind to agent modules, so the TLB builds leave them out
+tlb_checkers=$(ls rtl/sva/*.sv | grep -v '/vt_sda_')
+
 for dedup in 0 1; do
   for hyp in 0 1; do
     build="DEDUP=$dedup HYP=$hyp"
@@ -37,7 +40,7 @@ for dedup in 0 1; do
 
     log="$out/slang_d${dedup}_h${hyp}.log"
     if slang --top vt_tlb -G DEDUP=$dedup -G HYP=$hyp -Wextra -Werror \
-      -f rtl/vt_tlb.f rtl/sva/*.sv > "$log" 2>&1; then
+      -f rtl/vt_tlb.f $tlb_checkers > "$log" 2>&1; then
       echo "lint slang $build: clean"
     else
       echo "lint slang $build: FAILED ($log)"

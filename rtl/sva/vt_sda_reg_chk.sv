@@ -109,7 +109,7 @@ module vt_sda_reg_chk (
   wire empty = (reg_push_addr_valid && reg_push_count == '0) || others == '0;
 
   reg gen_seen;
-  reg in_reset_last;
+  reg irq_next;
 
   wire push_no_gen = push_write && !gen_seen;
   wire push_malformed = push_write && gen_seen && malformed;
@@ -151,7 +151,7 @@ module vt_sda_reg_chk (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gen_seen <= 1'b0;
-      in_reset_last <= 1'b1;
+      irq_next <= 1'b0;
       done <= '0;
       events <= '0;
       enable <= '0;
@@ -164,7 +164,7 @@ module vt_sda_reg_chk (
       if (range_write)
         range_max <= range_new > RANGE_MAX_LIMIT ? RANGE_MAX_LIMIT : range_new[PAGES_W-1:0];
       if (gen_write) gen_seen <= 1'b1;
-      in_reset_last <= 1'b0;
+      irq_next <= |(events & enable);
       done <= done + APB_DATA_W'(ini_done) + APB_DATA_W'(push_empty);
       events <= (events & ~event_clear) | event_set;
       if (enable_write)
@@ -192,7 +192,7 @@ module vt_sda_reg_chk (
   end
 
   a_ready_out_of_reset :
-  assert property (@(posedge clk) disable iff (!check_on) !in_reset_last |-> apb_pready);
+  assert property (@(posedge clk) disable iff (!check_on) apb_pready);
 
   // The master opens every access with a setup phase and holds its fields.
   a_apb_setup_first :
@@ -272,7 +272,7 @@ module vt_sda_reg_chk (
 
   // events and interrupt
   a_irq_level :
-  assert property (@(posedge clk) disable iff (!check_on) irq == |(events & enable));
+  assert property (@(posedge clk) disable iff (!check_on) irq == irq_next);
 
 endmodule
 

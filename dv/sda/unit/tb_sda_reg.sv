@@ -124,6 +124,7 @@ module tb_sda_reg;
   } regs_t;
 
   regs_t m;
+  logic irq_expect;
   int errors = 0;
   int pushes = 0;
   int outcomes[5];  // queued, empty, full, malformed, no GEN
@@ -132,6 +133,7 @@ module tb_sda_reg;
 
   function automatic void model_reset();
     m = '{default: '0};
+    irq_expect = 1'b0;
     m.timeout = TIMEOUT_RESET & ((64'd1 << TIMEOUT_W) - 1);
     m.range_max = RANGE_MAX_RESET > LIMIT ? LIMIT : RANGE_MAX_RESET;
   endfunction
@@ -300,11 +302,13 @@ module tb_sda_reg;
     if (ini_err_answer) m.error_node = 32'(ini_answer_node);
   endtask
 
+  // irq follows EVENT and IRQ_ENABLE one cycle later
   task automatic check_outputs();
-    if (irq !== |(m.events & m.enable)) begin
-      $display("ERROR %0t: irq %0b, expected %0b", $time, irq, |(m.events & m.enable));
+    if (irq !== irq_expect) begin
+      $display("ERROR %0t: irq %0b, expected %0b", $time, irq, irq_expect);
       errors++;
     end
+    irq_expect = |(m.events & m.enable);
     if (reg_gen !== GEN_W'(m.gen) || reg_timeout !== TIMEOUT_W'(m.timeout) ||
         reg_range_max !== PAGES_W'(m.range_max)) begin
       $display("ERROR %0t: configuration outputs differ", $time);

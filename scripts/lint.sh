@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Verilator and slang lint of the four builds
+# Verilator and slang lint of the four TLB builds and the shootdown agent
 set -euo pipefail
 
 out="${BUILD:-build}/lint"
@@ -49,5 +49,24 @@ for dedup in 0 1; do
     fi
   done
 done
+
+# shootdown agent
+log="$out/verilator_sda.log"
+if verilator --lint-only -Wall -f rtl/vt_sda.f --top-module vt_sda > "$log" 2>&1; then
+  echo "lint verilator sda: clean"
+else
+  echo "lint verilator sda: FAILED ($(grep -cE '^%(Warning|Error)' "$log") messages, $log)"
+  grep -E '^%(Warning|Error)' "$log" | head -n 40 || true
+  status=1
+fi
+
+log="$out/slang_sda.log"
+if slang --top vt_sda -Wextra -Werror -f rtl/vt_sda.f rtl/sva/vt_sda_*.sv > "$log" 2>&1; then
+  echo "lint slang sda: clean"
+else
+  echo "lint slang sda: FAILED ($log)"
+  grep -E '(error|warning):' "$log" | head -n 40 || true
+  status=1
+fi
 
 exit $status

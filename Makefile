@@ -38,6 +38,7 @@ help:
 	@echo "make model         Murphi models of the fence, fill and sweep protocol (not in CI)"
 	@echo "make synth         ASAP7 synthesis and slow-corner timing (not in CI)"
 	@echo "make synth-units   ASAP7 synthesis of every unit alone at full size (not in CI)"
+	@echo "make sta-unit-<u>  ASAP7 synthesis and slow-corner timing of unit <u> alone at full size (not in CI)"
 	@echo "make pnr           ASAP7 layout of PNR_UNITS=\"<units>\" at their layout sizes (not in CI)"
 	@echo "make gl-test       one top-level test on the synthesized netlist (GL_TEST, GL_SEED; default random 21), Verilator (not in CI)"
 	@echo "make gl-reset      netlist from unknown state in Icarus: control outputs known after reset (not in CI)"

@@ -32,6 +32,13 @@ synth-unit-%: flow-home
 	  > $(PNR_WORK)/$*.full.log 2>&1
 	grep -E '^(DESIGN_NICKNAME|VERILOG_TOP_PARAMS):' $(PNR_WORK)/$*.full.log > $(PNR_WORK)/$*.full.vars
 
+# slow-corner timing of one unit synthesized alone at full size
+sta-unit-%: synth-unit-%
+	$(PNR_FLOW) VT_UNIT=$* VT_SIZE=full print-WC_LIB_FILES > $(PNR_WORK)/$*.full.libs
+	PNR_WORK=$(PNR_WORK) VT_UNIT=$* sta -no_init -exit $(VT_ROOT)/syn/sta_unit.tcl \
+	  > $(PNR_WORK)/$*.full.sta.rpt 2>&1
+	@grep -E '^worst slack' $(PNR_WORK)/$*.full.sta.rpt || { echo "no slack in $(PNR_WORK)/$*.full.sta.rpt"; exit 1; }
+
 # units at their layout sizes, then the figures of every run
 pnr: $(addprefix pnr-unit-,$(PNR_UNITS))
 	$(PYTHON) $(VT_ROOT)/scripts/layout_report.py $(PNR_WORK) $(PNR_UNITS:%=%.chosen)

@@ -396,10 +396,18 @@ module vt_sda_reg (
   wire [APB_DATA_W-1:0] reg_config_word = {PAGES_W[7:0], TQ_DEPTH[7:0], CQ_DEPTH[7:0], OPS[7:0]};
   wire [APB_DATA_W-1:0] reg_nodes_word = NODES;
 
+  reg [APB_DATA_W-1:0] reg_mask_rdata;
   reg [APB_DATA_W-1:0] reg_rdata;
 
-  always @* begin : p_read
+  always @* begin : p_mask_read
     integer n;
+    reg_mask_rdata = {APB_DATA_W{1'b0}};
+    for (n = 0; n < NODES; n = n + 1) begin
+      if (reg_mask_sel[n/APB_DATA_W]) reg_mask_rdata[n%APB_DATA_W] = reg_mask_q[n];
+    end
+  end
+
+  always @* begin
     reg_rdata = {APB_DATA_W{1'b0}};
     case (apb_paddr & ~12'h003)
       REG_CMD_TYPE: reg_rdata = reg_type_word;
@@ -420,11 +428,7 @@ module vt_sda_reg (
       REG_NODE_ID: reg_rdata = {{(APB_DATA_W - NODE_W) {1'b0}}, node_id};
       REG_CONFIG: reg_rdata = reg_config_word;
       REG_NODES: reg_rdata = reg_nodes_word;
-      default: begin
-        for (n = 0; n < NODES; n = n + 1) begin
-          if (reg_mask_sel[n/APB_DATA_W]) reg_rdata[n%APB_DATA_W] = reg_mask_q[n];
-        end
-      end
+      default: reg_rdata = reg_mask_rdata;
     endcase
   end
 

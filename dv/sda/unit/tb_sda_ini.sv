@@ -291,7 +291,12 @@ module tb_sda_ini;
       fab_rsp_rx_msg = '0;
       fab_rsp_rx_msg[RSP_OP_LSB+:OP_W] = OP_W'(o);
       fab_rsp_rx_msg[RSP_ERR_BIT] = $urandom_range(1);
-      if ($urandom_range(1) == 0 || never == '0) begin
+      if (OPS < (1 << OP_W) && $urandom_range(3) == 0) begin
+        // an index that names no operation
+        fab_rsp_rx_msg[RSP_OP_LSB+:OP_W] = OP_W'($urandom_range((1 << OP_W) - 1, OPS));
+        fab_rsp_rx_msg[RSP_GEN_LSB+:GEN_W] = ops[o].gen;
+        fab_rsp_rx_msg[RSP_SRC_LSB+:NODE_W] = lowest(ops[o].mask);
+      end else if ($urandom_range(1) == 0 || never == '0) begin
         fab_rsp_rx_msg[RSP_GEN_LSB+:GEN_W] = ops[o].gen ^ (GEN_W'(1) << (GEN_W - 1));
         fab_rsp_rx_msg[RSP_SRC_LSB+:NODE_W] = lowest(ops[o].mask);
       end else begin

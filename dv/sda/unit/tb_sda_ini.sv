@@ -2,7 +2,7 @@
 
 module tb_sda_ini;
 
-`include "vt_sda_defs.vh"
+  `include "vt_sda_defs.vh"
 
   parameter int CYCLES = 80000;
   parameter int SEED_NODE = 5;
@@ -101,7 +101,7 @@ module tb_sda_ini;
   // expected commands, in push order
   typedef struct {
     logic [BODY_W-1:0] body;
-    logic [NODES-1:0] mask;
+    logic [NODES-1:0]  mask;
   } cmd_t;
 
   // operations, by index, as the specification defines them
@@ -140,6 +140,7 @@ module tb_sda_ini;
   int n_timeouts = 0;
   int n_err_answers = 0;
   int n_done_normal = 0;
+  int n_started = 0;
 
   // fan-out in progress
   bit fo_active;
@@ -192,8 +193,8 @@ module tb_sda_ini;
   // the conversion at enqueue
   function automatic cmd_t convert();
     cmd_t c;
-    bit gvma = reg_push_type == FT_HGVMA;
-    bit range = reg_push_addr_valid && !gvma && reg_push_count <= COUNT_W'(reg_range_max);
+    bit   gvma = reg_push_type == FT_HGVMA;
+    bit   range = reg_push_addr_valid && !gvma && reg_push_count <= COUNT_W'(reg_range_max);
     c.body = {
       reg_push_count[PAGES_W-1:0],
       reg_push_start,
@@ -226,9 +227,9 @@ module tb_sda_ini;
     int r = $urandom_range(19);
     if (r == 0) m = '1;
     else if (r < 4) for (int n = 0; n < NODES; n++) m[n] = 1'($urandom_range(1));
-    else repeat ($urandom_range(4, 1)) m[$urandom_range(NODES - 1)] = 1'b1;
+    else repeat ($urandom_range(4, 1)) m[$urandom_range(NODES-1)] = 1'b1;
     if ($urandom_range(3) == 0) m[node_id] = 1'b1;
-    if ((m & ~(NODES'(1) << node_id)) == '0) m[(int'(node_id) + 1) % NODES] = 1'b1;
+    if ((m & ~(NODES'(1) << node_id)) == '0) m[(int'(node_id)+1)%NODES] = 1'b1;
     return m;
   endfunction
 
@@ -245,8 +246,8 @@ module tb_sda_ini;
     reg_push_addr_valid = $urandom_range(2) != 0;
     reg_push_start = {20'($urandom), 32'($urandom)};
     r = $urandom_range(9);
-    reg_push_count = r < 6 ? COUNT_W'($urandom_range(70, 1)) : r < 8 ? COUNT_W'(reg_range_max) + 1 :
-        r < 9 ? COUNT_W'(reg_range_max) : $urandom | 1;
+    reg_push_count = r < 6 ? COUNT_W'($urandom_range(70, 1)) :
+        r < 8 ? COUNT_W'(reg_range_max) + 1 : r < 9 ? COUNT_W'(reg_range_max) : $urandom | 1;
     reg_push_mask = random_mask();
   endtask
 
@@ -273,7 +274,7 @@ module tb_sda_ini;
       rsp_t r = fabric[pick];
       fabric.delete(pick);
       fab_rsp_rx_valid = 1'b1;
-      fab_rsp_rx_msg = r.msg;
+      fab_rsp_rx_msg   = r.msg;
       // A duplicate goes out only while its operation is still open, where
       // it is unambiguously a second answer.
       if (r.duplicate) begin
@@ -297,10 +298,10 @@ module tb_sda_ini;
         fab_rsp_rx_msg[RSP_GEN_LSB+:GEN_W] = ops[o].gen;
         fab_rsp_rx_msg[RSP_SRC_LSB+:NODE_W] = lowest(ops[o].mask);
       end else if ($urandom_range(1) == 0 || never == '0) begin
-        fab_rsp_rx_msg[RSP_GEN_LSB+:GEN_W] = ops[o].gen ^ (GEN_W'(1) << (GEN_W - 1));
+        fab_rsp_rx_msg[RSP_GEN_LSB+:GEN_W]  = ops[o].gen ^ (GEN_W'(1) << (GEN_W - 1));
         fab_rsp_rx_msg[RSP_SRC_LSB+:NODE_W] = lowest(ops[o].mask);
       end else begin
-        fab_rsp_rx_msg[RSP_GEN_LSB+:GEN_W] = ops[o].gen;
+        fab_rsp_rx_msg[RSP_GEN_LSB+:GEN_W]  = ops[o].gen;
         fab_rsp_rx_msg[RSP_SRC_LSB+:NODE_W] = lowest(never);
       end
     end
@@ -321,8 +322,8 @@ module tb_sda_ini;
         // next node of the current command
         if (ops[fo_op].timed_out) error("request of an operation after its time-out");
         if (op != fo_op || gen != ops[fo_op].gen || dst != lowest(fo_left))
-          error($sformatf("request to %0d op %0d, expected %0d op %0d", dst, op, lowest(fo_left),
-                          fo_op));
+          error($sformatf(
+                "request to %0d op %0d, expected %0d op %0d", dst, op, lowest(fo_left), fo_op));
         if (!body_equal(body, cmds[0].body)) error("request fields differ from the command");
         fo_left[dst] = 1'b0;
       end else begin
@@ -346,6 +347,7 @@ module tb_sda_ini;
         fo_op = op;
         fo_left = cmds[0].mask & ~(NODES'(1) << dst);
         started++;
+        n_started++;
       end
     end
 
@@ -426,8 +428,12 @@ module tb_sda_ini;
     if (cycle < ops[o].end_cycle + 2 || cycle > ops[o].end_cycle + 1 + OPS)
       error($sformatf("operation %0d ended in %0d, counted in %0d", o, ops[o].end_cycle, cycle));
     if (ini_err_timeout != ops[o].timed_out)
-      error($sformatf("operation %0d counted with time-out %0b, expected %0b", o, ini_err_timeout,
-                      ops[o].timed_out));
+      error($sformatf(
+            "operation %0d counted with time-out %0b, expected %0b",
+            o,
+            ini_err_timeout,
+            ops[o].timed_out
+            ));
     if (ops[o].timed_out) begin
       n_timeouts++;
       if (ini_timeout_node != ops[o].node)
@@ -483,7 +489,9 @@ module tb_sda_ini;
         reg_push_valid = 1'b0;
         reg_gen_write = 1'b0;
         fab_rsp_rx_valid = 1'b0;
-        repeat ($urandom_range(3, 1)) begin
+        repeat ($urandom_range(
+            3, 1
+        )) begin
           @(negedge clk);
           cycle++;
           if (fab_req_tx_valid || fab_rsp_rx_ready || ini_done) error("output high in reset");
@@ -511,8 +519,8 @@ module tb_sda_ini;
         error($sformatf("PENDING %0d, expected %0d", ini_pending, pushes - dones));
 
       // answer and stray pulses of the response accepted a cycle ago
-      if (ini_err_stray != expect_stray) error($sformatf("stray %0b, expected %0b", ini_err_stray,
-                                                          expect_stray));
+      if (ini_err_stray != expect_stray)
+        error($sformatf("stray %0b, expected %0b", ini_err_stray, expect_stray));
       if (ini_err_answer != expect_answer_err ||
           (expect_answer_err && ini_answer_node != expect_answer_node))
         error("error answer pulse differs");
@@ -561,7 +569,7 @@ module tb_sda_ini;
     reg_push_valid = 1'b0;
     $display("requests %0d, answers counted %0d (errors %0d), stray %0d", n_requests, n_counted,
              n_err_answers, n_stray);
-    $display("operations %0d, done %0d, timed out %0d", started, n_done_normal, n_timeouts);
+    $display("operations %0d, done %0d, timed out %0d", n_started, n_done_normal, n_timeouts);
     if (n_requests == 0 || n_counted == 0 || n_stray == 0 || n_timeouts == 0 ||
         n_err_answers == 0 || n_done_normal == 0) begin
       error("a case was never reached");

@@ -27,3 +27,6 @@ puts "== paths"
 report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 -format end
 puts "== worst"
 report_checks -path_delay max -group_path_count 3 -format full
+puts "== register to register"
+report_checks -path_delay max -from [all_registers -clock_pins] -to [all_registers -data_pins] \
+  -group_path_count 1 -format full

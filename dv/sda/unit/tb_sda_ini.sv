@@ -11,6 +11,11 @@ module tb_sda_ini;
   localparam int MAX_DELAY = 40;
   localparam int TIMEOUT_FAST = 120;
 
+  // design figures: a push in cycle A presents its first request in A+2, and
+  // an operation that ends in t is counted (ini_done) in t+2
+  localparam int PUSH_TO_REQUEST = 2;
+  localparam int END_TO_DONE = 2;
+
   // clock and reset
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -101,7 +106,9 @@ module tb_sda_ini;
   // expected commands, in push order
   typedef struct {
     logic [BODY_W-1:0] body;
-    logic [NODES-1:0]  mask;
+    logic [NODES-1:0] mask;
+    int pushed;
+    bit idle;
   } cmd_t;
 
   // operations, by index, as the specification defines them
@@ -141,6 +148,9 @@ module tb_sda_ini;
   int n_err_answers = 0;
   int n_done_normal = 0;
   int n_started = 0;
+  int n_idle_pushes = 0;
+  int n_alone = 0;
+  int last_no_done = 0;
 
   // fan-out in progress
   bit fo_active;
@@ -338,6 +348,12 @@ module tb_sda_ini;
           error("operation started during the hold");
         if (!body_equal(body, cmds[0].body)) error("request fields differ from the command");
         if (dst != lowest(cmds[0].mask)) error("first request is not to the lowest node");
+        // push to first request of a command pushed into an idle initiator
+        if (cmds[0].idle) begin
+          if (cycle - cmds[0].pushed != PUSH_TO_REQUEST)
+            error($sformatf("first request %0d cycles after the push", cycle - cmds[0].pushed));
+          n_idle_pushes++;
+        end
         ops[op] = '{default: '0};
         ops[op].live = 1'b1;
         ops[op].first = cycle;
@@ -417,6 +433,7 @@ module tb_sda_ini;
     int o = -1;
     for (int i = 0; i < OPS; i++) if (dut.ini_end[i]) o = i;
     if (!ini_done) begin
+      last_no_done = cycle;
       if (ini_err_timeout) error("time-out without a completion");
       return;
     end
@@ -425,8 +442,13 @@ module tb_sda_ini;
       error($sformatf("completion of operation %0d, which has not ended", o));
       return;
     end
-    if (cycle < ops[o].end_cycle + 2 || cycle > ops[o].end_cycle + 1 + OPS)
+    if (cycle < ops[o].end_cycle + END_TO_DONE || cycle > ops[o].end_cycle + END_TO_DONE + OPS - 1)
       error($sformatf("operation %0d ended in %0d, counted in %0d", o, ops[o].end_cycle, cycle));
+    // a later count only behind counts of other operations in every cycle
+    if (cycle > ops[o].end_cycle + END_TO_DONE && last_no_done >= ops[o].end_cycle + END_TO_DONE)
+      error($sformatf(
+            "operation ended in %0d, counted in %0d after an idle cycle", ops[o].end_cycle, cycle));
+    if (cycle == ops[o].end_cycle + END_TO_DONE) n_alone++;
     if (ini_err_timeout != ops[o].timed_out)
       error($sformatf(
             "operation %0d counted with time-out %0b, expected %0b",
@@ -533,6 +555,9 @@ module tb_sda_ini;
         error("hold without a time-out since the last GEN write");
 
       check_done();
+      // requests of one command in consecutive cycles
+      if (fo_active && last_accepted && fo_left != '0 && !ops[fo_op].timed_out && !fab_req_tx_valid)
+        error("gap in a fan-out");
       if (fab_req_tx_valid) check_request();
       if (ini_cq_room != (pushes - started < CQ_DEPTH)) error("command queue room differs");
       last_presented = fab_req_tx_valid;
@@ -548,7 +573,11 @@ module tb_sda_ini;
 
       // the register side of this cycle
       if (reg_push_valid) begin
-        cmds.push_back(convert());
+        cmd_t c;
+        c = convert();
+        c.pushed = cycle;
+        c.idle = ini_pending == 0 && !ini_hold && !fab_req_tx_valid;
+        cmds.push_back(c);
         pushes++;
       end
       if (reg_gen_write) begin
@@ -570,8 +599,12 @@ module tb_sda_ini;
     $display("requests %0d, answers counted %0d (errors %0d), stray %0d", n_requests, n_counted,
              n_err_answers, n_stray);
     $display("operations %0d, done %0d, timed out %0d", n_started, n_done_normal, n_timeouts);
+    $display("push to first request %0d cycles (%0d pushes into an idle initiator)",
+             PUSH_TO_REQUEST, n_idle_pushes);
+    $display("end to completion %0d cycles (%0d operations counted without delay)", END_TO_DONE,
+             n_alone);
     if (n_requests == 0 || n_counted == 0 || n_stray == 0 || n_timeouts == 0 ||
-        n_err_answers == 0 || n_done_normal == 0) begin
+        n_err_answers == 0 || n_done_normal == 0 || n_idle_pushes == 0 || n_alone == 0) begin
       error("a case was never reached");
     end
     if (errors == 0) $display("1 passed, 0 failed");

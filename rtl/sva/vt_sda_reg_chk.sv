@@ -172,16 +172,17 @@ module vt_sda_reg_chk (
     end
   end
 
-  // APB setup phase of the current access
+  // APB setup phase of the current access. The flops have no reset, because
+  // an access can wait through a reset and complete in the first cycle after.
   reg setup_last;
-  reg [APB_ADDR_W+1+APB_DATA_W+APB_DATA_W/8-1:0] setup_fields;
+  reg [APB_ADDR_W:0] setup_control;
+  reg [APB_DATA_W+APB_DATA_W/8-1:0] setup_data;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) setup_last <= 1'b0;
-    else setup_last <= apb_psel && (!apb_penable || !apb_pready);
+  always @(posedge clk) begin
+    setup_last <= apb_psel && (!apb_penable || !apb_pready);
+    setup_control <= {apb_paddr, apb_pwrite};
+    setup_data <= {apb_pwdata, apb_pstrb};
   end
-
-  always @(posedge clk) setup_fields <= {apb_paddr, apb_pwrite, apb_pwdata, apb_pstrb};
 
   // nothing leaves in reset
   always @(posedge clk) begin
@@ -200,7 +201,8 @@ module vt_sda_reg_chk (
 
   a_apb_fields_held :
   assume property (@(posedge clk) disable iff (!check_on)
-      apb_psel && apb_penable |-> {apb_paddr, apb_pwrite, apb_pwdata, apb_pstrb} == setup_fields);
+      apb_psel && apb_penable |-> {apb_paddr, apb_pwrite} == setup_control &&
+      (!apb_pwrite || {apb_pwdata, apb_pstrb} == setup_data));
 
   // push
   a_slverr_on_push_only :

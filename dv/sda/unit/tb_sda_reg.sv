@@ -6,7 +6,7 @@ module tb_sda_reg;
 
   parameter int CYCLES = 60000;
 
-  localparam int RESETS = 4;
+  localparam int RESETS = 8;
 
   // clock and reset
   logic clk = 1'b0;
@@ -127,6 +127,7 @@ module tb_sda_reg;
   logic irq_expect;
   int errors = 0;
   int pushes = 0;
+  int waited_resets = 0;
   int outcomes[5];  // queued, empty, full, malformed, no GEN
 
   localparam logic [31:0] LIMIT = 32'((64'd1 << PAGES_W) - 1);
@@ -394,8 +395,16 @@ module tb_sda_reg;
     for (int cycle = 0; cycle < CYCLES; cycle++) begin
       @(negedge clk);
 
-      // reset in mid-traffic, the master keeps its transfer open
+      // Reset in mid-traffic, the master keeps its transfer open. Every
+      // other reset waits for a setup phase and holds its access phase
+      // through the reset.
+      if (cycle == next_reset && resets_done % 2 == 0 && phase != SETUP) next_reset++;
       if (cycle == next_reset && resets_done < RESETS) begin
+        if (phase == SETUP && resets_done % 2 == 0) begin
+          apb_penable = 1'b1;
+          phase = ACCESS;
+          waited_resets++;
+        end
         rst_n = 1'b0;
         resets_done++;
         next_reset = cycle + CYCLES / (RESETS + 1);
@@ -405,8 +414,8 @@ module tb_sda_reg;
           $display("ERROR %0t: output high in reset", $time);
           errors++;
         end
+        // the cycle that follows is the first one out of reset
         rst_n = 1'b1;
-        continue;
       end
 
       // initiator side
@@ -456,6 +465,7 @@ module tb_sda_reg;
       end
     end
 
+    $display("resets %0d, with an access waiting %0d", RESETS, waited_resets);
     $display("pushes %0d: queued %0d, empty %0d, full %0d, malformed %0d, no GEN %0d", pushes,
              outcomes[0], outcomes[1], outcomes[2], outcomes[3], outcomes[4]);
     if (outcomes[0] == 0 || outcomes[1] == 0 || outcomes[2] == 0 || outcomes[3] == 0 ||

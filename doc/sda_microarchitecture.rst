@@ -107,9 +107,9 @@ The queue has ``CQ_DEPTH`` entries of flops with a write pointer, a read
 pointer and a count. An entry holds the fence part of the request message
 (TYPE to COUNT, in message order) and the target mask with the node's own bit
 cleared. The conversion happens on the way in, from the staging registers and
-``RANGE_MAX`` in the push cycle: ADDR_VALID is cleared for hfence.gvma and for
+``RANGE_MAX`` in the push cycle. ADDR_VALID is cleared for hfence.gvma and for
 a count above ``RANGE_MAX`` (a 32-bit comparison), ASID_VALID is cleared for
-hfence.gvma and VMID_VALID for sfence.vma. ``ini_cq_room`` is the count
+hfence.gvma, and VMID_VALID for sfence.vma. ``ini_cq_room`` is the count
 compared with ``CQ_DEPTH``, taken from the flop, so an entry that leaves in
 the cycle of a push does not make room for it.
 
@@ -154,7 +154,7 @@ the hold is clear, no live operation has expired, and the fan-out stage is
 free or hands over its last request in this cycle. The start pops the queue,
 takes the lowest free operation index, copies ``GEN`` and the mask into the
 table and loads the fan-out stage. The stage registers the whole request
-message: the lowest node of the mask is found by a binary tree of
+message. The lowest node of the mask is found by a binary tree of
 log2(``NODES``) mux levels, and the remaining nodes are kept in
 ``ini_fo_left_q``. Each accepted request loads the next lowest node from
 ``ini_fo_left_q`` and sets the node's bit in the operation's ``sent`` mask.
@@ -197,8 +197,8 @@ the end of t+1. With the time-out decided on ``late`` (the state of t) in
 t+2, the completion stage sees exactly the answers taken up to t, so an answer
 in the cycle of the time-out that completes the operation still ends it
 without error, and every answer taken after t is stray. The fan-out stage
-stops as soon as its operation expires: the request it presents stays until
-accepted, and no further one is loaded.
+loads no further request once its operation has expired, and the request it
+presents then stays until the fabric accepts it.
 
 A counted time-out sets the hold unless ``GEN`` was written after the cycle
 the operation expired (``regen``, or a write in the counting cycle). Such a

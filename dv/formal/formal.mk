@@ -6,7 +6,7 @@ FORMAL_OUT := $(abspath $(BUILD)/formal)
 FORMAL_JOBS ?= 3
 
 # sby file, and task where the file has several, longest first
-FORMAL_RUNS := arr:tag fe:answer arr:dedup axi ptw:fill ptw:time ptw:walk fe:alloc fe:free ctx fnc spa:dedup spa:tag spa:nested rsp
+FORMAL_RUNS := arr:tag fe:answer arr:dedup axi ptw:fill ptw:time ptw:walk fe:alloc fe:free ctx fnc spa:dedup spa:tag spa:nested rsp ini
 FORMAL_NAMES := $(subst :,_,$(FORMAL_RUNS))
 
 .PHONY: formal

@@ -9,7 +9,7 @@ PYTHON ?= python3
 UNITS ?=
 IDS ?=
 
-TESTS := test-model test-arr test-ptw test-top test-top-variants dedup-compare test-spike
+TESTS := test-model test-arr test-ptw test-top test-top-variants dedup-compare test-spike test-sda-ini
 
 .DEFAULT_GOAL := help
 

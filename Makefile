@@ -8,8 +8,7 @@ SHELL := /bin/bash
 PYTHON ?= python3
 UNITS ?=
 IDS ?=
-
-TESTS := test-model test-arr test-ptw test-top test-top-variants dedup-compare test-spike test-sda-tgt
+TESTS := test-model test-arr test-ptw test-top test-top-variants dedup-compare test-spike test-sda-tgt test-sda-ini
 
 .DEFAULT_GOAL := help
 

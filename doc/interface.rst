@@ -695,3 +695,1419 @@ Timing
        of other walks counts that wait as part of its round trip.
    * - hit throughput with six walks in flight
      - one accepted request a cycle
+
+Shootdown agent
+===============
+
+The shootdown agent (``vt_sda``) lets one hart invalidate the address
+translations cached by other harts without interrupting them. Software on the
+RISC-V Supervisor Binary Interface asks the firmware for a remote fence
+(RFENCE extension), and without the agent the firmware sends an IPI to every
+target hart and waits for their trap handlers. With the agent, the firmware
+writes one command into its own hart's agent: a fence type, an ASID and a
+VMID, a page range and a mask of target nodes. The agent sends one request
+over the fabric to the agent of every target. Each target fences its hart's
+TLB and L1 TLBs, drains the hart's older memory accesses and answers. The
+command completes when every target has answered.
+
+There is one agent per hart (a node), beside the hart's TLB and on the same
+clock. Its local side is the fence port of Veldt-TLB (see `Fence port`_), so
+any TLB with that port can sit behind it, and its fabric side needs only
+routed messages on two networks. Each agent is both an initiator, for the
+commands of its own firmware, and a target, for the requests of the other
+agents, and the two sides work independently.
+
+For example, a kernel unmaps one page of address space 9, which harts 2, 3
+and 7 may hold, and asks for a remote SFENCE.VMA with ASID. The firmware
+executes ``fence w,o`` and writes sfence.vma with ASID 9, the page number, a
+count of 1 and mask bits 2, 3 and 7 into its agent. The agent sends three
+requests, one a cycle. The agents of nodes 2, 3 and 7 each present one fence
+of that page to their TLB, flush their L1 TLBs, drain their hart and answer.
+After the third answer the command is counted in ``DONE``, and the firmware
+returns.
+
+The module is ``vt_sda`` in ``rtl/vt_sda.f``. Its parameters, message layouts
+and register offsets are in ``rtl/vt_sda_defs.vh``, and software's view of the
+registers is ``include/vt_sda_regs.h``.
+
+Agent parameters
+----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 12 68
+
+   * - parameter
+     - default
+     - meaning
+   * - ``NODES``
+     - 64
+     - nodes on the fabric, numbered 0 to ``NODES``-1 (at least 2)
+   * - ``OPS``
+     - 4
+     - operations in flight at one initiator (at least 2)
+   * - ``CQ_DEPTH``
+     - 4
+     - command queue entries (a power of two, at least 2)
+   * - ``TQ_DEPTH``
+     - 8
+     - target queue entries (a power of two, at least 2)
+   * - ``PAGES_W``
+     - 16
+     - width of the page count in a request (1 to 32)
+   * - ``GEN_W``
+     - 8
+     - width of the generation (1 to 32)
+   * - ``TIMEOUT_W``
+     - 24
+     - width of the ``TIMEOUT`` register (1 to 32)
+   * - ``RANGE_MAX_RESET``
+     - 64
+     - reset value of ``RANGE_MAX``, at most 2^``PAGES_W``-1
+   * - ``TIMEOUT_RESET``
+     - 65536
+     - reset value of ``TIMEOUT``, below 2^``TIMEOUT_W``
+
+``CQ_DEPTH`` + ``OPS`` must be at most 255, so that the count of pending
+commands fits its status field. The widths derived from them are
+``NODE_W`` = ceil(log2(``NODES``)) and ``OP_W`` = ceil(log2(``OPS``)), 6 and
+2 at the defaults.
+
+Agent clock and reset
+---------------------
+
+The agent runs on ``clk``, the clock of its hart's TLB. ``rst_n`` is active
+low. It asserts asynchronously and is released at the second rising edge of
+``clk`` after it rises. The first cycle after that edge is the first cycle
+out of reset.
+
+A node is one reset domain. The agent, its hart, the hart's Veldt-TLB, its L1
+TLBs and its drain logic are reset together, by one ``rst_n``, and nothing
+else is. The fabric keeps running while one node is in reset. Any node can be
+reset alone at any time, also in mid-traffic, and the whole system can be
+reset at once.
+
+While the agent is in reset, no port accepts a transfer and no request leaves
+it. The outputs below are low from the cycle ``rst_n`` falls until the first
+cycle out of reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - outputs low in reset
+     - effect
+   * - ``apb_pready``
+     - an APB access waits until the first cycle out of reset
+   * - ``core_fence_ready``, ``fab_req_rx_ready``, ``fab_rsp_rx_ready``
+     - nothing is accepted
+   * - ``tlb_fence_valid``, ``l1_flush_valid``, ``drain_req``,
+       ``fab_req_tx_valid``, ``fab_rsp_tx_valid``
+     - nothing is presented, and a fence, flush, drain or message that was
+       presented and not yet accepted is withdrawn
+   * - ``core_fence_ack``, ``apb_pslverr``, ``irq``
+     - no acknowledge, error or interrupt
+
+A reset drops every staged and queued command, every operation, every target
+queue entry and every fence, flush and drain in progress, and sets every
+register to its reset value. The table gives what a lone reset of one node
+means for the traffic of the others.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - state at the reset of node N
+     - outcome
+   * - commands of N queued or in flight
+     - Lost. They are never completed or counted, and firmware learns of the
+       loss from the reset of its own hart. Requests of them that the fabric
+       had already accepted are still delivered, applied and answered by
+       their targets.
+   * - answers to those requests, arriving after the reset
+     - Counted as stray (``EVENT``.STRAY), because they carry a generation
+       older than any that N's firmware uses after the reset (see
+       `Generations`_). Before ``GEN`` is written, N has no operation, and
+       every answer it receives is stray.
+   * - requests that other nodes sent to N and that N had accepted
+     - Never answered. Their initiators time out.
+   * - messages addressed to N while N is in reset
+     - Discarded by the fabric. A request discarded this way makes its
+       initiator time out.
+   * - requests to N that arrive after the reset ends
+     - Accepted and served as usual, with a done answer.
+
+In the first cycle out of reset every port works. An APB access completes
+with the reset values. A ``PUSH`` write is refused with ``PSLVERR`` and
+``EVENT``.NO_GEN, because ``GEN`` has not been written, while a ``GEN`` write
+takes effect and a ``PUSH`` in the next cycle can be accepted. A request is
+accepted into the empty target queue, and a response is accepted and counted
+as stray. A hart fence is passed to the TLB port, where it waits until the
+TLB's init pass ends, as does the first fence of an accepted request. An
+acknowledge (``tlb_fence_ack``, ``l1_flush_ack``, ``drain_ack``) that arrives
+while nothing is outstanding on its port, as in that cycle, is ignored, and
+the bound checkers flag it as a protocol error of the device that sent it.
+
+Agent ports
+-----------
+
+A transfer on a valid/ready port happens in a cycle in which both are high.
+Once valid is high, the sender keeps it high with the same fields until the
+transfer, except when it is reset. No valid output of the agent depends on
+the ready input of its port, and no ready output depends on the valid input,
+except ``core_fence_ready``.
+
+Clock, reset and strap
+~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 10 60
+
+   * - signal
+     - dir
+     - width
+     - meaning
+   * - ``clk``
+     - in
+     - 1
+     - clock
+   * - ``rst_n``
+     - in
+     - 1
+     - reset of the node, active low
+   * - ``node_id``
+     - in
+     - ``NODE_W``
+     - this node's number, below ``NODES`` and unique on the fabric. It may
+       change only while ``rst_n`` is low.
+
+APB slave
+~~~~~~~~~
+
+An APB4 slave with 32-bit data and a 4 KiB register region. It has no wait
+states: ``apb_pready`` is high whenever the agent is out of reset, so every
+access completes in its first access phase. ``apb_paddr[1:0]`` is ignored.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 10 60
+
+   * - signal
+     - dir
+     - width
+     - meaning
+   * - ``apb_psel``
+     - in
+     - 1
+     - select
+   * - ``apb_penable``
+     - in
+     - 1
+     - access phase
+   * - ``apb_pwrite``
+     - in
+     - 1
+     - write
+   * - ``apb_paddr``
+     - in
+     - 12
+     - byte offset in the region
+   * - ``apb_pwdata``
+     - in
+     - 32
+     - write data
+   * - ``apb_pstrb``
+     - in
+     - 4
+     - byte strobes of a write
+   * - ``apb_prdata``
+     - out
+     - 32
+     - read data, valid in the access phase of a read
+   * - ``apb_pready``
+     - out
+     - 1
+     - high out of reset
+   * - ``apb_pslverr``
+     - out
+     - 1
+     - high in the access phase of a refused ``PUSH`` write, low otherwise
+
+Core fence port
+~~~~~~~~~~~~~~~
+
+The hart's fence port, with the signals and rules of the Veldt-TLB fence port
+(`Fence port`_): one fence at a time, and ``core_fence_ready`` low from the
+acceptance of a fence to its acknowledge. The agent passes the fence to the
+TLB fence port with its fields unchanged, either in the cycle it takes it or
+from a register in a later cycle. The cycle in which ``core_fence_ready``
+takes the fence is free. ``core_fence_ack`` is the TLB's acknowledge of the
+hart's fence, passed on in the same cycle. The bound of the acknowledge is
+the agent's, not the TLB's (see `TLB fence port sharing`_).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 10 56
+
+   * - signal
+     - dir
+     - width
+     - meaning
+   * - ``core_fence_valid``
+     - in
+     - 1
+     - the hart presents a fence
+   * - ``core_fence_ready``
+     - out
+     - 1
+     - the fence is accepted in this cycle (if valid)
+   * - ``core_fence_type``
+     - in
+     - 2
+     - 0 sfence.vma, 1 hfence.vvma, 2 hfence.gvma
+   * - ``core_fence_addr_valid``, ``core_fence_addr``
+     - in
+     - 1, 52
+     - page number, as at the TLB
+   * - ``core_fence_asid_valid``, ``core_fence_asid``
+     - in
+     - 1, 16
+     - ASID, as at the TLB
+   * - ``core_fence_vmid_valid``, ``core_fence_vmid``
+     - in
+     - 1, 14
+     - VMID, as at the TLB
+   * - ``core_fence_ack``
+     - out
+     - 1
+     - one-cycle pulse, the hart's fence is complete
+
+TLB fence port
+~~~~~~~~~~~~~~
+
+The agent is the core side of the TLB's fence port. It carries the hart's
+fences and the target's fences, one fence at a time from its presentation to
+its acknowledge. After an acknowledge in cycle K, the next fence is presented
+in cycle K+1 at the earliest. The TLB must acknowledge every fence at most 16
+cycles after its presentation, or after the end of its init pass if that is
+later.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 10 56
+
+   * - signal
+     - dir
+     - width
+     - meaning
+   * - ``tlb_fence_valid``
+     - out
+     - 1
+     - a fence is presented
+   * - ``tlb_fence_ready``
+     - in
+     - 1
+     - the TLB accepts it
+   * - ``tlb_fence_type``
+     - out
+     - 2
+     - fence type
+   * - ``tlb_fence_addr_valid``, ``tlb_fence_addr``
+     - out
+     - 1, 52
+     - page number of an address fence
+   * - ``tlb_fence_asid_valid``, ``tlb_fence_asid``
+     - out
+     - 1, 16
+     - ASID
+   * - ``tlb_fence_vmid_valid``, ``tlb_fence_vmid``
+     - out
+     - 1, 14
+     - VMID
+   * - ``tlb_fence_ack``
+     - in
+     - 1
+     - one-cycle pulse, the fence on the port is complete
+
+L1 flush port
+~~~~~~~~~~~~~
+
+Flushes the hart's L1 TLBs with the fields of a fence that the TLB has just
+acknowledged. A flush is transferred on valid and ready, and the L1 side
+pulses ``l1_flush_ack`` once the flush is complete, in a later cycle than the
+transfer. The agent has at most one flush outstanding, from its presentation
+to its acknowledge, and presents the next one in the cycle after the
+acknowledge at the earliest. The fields mean what they mean at the TLB fence port, and
+the L1 TLBs must drop every translation that the same fence would drop in the
+TLB. Only the agent's own fences use this port. The hart flushes its L1 TLBs
+for its own fences itself.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 10 56
+
+   * - signal
+     - dir
+     - width
+     - meaning
+   * - ``l1_flush_valid``
+     - out
+     - 1
+     - a flush is presented
+   * - ``l1_flush_ready``
+     - in
+     - 1
+     - the L1 side accepts it
+   * - ``l1_flush_type``
+     - out
+     - 2
+     - fence type
+   * - ``l1_flush_addr_valid``, ``l1_flush_addr``
+     - out
+     - 1, 52
+     - page number of an address flush
+   * - ``l1_flush_asid_valid``, ``l1_flush_asid``
+     - out
+     - 1, 16
+     - ASID
+   * - ``l1_flush_vmid_valid``, ``l1_flush_vmid``
+     - out
+     - 1, 14
+     - VMID
+   * - ``l1_flush_ack``
+     - in
+     - 1
+     - one-cycle pulse, the flush is complete
+
+Drain port
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 10 60
+
+   * - signal
+     - dir
+     - width
+     - meaning
+   * - ``drain_req``
+     - out
+     - 1
+     - the agent asks the hart to drain
+   * - ``drain_ack``
+     - in
+     - 1
+     - one-cycle pulse, the drain is complete
+
+The rules of the port are in `Drain contract`_.
+
+Fabric ports
+~~~~~~~~~~~~
+
+Two networks, each with an output and an input of one message a beat. The
+message layouts are in `Messages`_.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 14 54
+
+   * - signal
+     - dir
+     - width
+     - meaning
+   * - ``fab_req_tx_valid``, ``fab_req_tx_ready``
+     - out, in
+     - 1, 1
+     - request output handshake
+   * - ``fab_req_tx_msg``
+     - out
+     - ``REQ_W`` (125)
+     - request to another node
+   * - ``fab_req_rx_valid``, ``fab_req_rx_ready``
+     - in, out
+     - 1, 1
+     - request input handshake. Ready is high whenever the target queue has
+       a free entry.
+   * - ``fab_req_rx_msg``
+     - in
+     - ``REQ_W`` (125)
+     - request from another node
+   * - ``fab_rsp_tx_valid``, ``fab_rsp_tx_ready``
+     - out, in
+     - 1, 1
+     - response output handshake
+   * - ``fab_rsp_tx_msg``
+     - out
+     - ``RSP_W`` (23)
+     - answer to a request this node received
+   * - ``fab_rsp_rx_valid``, ``fab_rsp_rx_ready``
+     - in, out
+     - 1, 1
+     - response input handshake. Ready is high whenever the agent is out of
+       reset.
+   * - ``fab_rsp_rx_msg``
+     - in
+     - ``RSP_W`` (23)
+     - answer to a request this node sent
+
+Interrupt
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 10 60
+
+   * - signal
+     - dir
+     - width
+     - meaning
+   * - ``irq``
+     - out
+     - 1
+     - level. In every cycle c+1 it is high exactly when some bit is set in
+       both ``EVENT`` and ``IRQ_ENABLE`` in cycle c.
+
+Messages
+--------
+
+Fields are packed from bit 0 upward in the order of the tables, and the
+``REQ_*_LSB`` and ``RSP_*`` constants of ``rtl/vt_sda_defs.vh`` give their
+positions. The bit columns are for the default parameters.
+
+.. list-table:: Request message
+   :header-rows: 1
+   :widths: 18 16 12 54
+
+   * - field
+     - width
+     - bits
+     - meaning
+   * - DST
+     - ``NODE_W``
+     - 5:0
+     - target node
+   * - SRC
+     - ``NODE_W``
+     - 11:6
+     - initiator node
+   * - GEN
+     - ``GEN_W``
+     - 19:12
+     - generation of the operation
+   * - OP
+     - ``OP_W``
+     - 21:20
+     - operation index at the initiator
+   * - TYPE
+     - 2
+     - 23:22
+     - 0 sfence.vma, 1 hfence.vvma, 2 hfence.gvma, 3 reserved
+   * - ASID_VALID
+     - 1
+     - 24
+     - the fence names an ASID
+   * - ASID
+     - 16
+     - 40:25
+     - ASID
+   * - VMID_VALID
+     - 1
+     - 41
+     - the fence names a VMID
+   * - VMID
+     - 14
+     - 55:42
+     - VMID
+   * - ADDR_VALID
+     - 1
+     - 56
+     - 1: COUNT pages from START. 0: the whole address space.
+   * - START
+     - 52
+     - 108:57
+     - first page number
+   * - COUNT
+     - ``PAGES_W``
+     - 124:109
+     - number of pages
+
+.. list-table:: Response message
+   :header-rows: 1
+   :widths: 18 16 12 54
+
+   * - field
+     - width
+     - bits
+     - meaning
+   * - DST
+     - ``NODE_W``
+     - 5:0
+     - the SRC of the request answered
+   * - SRC
+     - ``NODE_W``
+     - 11:6
+     - the answering node (its ``node_id``)
+   * - GEN
+     - ``GEN_W``
+     - 19:12
+     - GEN of the request
+   * - OP
+     - ``OP_W``
+     - 21:20
+     - OP of the request
+   * - ERR
+     - 1
+     - 22
+     - 0 done, 1 error
+
+An ID field whose valid bit is clear, and START and COUNT when ADDR_VALID is
+clear, carry any value, and the receiver ignores them. The same holds for the
+fields of the TLB fence and L1 flush ports. The agent does not check the DST
+field of a message it receives.
+
+Fabric contract
+---------------
+
+The agent needs the following of the fabric, and the integration must provide
+it. Together these rules keep the protocol free of deadlock, because every
+target queue empties without waiting for any request, and every response is
+taken as it arrives.
+
+- Every message that the fabric accepts is delivered exactly once, unchanged,
+  to the node named in its DST field, in finite time. Messages may arrive in
+  any order, also between one pair of nodes.
+- Requests and responses travel on separate networks with separate buffers
+  and flow control, so a response never waits behind a request.
+- A response waits for nothing but the network itself. Every agent takes a
+  response in the cycle it is offered, so the response network always
+  drains.
+- A request waits only for room in its target's queue, which the target frees
+  within bounded time (see `Entry limit`_). A request may also wait behind
+  another request that waits for room, because that wait is bounded too.
+- Neither network carries coherence or memory traffic, and no memory access
+  of a hart waits for shootdown traffic, so a drain never waits for a
+  message.
+- While a node is in reset, the fabric accepts and discards every message
+  addressed to it, including one that was waiting at its inputs when the
+  reset began. It accepts that a valid output of the node drops in reset
+  before its transfer. Messages that the node presented earlier and that the
+  fabric accepted are delivered as usual.
+- The fabric presents a message to an agent's input as the agent presents
+  one to its output, holding valid and the fields until the transfer.
+- Firmware sets mask bits only for nodes that exist. A request to a node that
+  does not exist must be discarded, and its command then times out.
+
+Registers
+---------
+
+The registers are 32 bits wide at word offsets in the 4 KiB region. Writes
+honour ``apb_pstrb`` per byte. Bits not listed read as zero and ignore writes.
+An unmapped offset reads as zero and ignores writes, a write to a read-only
+register is ignored, and neither gives an error. Only a refused ``PUSH``
+write gives ``PSLVERR``. A write in cycle c changes the register from cycle
+c+1, and a read returns the value of its access cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 10 12 50
+
+   * - offset
+     - name
+     - access
+     - reset
+     - contents
+   * - 0x000
+     - ``CMD_TYPE``
+     - RW
+     - 0
+     - staged fence type and valid bits
+   * - 0x004
+     - ``CMD_ASID``
+     - RW
+     - 0
+     - [15:0] staged ASID
+   * - 0x008
+     - ``CMD_VMID``
+     - RW
+     - 0
+     - [13:0] staged VMID
+   * - 0x00C
+     - ``CMD_START_LO``
+     - RW
+     - 0
+     - [31:0] staged first page number, bits 31:0
+   * - 0x010
+     - ``CMD_START_HI``
+     - RW
+     - 0
+     - [19:0] staged first page number, bits 51:32
+   * - 0x014
+     - ``CMD_COUNT``
+     - RW
+     - 0
+     - [31:0] staged page count
+   * - 0x018
+     - ``PUSH``
+     - W
+     - 0
+     - a write of any data and strobes pushes the staged command. Reads 0.
+   * - 0x01C
+     - ``STATUS``
+     - R
+     - 0x100
+     - pending commands and state
+   * - 0x020
+     - ``DONE``
+     - R
+     - 0
+     - [31:0] commands completed since reset, modulo 2^32
+   * - 0x024
+     - ``EVENT``
+     - W1C
+     - 0
+     - [7:0] sticky events
+   * - 0x028
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - [7:0] one enable per ``EVENT`` bit
+   * - 0x02C
+     - ``GEN``
+     - RW
+     - 0
+     - [``GEN_W``-1:0] generation of new operations
+   * - 0x030
+     - ``TIMEOUT``
+     - RW
+     - ``TIMEOUT_RESET`` (0x10000)
+     - [``TIMEOUT_W``-1:0] limit in cycles of an operation and of a target
+       entry. 0 disables both.
+   * - 0x034
+     - ``RANGE_MAX``
+     - RW
+     - ``RANGE_MAX_RESET`` (64)
+     - [``PAGES_W``-1:0] largest count sent as a range
+   * - 0x038
+     - ``TIMEOUT_NODE``
+     - R
+     - 0
+     - [``NODE_W``-1:0] lowest unanswered node of the last operation that
+       timed out
+   * - 0x03C
+     - ``ERROR_NODE``
+     - R
+     - 0
+     - [``NODE_W``-1:0] source node of the last error answer counted
+   * - 0x040
+     - ``NODE_ID``
+     - R
+     - ``node_id``
+     - [``NODE_W``-1:0] the strap
+   * - 0x044
+     - ``CONFIG``
+     - R
+     - see below
+     - sizes of this build
+   * - 0x048
+     - ``NODES``
+     - R
+     - ``NODES``
+     - [31:0] the parameter
+   * - 0x100 + 4k
+     - ``CMD_MASK`` k
+     - RW
+     - 0
+     - staged target mask, bit i is node 32k+i, for k = 0 to
+       ceil(``NODES``/32)-1. Bits of nodes at or above ``NODES`` read as
+       zero.
+
+.. list-table:: CMD_TYPE
+   :header-rows: 1
+   :widths: 12 20 68
+
+   * - bits
+     - field
+     - meaning
+   * - 1:0
+     - TYPE
+     - 0 sfence.vma, 1 hfence.vvma, 2 hfence.gvma, 3 reserved
+   * - 4
+     - ASID_VALID
+     - the fence names ``CMD_ASID``
+   * - 5
+     - VMID_VALID
+     - the fence names ``CMD_VMID`` (required for hfence.vvma)
+   * - 8
+     - ADDR_VALID
+     - 1: ``CMD_COUNT`` pages from the staged first page. 0: the whole
+       address space.
+
+.. list-table:: STATUS
+   :header-rows: 1
+   :widths: 12 20 68
+
+   * - bits
+     - field
+     - meaning
+   * - 7:0
+     - PENDING
+     - commands queued or in flight, 0 to ``CQ_DEPTH`` + ``OPS``
+   * - 8
+     - GEN_NEEDED
+     - ``GEN`` has not been written since reset. Every ``PUSH`` is refused.
+   * - 9
+     - GEN_HOLD
+     - an operation timed out since ``GEN`` was last written. No new
+       operation starts.
+   * - 10
+     - CQ_FULL
+     - the command queue has no free entry
+
+.. list-table:: EVENT and IRQ_ENABLE
+   :header-rows: 1
+   :widths: 12 20 68
+
+   * - bit
+     - name
+     - set when
+   * - 0
+     - COMPLETE
+     - a command is counted in ``DONE``, with or without error
+   * - 1
+     - CQ_FULL
+     - a ``PUSH`` was refused because the command queue was full
+   * - 2
+     - NO_GEN
+     - a ``PUSH`` was refused because ``GEN`` was not written since reset
+   * - 3
+     - MALFORMED
+     - a ``PUSH`` was refused because the staged command is malformed
+   * - 4
+     - TIMEOUT
+     - an operation timed out
+   * - 5
+     - ERR_ANSWER
+     - an answer with ERR set was counted
+   * - 6
+     - TGT_LIMIT
+     - a target entry was answered with an error at its limit
+   * - 7
+     - STRAY
+     - a response was dropped as stray
+
+.. list-table:: CONFIG
+   :header-rows: 1
+   :widths: 12 20 68
+
+   * - bits
+     - field
+     - value
+   * - 7:0
+     - OPS
+     - ``OPS``
+   * - 15:8
+     - CQ_DEPTH
+     - ``CQ_DEPTH``
+   * - 23:16
+     - TQ_DEPTH
+     - ``TQ_DEPTH``
+   * - 31:24
+     - PAGES_W
+     - ``PAGES_W``
+
+Writes to ``EVENT`` clear every bit written as one. An event that occurs in
+the cycle of such a write leaves its bit set. ``TIMEOUT_NODE`` and
+``ERROR_NODE`` are written together with the event bit they belong to and keep
+the record of the most recent one.
+
+A write to ``RANGE_MAX`` first merges the strobed bytes into the current
+value, zero-extended to 32 bits, and then stores the smaller of the result and
+2^``PAGES_W``-1. A value above the limit is therefore stored as the limit and
+reads back as the limit. With ``PAGES_W`` = 16, writing 70,000 stores 65,535.
+
+Every write to ``GEN``, whatever its value and strobes, counts as a ``GEN``
+write for ``GEN_NEEDED`` and ``GEN_HOLD``. The strobed bytes are stored.
+
+In every cycle, ``DONE`` plus ``STATUS``.PENDING equals, modulo 2^32, the
+number of ``PUSH`` writes since reset that were not refused. A command
+therefore leaves PENDING in the cycle it enters ``DONE``, and a read of
+PENDING as zero means that every command pushed before that read has
+completed.
+
+Commands
+--------
+
+Staging and push
+~~~~~~~~~~~~~~~~
+
+Firmware writes the staging registers (``CMD_TYPE``, ``CMD_ASID``,
+``CMD_VMID``, ``CMD_START_LO``, ``CMD_START_HI``, ``CMD_COUNT`` and the
+``CMD_MASK`` words) in any order and then writes ``PUSH``. The push copies
+the staged command, so the staging registers can be rewritten at once, and
+they keep their values for the next command. The checks below are made in
+the access cycle of the ``PUSH`` write, in this order, and the first that
+applies decides.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 42 52
+
+   * - #
+     - condition
+     - outcome
+   * - 1
+     - ``GEN`` not written since reset (``STATUS``.GEN_NEEDED)
+     - ``PSLVERR``, ``EVENT``.NO_GEN
+   * - 2
+     - malformed: TYPE 3, or TYPE 1 (hfence.vvma) without VMID_VALID
+     - ``PSLVERR``, ``EVENT``.MALFORMED
+   * - 3
+     - empty: ADDR_VALID with ``CMD_COUNT`` 0, or no mask bit set other than
+       this node's own
+     - completes at push: ``DONE`` plus one and ``EVENT``.COMPLETE from the
+       next cycle, no message and no error
+   * - 4
+     - the command queue is full (``STATUS``.CQ_FULL in the same cycle)
+     - ``PSLVERR``, ``EVENT``.CQ_FULL
+   * - 5
+     - otherwise
+     - queued, counted in PENDING from the next cycle
+
+A refused push changes nothing else. ``STATUS``.CQ_FULL is read from the
+state at the start of the cycle, so a queue entry that frees in the cycle of
+a push does not make room for it. A push while ``GEN_HOLD`` is set is queued
+as usual and starts once ``GEN`` is written. How the hart sees ``PSLVERR``
+(typically an access fault on its store) is the integration's choice.
+Firmware can avoid it by checking ``STATUS`` before the push, and ``EVENT``
+tells which check refused one.
+
+The bit of the node's own number in the mask is ignored. Firmware fences its
+own hart with the ordinary instructions.
+
+Conversion
+~~~~~~~~~~
+
+The initiator converts a queued command into the fence that it sends.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - staged command
+     - request fields
+   * - hfence.gvma, with or without ADDR_VALID
+     - ADDR_VALID 0. Veldt-TLB retires the whole VMID for an hfence.gvma
+       with an address, so sending it page by page would only repeat that.
+   * - sfence.vma or hfence.vvma, ADDR_VALID, ``CMD_COUNT`` above
+       ``RANGE_MAX``
+     - ADDR_VALID 0, the same fence on the whole address space, as the
+       SBI's remote fences allow
+   * - sfence.vma or hfence.vvma, ADDR_VALID, 1 <= ``CMD_COUNT`` <=
+       ``RANGE_MAX``
+     - ADDR_VALID 1, START the staged first page, COUNT = ``CMD_COUNT``
+   * - any type, ADDR_VALID 0
+     - ADDR_VALID 0
+   * - hfence.gvma
+     - ASID_VALID 0
+   * - sfence.vma
+     - VMID_VALID 0
+   * - hfence.vvma
+     - VMID_VALID 1 (the push checks require it)
+
+The comparison with ``RANGE_MAX`` uses the full 32-bit count and the value of
+``RANGE_MAX`` in the cycle of the push. Because ``RANGE_MAX`` never exceeds
+2^``PAGES_W``-1, a count that is sent always fits the COUNT field. A range
+wraps modulo 2^52, so page START + k is taken modulo 2^52.
+
+Firmware and the SBI
+~~~~~~~~~~~~~~~~~~~~
+
+The RFENCE functions of the RISC-V Supervisor Binary Interface map onto
+commands as below. Remote FENCE.I is not handled by the agent.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 10 14 14 28
+
+   * - SBI function
+     - TYPE
+     - ASID_VALID
+     - VMID_VALID
+     - ``CMD_ASID``, ``CMD_VMID``
+   * - remote SFENCE.VMA
+     - 0
+     - 0
+     - 0
+     - none
+   * - remote SFENCE.VMA with ASID
+     - 0
+     - 1
+     - 0
+     - the ASID
+   * - remote HFENCE.GVMA with VMID
+     - 2
+     - 0
+     - 1
+     - the VMID
+   * - remote HFENCE.GVMA
+     - 2
+     - 0
+     - 0
+     - none
+   * - remote HFENCE.VVMA with ASID
+     - 1
+     - 1
+     - 1
+     - the ASID, and the caller's current ``hgatp``.VMID
+   * - remote HFENCE.VVMA
+     - 1
+     - 0
+     - 1
+     - the caller's current ``hgatp``.VMID
+
+A range with ``start_addr`` and ``size`` both 0, or ``size`` of 2^64-1, is
+the whole address space and is written with ADDR_VALID 0. Any other range
+covers pages ``start_addr`` >> 12 to (``start_addr`` + ``size`` - 1) >> 12,
+and firmware writes the first of them and their number. A number of pages
+that does not fit 32 bits is written as the whole address space. A size of 0
+at a nonzero address gives a count of 0, which completes at push. The hart
+mask is written into ``CMD_MASK`` by node number, which the platform maps
+from hart IDs.
+
+A command without error is the SBI's success. A command that timed out or
+got an error answer can be reported as SBI_ERR_FAILED, or pushed again after
+the next ``GEN`` write.
+
+Initiator
+---------
+
+Operations and fan-out
+~~~~~~~~~~~~~~~~~~~~~~
+
+Commands leave the command queue in push order. The command at the head
+starts an operation when an operation entry is free, ``GEN_HOLD`` is clear
+and the previous operation has finished its fan-out. The operation takes the
+value of ``GEN`` in the cycle it starts and the lowest free index, and it
+keeps both until it ends. Up to ``OPS`` operations are in flight at once, and
+they end in any order.
+
+The fan-out sends one request to every node of the mask other than the
+node's own, lowest node number first, and records each request in the
+operation's sent mask when the fabric accepts it. While the fabric accepts
+every cycle, the requests of one command leave in consecutive cycles. Every
+request of a command is sent before the first request of the next command,
+and between the two at most two cycles pass without a request while the next
+command can start.
+
+Counting answers
+~~~~~~~~~~~~~~~~
+
+A response is counted when its OP names an operation in flight, its GEN
+equals that operation's generation, and its SRC is a node that the operation
+has sent a request to and that has not answered it yet. The node is then
+marked answered. A counted answer with ERR set sets ``EVENT``.ERR_ANSWER and
+writes its SRC into ``ERROR_NODE``, and the operation goes on collecting its
+other answers.
+
+Every other response is stray. It is dropped and sets ``EVENT``.STRAY.
+Examples are a late answer to an operation that timed out, an answer to a
+request sent before a reset of the node, a second answer from one node, and
+an OP that names no operation in flight.
+
+An operation ends, with or without error, when its fan-out has sent every
+request and every node it sent to has answered. It is then counted in
+``DONE``, leaves PENDING and sets ``EVENT``.COMPLETE. At most one operation is
+counted a cycle. When several end together they are counted in consecutive
+cycles, in any order, and a command completed at push in the same cycle is
+counted with them. The ERR_ANSWER event of an operation is set no later than
+the cycle in which the operation is counted, so firmware that reads PENDING
+as zero and ``EVENT``.ERR_ANSWER as clear knows that no command answered
+with an error.
+
+Time-out
+~~~~~~~~
+
+Let F be the cycle in which the first request of an operation is presented.
+The operation times out in the first cycle t in which ``TIMEOUT`` is not zero,
+t - F >= ``TIMEOUT`` and it has not ended. An answer accepted in cycle t is
+counted before this check, so an answer in the cycle of the time-out that
+completes the operation ends it without error. The age is compared with the
+current ``TIMEOUT`` in every cycle, so lowering ``TIMEOUT`` can time out an
+operation at once, and writing 0 stops every time-out until a nonzero value
+is written. Ages saturate and do not wrap.
+
+A time-out ends the operation. It is counted in ``DONE`` and leaves PENDING
+like any other, and no later than that, it sets ``EVENT``.TIMEOUT and
+``STATUS``.GEN_HOLD and writes ``TIMEOUT_NODE`` with the lowest node of its
+mask, other than the own node, that had not answered (including nodes that
+had not been sent a request). No further request of the operation is
+presented. A request that was presented and not yet accepted when it timed
+out stays presented until the fabric accepts it, as every message does. Its
+answer, and every other late answer of the operation, is stray.
+
+Generations
+~~~~~~~~~~~
+
+While ``GEN_HOLD`` is set, no operation starts. Pushes are still checked and
+queued. The hold is cleared by a ``GEN`` write. If a time-out and a ``GEN``
+write fall in the same cycle, the hold stays set, and a further write is
+needed.
+
+The hold exists because a late answer of a timed-out operation would
+otherwise match a later operation that took the same index, before the
+target of that later operation had seen its request. A new generation makes
+every such answer stray. Within one generation no operation ends before all
+of its answers have arrived, so an index can be reused at once.
+
+Operations in flight keep the generation they started with. A ``GEN`` write
+while operations are in flight therefore changes nothing for them: their
+answers are still counted, and operations that start from the cycle after the
+write carry the new value.
+
+Firmware must follow these rules, because the agent cannot check them:
+
+- After a reset, write ``GEN`` with a value different from every generation
+  used before the reset. Keeping the last value in memory that survives the
+  node's reset and writing it plus one (modulo 2^``GEN_W``) does this.
+- After a time-out, write a value different from the generation of the
+  operation that timed out, again the last value plus one.
+- Never write a value while an answer that carries it can still be in the
+  fabric from an earlier use. With increments, this limits how many resets
+  and time-outs may follow one another within the fabric's delivery time.
+
+Events and interrupt
+~~~~~~~~~~~~~~~~~~~~
+
+Each ``EVENT`` bit is sticky until firmware writes one to it. ``irq`` is the OR
+of the bits that are also set in ``IRQ_ENABLE``, one cycle later. Firmware
+that needs the result of each command keeps one command in flight, clears
+``EVENT`` before the push, and after PENDING reads zero checks TIMEOUT and
+ERR_ANSWER. With several commands in flight, an error bit belongs to one of
+the commands completed since it was last cleared.
+
+Target
+------
+
+Target queue
+~~~~~~~~~~~~
+
+A request is accepted when the target queue has a free entry, at most one a
+cycle, and it keeps the entry until its answer has been accepted by the
+fabric. Entries pass in queue order through four steps: queued, applied,
+drained and answered.
+
+A request is malformed when its TYPE is 3, or its TYPE is 1 (hfence.vvma) and
+VMID_VALID is clear. It applies nothing and is answered with ERR set in its
+turn. Every other request is well formed and is answered with ERR clear,
+unless it reaches its limit first. A well-formed request with ADDR_VALID and
+COUNT 0 applies nothing and is then drained and answered like any other. A
+conforming initiator never sends such a request, because an empty range
+completes at push.
+
+Applying a request
+~~~~~~~~~~~~~~~~~~
+
+The sequencer takes the oldest queued well-formed entry and applies it, one
+entry at a time. For a request without an address it presents one fence
+with the request's TYPE, ASID and VMID fields on the TLB fence port. For a
+request with an address it presents COUNT page fences, for pages START,
+START+1 and so on, in that order, each with ADDR_VALID set and the request's
+other fields.
+
+After the TLB acknowledges a fence, the sequencer presents the same fence on
+the L1 flush port, because a translation that the TLB handed to an L1 TLB
+before its acknowledge could otherwise stay there. The L1 flush of one page
+overlaps the TLB fence of the next: page k+1 can be on the TLB fence port
+while the flush of page k is outstanding. Page k+1 waits for the flush of
+page k-1 to be acknowledged, so at most one TLB fence and one L1 flush of the
+sequencer are outstanding at any time. An entry is applied when the L1 flush
+of its last fence is acknowledged, and the next entry's first fence is
+presented only after that.
+
+Drain batches
+~~~~~~~~~~~~~
+
+When at least one entry is applied and not drained and no drain is running,
+the target raises ``drain_req``. The drain covers exactly the entries that
+were applied and not drained before the cycle in which ``drain_req`` rose, and
+on ``drain_ack`` they all
+become drained, so one drain serves a batch of requests. An entry applied
+while a drain runs waits for the next one. This holds even when entries of
+the batch reach their limit during the drain and their queue entries are
+reused by new requests: a new request in a reused entry is never drained by
+the earlier ``drain_ack``.
+
+Target answers
+~~~~~~~~~~~~~~
+
+Entries are answered in queue order, one a cycle while the fabric accepts
+every cycle. An answer goes to the request's SRC with its GEN and OP, and SRC
+is this node's ``node_id``. Because entries are answered in queue order, an
+entry that is ready to answer waits for the older entries ahead of it. The
+order in which an initiator receives answers is free, since the fabric may
+reorder them.
+
+Entry limit
+~~~~~~~~~~~
+
+An entry accepted in cycle R reaches its limit in the first cycle t in which
+``TIMEOUT`` is not zero, t - R >= ``TIMEOUT`` and the entry has not been
+drained. The age is compared with the current ``TIMEOUT`` in every cycle, as
+for operations. An entry that was drained before its limit is answered with
+ERR clear, however long its answer then waits for the fabric. An entry that
+reaches its limit is answered with ERR set, in its turn, and sets
+``EVENT``.TGT_LIMIT when that answer is presented. A malformed entry is
+answered with ERR set and never sets TGT_LIMIT.
+
+The limit stops the entry's work as follows:
+
+- A TLB fence of the entry that has been presented stays presented until the
+  TLB accepts it, and the entry is answered only after its acknowledge. A
+  fence not yet presented is never presented.
+- An L1 flush of the entry that has been presented completes as usual. The
+  entry's answer does not wait for its acknowledge, but the next L1 flush,
+  of a later entry, waits for it. No further flush of the entry is
+  presented, also not for a page whose TLB fence is acknowledged after the
+  limit.
+- A drain that covers the entry goes on, and ``drain_req`` stays high until
+  ``drain_ack``. The entry's answer does not wait for it.
+
+Since every entry is answered by its limit plus a bounded time, a target
+queue always empties, even behind a hart whose drain or L1 flush never
+completes. That is what keeps the request network moving, and with it the
+fan-out of every initiator that names the node. With ``TIMEOUT`` 0 this
+guarantee is lost, and ``TIMEOUT`` should be 0 only in tests.
+
+With the same ``TIMEOUT`` on every node, an initiator times out before the
+limit answer of its target can arrive, since its count started earlier. It
+reports TIMEOUT, and the target's error answer comes back as stray.
+
+TLB fence port sharing
+----------------------
+
+The hart's fences and the sequencer's fences share the TLB fence port. The
+port holds one fence from its presentation to its acknowledge. When the port
+is free and only one side has a fence waiting, that fence is presented. When
+both wait, the hart's fence goes first, unless the previous fence on the port
+was the hart's, in which case the sequencer's goes first. After reset the
+hart's fence goes first. Neither side therefore waits for more than one fence
+of the other, and neither starves. A fence once presented stays presented
+until the TLB accepts it, and the TLB's acknowledge goes to the side whose
+fence is on the port.
+
+The hart's fence can wait for one sequencer fence. In the worst case the
+sequencer's fence is presented in the same cycle H as the hart's (the
+previous fence having been the hart's) and is acknowledged 16 cycles later,
+in H+16. The port is free in H+17, and the hart's fence is presented in H+17
+or, if the agent registers it, in H+18. The TLB acknowledges it at most 16
+cycles later. ``core_fence_ack`` therefore comes at most 34 cycles after the
+hart presents its fence, counted from the end of the TLB's init pass if that
+is later. This is more than the 16 cycles of the requirements, which hold at
+the TLB's own port and are measured there. The 34-cycle bound is the cost of
+one shared fence port and is listed as a known issue.
+
+The sequencer likewise waits for at most one hart fence before each of its
+own.
+
+Drain contract
+--------------
+
+The hart side of the drain port must keep these rules.
+
+- ``drain_ack`` is a one-cycle pulse, given only while ``drain_req`` is high
+  and at most once for each rise of ``drain_req``. It may come in the first
+  cycle of the request.
+- ``drain_ack`` means that every memory access of the hart that took its
+  translation before the cycle in which ``drain_req`` rose has been globally
+  performed (or, for an access that faults, has been discarded).
+- The time to ``drain_ack`` must not depend on a fence that the hart has
+  presented on the core fence port being acknowledged, on the hart
+  executing further instructions, or on any shootdown message. The hart's
+  own fence can wait for the sequencer on the TLB port, and its firmware may
+  be waiting for this very agent, so a drain that waited for either could
+  make the hart's answer wait for itself.
+
+The agent keeps ``drain_req`` high until ``drain_ack``, lowers it in the
+cycle after, and keeps it low for at least one cycle before the next drain.
+
+Ordering and the guarantee
+--------------------------
+
+When a command completes without error (it is counted in ``DONE`` while
+``EVENT``.TIMEOUT and ``EVENT``.ERR_ANSWER stay clear), the following holds
+for every node in its mask other than the initiator's own. The node's agent
+accepted the request after the push. Its TLB acknowledged every fence of the
+request, and the L1 flush of each was acknowledged after that. Its hart then
+acknowledged a drain whose request rose after the last of those flush
+acknowledges. From then on, no lookup on that node returns a translation that
+the fences remove, in the sense of the fence guarantee of `Fence port`_, and
+no access that used such a translation is still in flight.
+
+This holds only for page-table changes that were visible before the targets'
+fences, so firmware must order its page-table stores before the ``PUSH``
+write with ``fence w,o``. Before it returns to the caller, firmware orders
+its read of ``STATUS`` or ``DONE`` before the caller's later accesses
+(``fence i,rw``).
+
+Commands are not ordered with each other, whether they come from different
+initiators or from one. Fences commute, so the order in which a target
+applies two requests changes nothing once both have completed. Firmware that
+needs one command to take effect before another waits for the first to
+complete.
+
+Where operations meet
+---------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - case
+     - outcome
+   * - two initiators name each other (X sends to Y while Y sends to X)
+     - Both commands complete. The initiator and target sides of an agent
+       are independent, each agent's target serves the other's request while
+       its own firmware waits, and the drain does not depend on the
+       firmware. The order of the two commands' fences at either node is
+       free.
+   * - two initiators send requests to one target
+     - The target applies and answers them in the order it accepts them,
+       which is free.
+   * - two operations of one initiator name the same target
+     - Each request is answered separately, and the answers may arrive in
+       either order.
+   * - the hart presents a fence while the sequencer applies a range
+     - The hart's fence enters the TLB after at most one page fence of the
+       range, and the range goes on after it. See `TLB fence port sharing`_
+       for the bound.
+   * - an operation times out while an answer to it is in the fabric
+     - The operation ends with TIMEOUT. The answer arrives later and is
+       stray.
+   * - an answer is accepted in the cycle an operation times out
+     - The answer is counted first. If it was the last one missing, the
+       operation ends without error and there is no time-out.
+   * - a push while the command queue is full
+     - Refused with ``PSLVERR`` and CQ_FULL, unless an earlier check
+       applies. An entry that frees in the same cycle does not count.
+   * - a push before ``GEN`` is written
+     - Refused with ``PSLVERR`` and NO_GEN, whatever else is staged.
+   * - a ``GEN`` write while operations are in flight
+     - They keep their generation and complete as usual. Later operations
+       use the new value.
+   * - a ``GEN`` write in the cycle of a time-out
+     - ``GEN_HOLD`` stays set.
+   * - a reset of one node in mid-traffic
+     - See `Agent clock and reset`_. Its own commands are lost, requests it
+       had queued time out at their initiators, and late answers to it are
+       stray.
+   * - ``RANGE_MAX`` written above 2^``PAGES_W``-1
+     - Stored and read as 2^``PAGES_W``-1.
+   * - an ``EVENT`` write of one in the cycle that event is set
+     - The bit stays set.
+   * - a ``TIMEOUT`` write while operations or entries are in flight
+     - Their ages are compared with the new value from the next cycle.
+   * - a target entry reaches its limit while its TLB fence or L1 flush is
+       outstanding
+     - See `Entry limit`_.
+   * - a drain runs while further entries become applied
+     - They wait for the next drain.
+   * - several operations end in the same cycle
+     - They are counted one a cycle, in any order.
+
+Agent timing
+------------
+
+The bounds below count the agent's own cycles, with the other side of each
+port ready. Everything else, including whether an event comes earlier than
+its bound, is free.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - from
+     - to, at most
+   * - ``PUSH`` write accepted in access cycle A, with the command queue
+       empty, an operation free, ``GEN_HOLD`` clear and no fan-out running
+     - first request presented in A+3
+   * - a request accepted by the fabric in cycle t, with more requests of
+       the command to send
+     - next request presented in t+1
+   * - last request of a command accepted, with the next command able to
+       start
+     - at most two cycles without a request
+   * - ``PUSH`` write completed or refused at push in cycle A
+     - ``PSLVERR`` in A, ``DONE`` and ``EVENT`` from A+1
+   * - the last answer of an operation accepted in cycle t, or its time-out
+       in cycle t
+     - ``DONE``, PENDING, ``EVENT`` and the node records show it from t+4,
+       ``irq`` from t+5 (one more cycle for each operation counted before it)
+   * - event bit and enable both set in cycle c
+     - ``irq`` high in c+1 (exactly)
+   * - request accepted in cycle R, with the target queue empty, the
+       sequencer idle and the TLB port free
+     - first TLB fence presented in R+3
+   * - TLB acknowledge of page k in cycle K, with the flush of page k-1
+       acknowledged by K
+     - L1 flush of page k presented in K+2, and TLB fence of page k+1 in K+2
+       unless the hart's fence takes the port
+   * - L1 acknowledge in cycle L that makes an entry applied, with no drain
+       running
+     - ``drain_req`` high in L+3
+   * - ``drain_ack`` in cycle D
+     - ``drain_req`` low in D+1 (exactly), first answer of the batch
+       presented in D+2 if it is the oldest unanswered entry
+   * - answer accepted in cycle t, with more entries ready to answer
+     - next answer presented in t+1
+   * - entry limit reached in cycle E
+     - its answer presented in E+2, or two cycles after the acknowledge of
+       its TLB fence in flight, or after the answer ahead of it is accepted,
+       whichever is latest
+   * - answer accepted in cycle t while the target queue is full
+     - ``fab_req_rx_ready`` high in t+1
+   * - hart fence presented in cycle H
+     - ``core_fence_ack`` in H+34, counted from the end of the TLB's init
+       pass if later
+
+For example, a one-page command to one target, with a fabric that delivers
+each message d cycles after it is accepted and a TLB, L1 and drain that
+answer in a, l and r cycles, completes within 3 + d + 3 + a + 2 + l + 3 + r +
+2 + d + 4 cycles of the push, when nothing else runs. With N targets the
+fan-out adds N-1 cycles.
+
+Measured figures
+----------------
+
+The agent's testbench measures the figures below and checks each against its
+bound or target. The README gives the measured values with the make target
+that measured them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 30 34
+
+   * - figure
+     - bound or target
+     - test
+   * - hart fence acknowledge through the agent, worst case over a hart
+       fence presented in each cycle of a remote range
+     - at most 34 cycles (known issue against the 16 of the requirements)
+     - ``sda_hart_fence_race``
+   * - fence acknowledge at the TLB's own port
+     - at most 16 cycles (requirements)
+     - the TLB's fence tests, unchanged
+   * - requests sent per cycle in a fan-out, fabric always ready
+     - 1
+     - ``sda_fanout_rate``
+   * - ``PUSH`` to first request
+     - at most 3 cycles
+     - ``sda_push_latency``
+   * - last answer to ``DONE`` and to ``irq``
+     - at most 4 and 5 cycles
+     - ``sda_push_latency``
+   * - ``PUSH`` to completion for one page on 1, 4 and 8 targets, with the
+       fabric model's delay stated
+     - within the sum of the timing bounds above (no target in the
+       requirements)
+     - ``sda_completion_time``

@@ -5,9 +5,10 @@ The plan was reviewed twice before and during the RTL work, and the change to
 address fences once more before its RTL, each time by reading the plan or
 specification against the requirements and working concrete cases through
 it. Each finding below is a case that failed, with its fix and the test or
-run that checks it. Every top-level test named below is in the test list and
-runs in ``make test`` (default build, and the other builds that the list
-gives it), and none of them is on the known-failure list.
+run that checks it. Every top-level test of the TLB named below is in the
+test list and runs in ``make test`` (default build, and the other builds that
+the list gives it), and none of them is on the known-failure list. The
+shootdown agent's plan had a review of its own, in the last table.
 
 First review
 ------------
@@ -357,3 +358,76 @@ Faults that the reviews missed and a top-level test found, with their fix.
        move to separate entries in the front end. Listed as a known issue.
      - ``walk_overhead_stream`` seeds 1 and 2, default and ``HYP=0`` builds
        (known failure)
+
+Shootdown agent plan
+--------------------
+
+The plan of the shootdown agent was reviewed in the same way before its
+specification and RTL were written, and the plan was fixed before the
+specification took it over. The tests named here are the directed tests of
+the agent's testbench, and the Murphi runs belong to ``make model``. They were
+not yet in the test list or the model runs when this table was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 28 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - S1
+     - Node X sent a command to Y, and it timed out while Y was slow to
+       drain. X was then reset alone, and its next command to Y got the same
+       operation index and sequence number. Y's late answer to the first
+       command completed the second one before Y had received it, so the
+       hypervisor reused a page that Y could still translate. A sequence
+       number that wraps fails the same way without a reset.
+     - high
+     - Requests and answers carry the generation from ``GEN``. After a
+       time-out no operation starts until ``GEN`` is written, and after
+       reset every push is refused until it is. An answer of another
+       generation is stray.
+     - Murphi run with a lone reset and late answers,
+       ``sda_timeout_late_answer`` and ``sda_reset_initiator``
+   * - S2
+     - A page fence of a remote range entered the TLB one cycle before the
+       hart presented its own sfence.vma, which was acknowledged about 34
+       cycles after presentation, against the 16 of the requirements.
+     - high
+     - The hart's fence goes first when both wait, unless the previous fence
+       was the hart's. The 16-cycle figure holds at the TLB's port. Through
+       the agent the bound is 34 cycles, stated in the interface
+       specification, measured, and listed as a known issue.
+     - ``sda_hart_fence_race`` (hart fence presented in each cycle of a
+       remote range, worst case checked against 34)
+   * - S3
+     - A range of size 0 at a nonzero address gave a count of 0, which the
+       target never finished, so its in-order queue stopped. A ``RANGE_MAX``
+       above 2^``PAGES_W``-1 cut a count of 70,000 pages to 4,464 in the
+       message, and the rest stayed stale after a clean completion.
+     - high
+     - An empty range completes at push. ``RANGE_MAX`` is clamped to
+       2^``PAGES_W``-1 when written, and a larger count is sent without an
+       address. A target applies nothing for a count of 0 and answers it.
+     - ``sda_range_empty``, ``sda_range_limit`` (count 2^``PAGES_W``-1 and
+       one more) and ``sda_range_max_clamp``
+   * - S4
+     - Y's hart never finished a drain. Y's queue filled, then the request
+       network toward Y, and X's fan-out stopped on a request to Y that it
+       cannot withdraw. X's later commands to other nodes never started, and
+       every hart that named Y hung in its SBI call.
+     - high
+     - A target entry still unanswered ``TIMEOUT`` cycles after its
+       acceptance is answered with an error and freed, so every target queue
+       keeps emptying.
+     - Murphi run with a drain that never ends, ``sda_hung_drain`` (one hart
+       never acknowledges its drain while the others keep sending commands)
+   * - S5
+     - A remote hfence.gvma over 40 pages became 40 page fences, and the TLB
+       retired the VMID's slots on each of them, so the target's slots
+       churned through sweeps.
+     - medium
+     - hfence.gvma is always sent without an address.
+     - ``sda_gvma_range`` (the TLB sees one fence)

@@ -938,8 +938,8 @@ Core fence port
 ~~~~~~~~~~~~~~~
 
 The hart's fence port, with the signals and rules of the Veldt-TLB fence port
-(`Fence port`_): one fence at a time, and ``core_fence_ready`` low from the
-acceptance of a fence to its acknowledge. The agent passes the fence to the
+(`Fence port`_). The hart sends one fence at a time, and ``core_fence_ready``
+is low from the acceptance of a fence to its acknowledge. The agent passes the fence to the
 TLB fence port with its fields unchanged, either in the cycle it takes it or
 from a register in a later cycle. The cycle in which ``core_fence_ready``
 takes the fence is free. ``core_fence_ack`` is the TLB's acknowledge of the
@@ -1294,7 +1294,8 @@ taken as it arrives.
   before its transfer. Messages that the node presented earlier and that the
   fabric accepted are delivered as usual.
 - The fabric presents a message to an agent's input as the agent presents
-  one to its output, holding valid and the fields until the transfer.
+  one to its output, holding valid and the fields until the transfer, unless
+  the node enters reset first.
 - Firmware sets mask bits only for nodes that exist. A request to a node that
   does not exist must be discarded, and its command then times out.
 
@@ -1761,7 +1762,7 @@ every such answer stray. Within one generation no operation ends before all
 of its answers have arrived, so an index can be reused at once.
 
 Operations in flight keep the generation they started with. A ``GEN`` write
-while operations are in flight therefore changes nothing for them: their
+while operations are in flight therefore changes nothing for them. Their
 answers are still counted, and operations that start from the cycle after the
 write carry the new value.
 
@@ -1818,7 +1819,7 @@ other fields.
 After the TLB acknowledges a fence, the sequencer presents the same fence on
 the L1 flush port, because a translation that the TLB handed to an L1 TLB
 before its acknowledge could otherwise stay there. The L1 flush of one page
-overlaps the TLB fence of the next: page k+1 can be on the TLB fence port
+overlaps the TLB fence of the next, so page k+1 can be on the TLB fence port
 while the flush of page k is outstanding. Page k+1 waits for the flush of
 page k-1 to be acknowledged, so at most one TLB fence and one L1 flush of the
 sequencer are outstanding at any time. An entry is applied when the L1 flush
@@ -1835,7 +1836,7 @@ on ``drain_ack`` they all
 become drained, so one drain serves a batch of requests. An entry applied
 while a drain runs waits for the next one. This holds even when entries of
 the batch reach their limit during the drain and their queue entries are
-reused by new requests: a new request in a reused entry is never drained by
+reused by new requests. A new request in a reused entry is never drained by
 the earlier ``drain_ack``.
 
 Target answers
@@ -1864,7 +1865,9 @@ The limit stops the entry's work as follows:
 
 - A TLB fence of the entry that has been presented stays presented until the
   TLB accepts it, and the entry is answered only after its acknowledge. A
-  fence not yet presented is never presented.
+  fence not yet presented is never presented. The sequencer moves on to the
+  next entry after that acknowledge, or at once if no fence of the entry was
+  on the port.
 - An L1 flush of the entry that has been presented completes as usual. The
   entry's answer does not wait for its acknowledge, but the next L1 flush,
   of a later entry, waits for it. No further flush of the entry is
@@ -2061,12 +2064,17 @@ its bound, is free.
    * - answer accepted in cycle t, with more entries ready to answer
      - next answer presented in t+1
    * - entry limit reached in cycle E
-     - its answer presented in E+2, or two cycles after the acknowledge of
-       its TLB fence in flight, or after the answer ahead of it is accepted,
-       whichever is latest
+     - its answer presented by the latest of E+2, two cycles after the
+       acknowledge of its TLB fence on the port, and one cycle after the
+       acceptance of the answer ahead of it
    * - answer accepted in cycle t while the target queue is full
      - ``fab_req_rx_ready`` high in t+1
-   * - hart fence presented in cycle H
+   * - hart fence presented in cycle H, the TLB port free and no sequencer
+       fence waiting
+     - presented on the TLB fence port in H+1
+   * - TLB acknowledge of the hart's fence in cycle K
+     - ``core_fence_ack`` in K (exactly)
+   * - hart fence presented in cycle H, any traffic
      - ``core_fence_ack`` in H+34, counted from the end of the TLB's init
        pass if later
 

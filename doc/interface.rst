@@ -1831,9 +1831,9 @@ Drain batches
 
 When at least one entry is applied and not drained and no drain is running,
 the target raises ``drain_req``. The drain covers exactly the entries that
-were applied and not drained before the cycle in which ``drain_req`` rose, and
-on ``drain_ack`` they all
-become drained, so one drain serves a batch of requests. An entry applied
+were applied and not drained before the cycle in which ``drain_req`` rose,
+and on ``drain_ack`` they all become drained, so one drain serves a batch of
+requests. An entry applied
 while a drain runs waits for the next one. This holds even when entries of
 the batch reach their limit during the drain and their queue entries are
 reused by new requests. A new request in a reused entry is never drained by
@@ -1926,10 +1926,11 @@ The hart side of the drain port must keep these rules.
   performed (or, for an access that faults, has been discarded).
 - The time to ``drain_ack`` must not depend on a fence that the hart has
   presented on the core fence port being acknowledged, on the hart
-  executing further instructions, or on any shootdown message. The hart's
-  own fence can wait for the sequencer on the TLB port, and its firmware may
-  be waiting for this very agent, so a drain that waited for either could
-  make the hart's answer wait for itself.
+  executing further instructions, or on any shootdown message. Two harts
+  that name each other each wait in firmware for the other's answer, so a
+  drain that needed its hart to execute further instructions would deadlock
+  them. The hart's own fence waits for the TLB port, which the sequencer
+  shares, so the drain must not wait for that fence either.
 
 The agent keeps ``drain_req`` high until ``drain_ack``, lowers it in the
 cycle after, and keeps it low for at least one cycle before the next drain.
@@ -1943,8 +1944,8 @@ for every node in its mask other than the initiator's own. The node's agent
 accepted the request after the push. Its TLB acknowledged every fence of the
 request, and the L1 flush of each was acknowledged after that. Its hart then
 acknowledged a drain whose request rose after the last of those flush
-acknowledges. From then on, no lookup on that node returns a translation that
-the fences remove, in the sense of the fence guarantee of `Fence port`_, and
+acknowledges. From then on, no lookup in that node's TLB or L1 TLBs returns a
+translation that the fences remove, in the sense of the fence guarantee of `Fence port`_, and
 no access that used such a translation is still in flight.
 
 This holds only for page-table changes that were visible before the targets'

@@ -1040,7 +1040,8 @@ transfer. The agent has at most one flush outstanding, from its presentation
 to its acknowledge, and presents the next one in the cycle after the
 acknowledge at the earliest. The fields mean what they mean at the TLB fence port, and
 the L1 TLBs must drop every translation that the same fence would drop in the
-TLB. Only the agent's own fences use this port. The hart flushes its L1 TLBs
+TLB, including one filled from a TLB answer that arrived before the flush was
+accepted. Only the agent's own fences use this port. The hart flushes its L1 TLBs
 for its own fences itself.
 
 .. list-table::
@@ -1292,7 +1293,9 @@ taken as it arrives.
   addressed to it, including one that was waiting at its inputs when the
   reset began. It accepts that a valid output of the node drops in reset
   before its transfer. Messages that the node presented earlier and that the
-  fabric accepted are delivered as usual.
+  fabric accepted are delivered as usual. A message that reaches the node
+  around the end of its reset may be discarded or delivered after the reset,
+  and the agent handles both.
 - The fabric presents a message to an agent's input as the agent presents
   one to its output, holding valid and the fields until the transfer, unless
   the node enters reset first.
@@ -1770,7 +1773,10 @@ Firmware must follow these rules, because the agent cannot check them:
 
 - After a reset, write ``GEN`` with a value different from every generation
   used before the reset. Keeping the last value in memory that survives the
-  node's reset and writing it plus one (modulo 2^``GEN_W``) does this.
+  node's reset and writing it plus one (modulo 2^``GEN_W``) does this,
+  provided that each new value is stored in that memory before it is written
+  to ``GEN``. Otherwise a reset between the two writes would let the next
+  boot use the same value again.
 - After a time-out, write a value different from the generation of the
   operation that timed out, again the last value plus one.
 - Never write a value while an answer that carries it can still be in the

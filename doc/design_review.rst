@@ -389,8 +389,10 @@ not yet in the test list or the model runs when this table was written.
        time-out no operation starts until ``GEN`` is written, and after
        reset every push is refused until it is. An answer of another
        generation is stray.
-     - Murphi run with a lone reset and late answers,
-       ``sda_timeout_late_answer`` and ``sda_reset_initiator``
+     - Murphi run with a lone reset and late answers, ``s1_late_answer``
+       (time-out, lone reset of the initiator, late answer, next command to
+       the same node), ``s1_wrap`` (the same without a reset) and
+       ``reset_ini`` (lone resets of an initiator in random traffic)
    * - S2
      - A page fence of a remote range entered the TLB one cycle before the
        hart presented its own sfence.vma, which was acknowledged about 34
@@ -400,8 +402,9 @@ not yet in the test list or the model runs when this table was written.
        was the hart's. The 16-cycle figure holds at the TLB's port. Through
        the agent the bound is 34 cycles, stated in the interface
        specification, measured, and listed as a known issue.
-     - ``sda_hart_fence_race`` (hart fence presented in each cycle of a
-       remote range, worst case checked against 34)
+     - ``s2_hart_sweep`` (hart fence presented in each cycle of a remote
+       range, every fence taking 16 cycles in the TLB) and ``measure_hart``,
+       both checking every acknowledge against 34 cycles
    * - S3
      - A range of size 0 at a nonzero address gave a count of 0, which the
        target never finished, so its in-order queue stopped. A ``RANGE_MAX``
@@ -411,8 +414,9 @@ not yet in the test list or the model runs when this table was written.
      - An empty range completes at push. ``RANGE_MAX`` is clamped to
        2^``PAGES_W``-1 when written, and a larger count is sent without an
        address. A target applies nothing for a count of 0 and answers it.
-     - ``sda_range_empty``, ``sda_range_limit`` (count 2^``PAGES_W``-1 and
-       one more) and ``sda_range_max_clamp``
+     - ``range_empty``, ``range_limits`` (count 2^``PAGES_W``-1 and one
+       more, also run as ``s3_range``), ``range_max_clamp`` and ``inject``
+       (a count of 0 sent to a target)
    * - S4
      - Y's hart never finished a drain. Y's queue filled, then the request
        network toward Y, and X's fan-out stopped on a request to Y that it
@@ -422,7 +426,7 @@ not yet in the test list or the model runs when this table was written.
      - A target entry still unanswered ``TIMEOUT`` cycles after its
        acceptance is answered with an error and freed, so every target queue
        keeps emptying.
-     - Murphi run with a drain that never ends, ``sda_hung_drain`` (one hart
+     - Murphi run with a drain that never ends, ``s4_hung_drain`` (one hart
        never acknowledges its drain while the others keep sending commands)
    * - S5
      - A remote hfence.gvma over 40 pages became 40 page fences, and the TLB
@@ -430,4 +434,4 @@ not yet in the test list or the model runs when this table was written.
        churned through sweeps.
      - medium
      - hfence.gvma is always sent without an address.
-     - ``sda_gvma_range`` (the TLB sees one fence)
+     - ``gvma_range``, also run as ``s5_gvma`` (the TLB sees one fence)

@@ -2108,21 +2108,21 @@ that measured them.
    * - hart fence acknowledge through the agent, worst case over a hart
        fence presented in each cycle of a remote range
      - at most 34 cycles (known issue against the 16 of the requirements)
-     - ``sda_hart_fence_race``
+     - ``s2_hart_sweep`` and ``measure_hart``
    * - fence acknowledge at the TLB's own port
      - at most 16 cycles (requirements)
      - the TLB's fence tests, unchanged
    * - requests sent per cycle in a fan-out, fabric always ready
      - 1
-     - ``sda_fanout_rate``
+     - ``measure_fanout``
    * - ``PUSH`` to first request
      - at most 3 cycles
-     - ``sda_push_latency``
+     - ``measure_latency``
    * - last answer to ``DONE`` and to ``irq``
      - at most 4 and 5 cycles
-     - ``sda_push_latency``
+     - ``measure_latency``
    * - ``PUSH`` to completion for one page on 1, 4 and 8 targets, with the
        fabric model's delay stated
      - within the sum of the timing bounds above (no target in the
        requirements)
-     - ``sda_completion_time``
+     - ``measure_latency``

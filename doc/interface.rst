@@ -1860,9 +1860,10 @@ Entry limit
 
 An entry accepted in cycle R reaches its limit in the first cycle t in which
 ``TIMEOUT`` is not zero, t - R >= ``TIMEOUT`` and the entry has not been
-drained. The age is compared with the current ``TIMEOUT`` in every cycle, as
-for operations. An entry that was drained before its limit is answered with
-ERR clear, however long its answer then waits for the fabric. An entry that
+drained. An entry counts as drained from the cycle of the ``drain_ack`` that
+covers it, so a ``drain_ack`` in the cycle of the limit wins. The age is
+compared with the current ``TIMEOUT`` in every cycle, as for operations. An
+entry that was drained before its limit is answered with ERR clear, however long its answer then waits for the fabric. An entry that
 reaches its limit is answered with ERR set, in its turn, and sets
 ``EVENT``.TGT_LIMIT when that answer is presented. A malformed entry is
 answered with ERR set and never sets TGT_LIMIT.
@@ -2022,6 +2023,8 @@ Where operations meet
      - See `Entry limit`_.
    * - a drain runs while further entries become applied
      - They wait for the next drain.
+   * - ``drain_ack`` in the cycle an entry of its batch reaches its limit
+     - The entry is drained and is answered with ERR clear.
    * - several operations end in the same cycle
      - They are counted one a cycle, in any order.
 

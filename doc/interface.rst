@@ -783,7 +783,11 @@ out of reset.
 
 A node is one reset domain. The agent, its hart, the hart's Veldt-TLB, its L1
 TLBs and its drain logic are reset together, by one ``rst_n``, and nothing
-else is. The fabric keeps running while one node is in reset. Any node can be
+else is. The agent must never be reset without the hart side of its ports.
+If it were, a ``drain_ack`` that the hart's drain logic gives for a request
+from before the reset would be taken for a later drain, and a request
+applied after the reset would be answered done without a drain that started
+after it. The fabric keeps running while one node is in reset. Any node can be
 reset alone at any time, also in mid-traffic, and the whole system can be
 reset at once.
 
@@ -1041,7 +1045,9 @@ to its acknowledge, and presents the next one in the cycle after the
 acknowledge at the earliest. The fields mean what they mean at the TLB fence port, and
 the L1 TLBs must drop every translation that the same fence would drop in the
 TLB, including one filled from a TLB answer that arrived before the flush was
-accepted. Only the agent's own fences use this port. The hart flushes its L1 TLBs
+accepted. The L1 side gives exactly one acknowledge for each flush it
+accepts, and the agent counts an acknowledge only for the flush it has
+outstanding. Only the agent's own fences use this port. The hart flushes its L1 TLBs
 for its own fences itself.
 
 .. list-table::
@@ -1283,9 +1289,14 @@ taken as it arrives.
 - A response waits for nothing but the network itself. Every agent takes a
   response in the cycle it is offered, so the response network always
   drains.
-- A request waits only for room in its target's queue, which the target frees
-  within bounded time (see `Entry limit`_). A request may also wait behind
-  another request that waits for room, because that wait is bounded too.
+- A request waits only for room in its own target's queue, which the target
+  frees within bounded time (see `Entry limit`_). It never waits behind a
+  request to another node.
+- Requests to one target are delivered without starvation. A request that
+  waits for room gets it within a bounded number of entries freed at that
+  target, however many other requests compete for them. Without this a
+  request could wait forever, its generation would never leave the fabric,
+  and the generation rule could not be met.
 - Neither network carries coherence or memory traffic, and no memory access
   of a hart waits for shootdown traffic, so a drain never waits for a
   message.
@@ -1741,6 +1752,14 @@ current ``TIMEOUT`` in every cycle, so lowering ``TIMEOUT`` can time out an
 operation at once, and writing 0 stops every time-out until a nonzero value
 is written. Ages saturate and do not wrap.
 
+Because the count starts at the first request, and an operation starts only
+when the fan-out before it has finished, a command waits in the command
+queue without a running count while a request to a hung node holds the
+initiator's output. A command to healthy nodes is therefore delayed by a
+hung node (by up to about ``TQ_DEPTH`` + 1 of that node's entry limits) but
+never times out because of it. One ``TIMEOUT`` register can serve both the
+operation and the entry limit for this reason.
+
 A time-out ends the operation. It is counted in ``DONE`` and leaves PENDING
 like any other, and no later than that, it sets ``EVENT``.TIMEOUT and
 ``STATUS``.GEN_HOLD and writes ``TIMEOUT_NODE`` with the lowest node of its
@@ -1769,19 +1788,23 @@ while operations are in flight therefore changes nothing for them. Their
 answers are still counted, and operations that start from the cycle after the
 write carry the new value.
 
-Firmware must follow these rules, because the agent cannot check them:
+The agent cannot check the values firmware writes, so firmware must keep
+this rule: a value written to ``GEN`` differs from the generation of every
+operation of the node still in flight, and of every request and answer of
+the node's operations that may still exist, whether in the initiator's
+output, in the fabric or in a target queue. Firmware writes ``GEN`` only
+after a reset and after a time-out, and meets the rule as follows.
 
-- After a reset, write ``GEN`` with a value different from every generation
-  used before the reset. Keeping the last value in memory that survives the
-  node's reset and writing it plus one (modulo 2^``GEN_W``) does this,
-  provided that each new value is stored in that memory before it is written
-  to ``GEN``. Otherwise a reset between the two writes would let the next
-  boot use the same value again.
-- After a time-out, write a value different from the generation of the
-  operation that timed out, again the last value plus one.
-- Never write a value while an answer that carries it can still be in the
-  fabric from an earlier use. With increments, this limits how many resets
-  and time-outs may follow one another within the fabric's delivery time.
+- It keeps the last value in memory that survives the node's reset, and
+  each write uses that value plus one, modulo 2^``GEN_W``.
+- It stores each new value in that memory before writing it to ``GEN``.
+  Otherwise a reset between the two writes would let the next boot use the
+  same value again.
+- ``GEN_W`` is wide enough that 2^``GEN_W`` writes cannot happen within the
+  longest life of a message. That life is bounded only while every node has
+  a nonzero ``TIMEOUT``, so that every target entry is answered in bounded
+  time, and while the fabric keeps its contract, including the fairness
+  rule. With ``TIMEOUT`` 0 on any node the bound is lost.
 
 Events and interrupt
 ~~~~~~~~~~~~~~~~~~~~
@@ -1874,12 +1897,15 @@ The limit stops the entry's work as follows:
   TLB accepts it, and the entry is answered only after its acknowledge. A
   fence not yet presented is never presented. The sequencer moves on to the
   next entry after that acknowledge, or at once if no fence of the entry was
-  on the port.
+  on the port. Answering earlier would free the entry while its fence is in
+  the TLB, and the late acknowledge could then be taken for a new request in
+  the same entry.
 - An L1 flush of the entry that has been presented completes as usual. The
-  entry's answer does not wait for its acknowledge, but the next L1 flush,
-  of a later entry, waits for it. No further flush of the entry is
-  presented, also not for a page whose TLB fence is acknowledged after the
-  limit.
+  entry's answer does not wait for its acknowledge, because an L1 that never
+  acknowledges is one cause of the limit. The acknowledge, whenever it
+  comes, counts for no entry, and the next L1 flush, of a later entry, waits
+  for it. No further flush of the entry is presented, also not for a page
+  whose TLB fence is acknowledged after the limit.
 - A drain that covers the entry goes on, and ``drain_req`` stays high until
   ``drain_ack``. The entry's answer does not wait for it.
 

@@ -1756,8 +1756,8 @@ Because the count starts at the first request, and an operation starts only
 when the fan-out before it has finished, a command waits in the command
 queue without a running count while a request to a hung node holds the
 initiator's output. A command to healthy nodes is therefore delayed by a
-hung node (by up to about ``TQ_DEPTH`` + 1 of that node's entry limits) but
-never times out because of it. One ``TIMEOUT`` register can serve both the
+hung node, for a time that the hung node's entry limit and the fabric's
+fairness bound, but it never times out because of it. One ``TIMEOUT`` register can serve both the
 operation and the entry limit for this reason.
 
 A time-out ends the operation. It is counted in ``DONE`` and leaves PENDING
@@ -2053,6 +2053,100 @@ Where operations meet
      - The entry is drained and is answered with ERR clear.
    * - several operations end in the same cycle
      - They are counted one a cycle, in any order.
+
+Protocol model
+--------------
+
+The protocol between initiators and targets is checked in a Murphi model of
+the agent, run by ``make model`` and described with its runs on the protocol
+models page. It holds two or three nodes, two operations, a target queue of
+two entries, up to three commands, one lone reset, one hart that hangs, two
+generation values and one page, with messages delivered in any order and
+drains and flushes that take any time or never end. It checks that no
+operation completes without error before every target in its mask applied
+and drained its request, that a stray answer is never counted, and that
+every operation and every accepted request ends. It has no cycle timing and
+no fairness, so the fabric's fairness rule above follows from the generation
+rule and is not checked there.
+
+Each rule in the table is a constant of the model, and ``make model`` also
+runs the model with the rule cleared. The failure found then is given, and
+each becomes a directed test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 50 24
+
+   * - rule
+     - failure without it
+     - test
+   * - answers match on the generation
+     - X's command C1 to Y times out with its request still in X's output.
+       After a ``GEN`` write, C2 to Y takes C1's index. Y answers C1 at its
+       limit, and X counts that answer for C2 before Y has seen C2.
+     - ``ce1_gen_match``
+   * - no operation starts after a time-out until ``GEN`` is written
+     - The same case without the ``GEN`` write. C2 carries C1's generation
+       and the late answer is counted.
+     - ``s1_wrap``
+   * - no push after reset until ``GEN`` is written
+     - X is reset alone while Y holds C1. X's C2 to Y takes C1's index, and
+       Y's answer to C1 is counted for C2.
+     - ``s1_late_answer``
+   * - an operation keeps the generation it started with
+     - X sends A and B to Y. Y is reset and drops A, A times out and
+       firmware writes ``GEN``. Y's answer to B is then stray, and B never
+       completes.
+     - ``ce11_gen_write_inflight``
+   * - a target entry is answered at its limit
+     - Y's drain hangs with X's request queued, the entry is never answered,
+       and the system deadlocks.
+     - ``s4_hung_drain``
+   * - an entry at its limit is answered only after its TLB fence is
+       acknowledged
+     - The entry is answered while its fence is in the TLB, a new request
+       takes the entry, and the late acknowledge and the following L1 flush
+       are credited to it. It is answered done without a fence.
+     - ``ce4_limit_tlb_inflight``
+   * - an L1 acknowledge that arrives after its entry's limit counts for no
+       entry and holds off the next flush
+     - The late L1 acknowledge of an entry answered at its limit is credited
+       to a new request in the same entry, which is answered done without
+       its own fence and flush.
+     - ``ce5_limit_l1_inflight``
+   * - an entry is applied at the L1 acknowledge of its last fence, not at
+       the TLB acknowledge
+     - The drain starts while the L1 flush is outstanding, and the command
+       completes with the L1 TLB still holding the old translation.
+     - ``ce6_apply_after_l1``
+   * - a drain covers the entries applied when it started
+     - An entry applied while a drain runs is drained by that drain's
+       acknowledge and answered done without a drain that started after it
+       was applied.
+     - ``ce9_drain_batch``
+   * - an entry answered at its limit leaves the drain batch
+     - The batch is kept as a queue pointer. Entries of the batch and after
+       it are answered at their limit, the answer pointer passes the
+       recorded one, and a new entry is taken as part of the old batch.
+     - ``ce10_drain_wrap``
+   * - the agent is reset only with its hart side
+     - A ``drain_ack`` for a drain from before an agent-only reset is taken
+       for a new drain, and the new request is answered done without a
+       drain.
+     - ``reset_tgt`` (the testbench resets the node's models with the agent
+       and checks that a ``drain_ack`` given before a new ``drain_req`` is
+       never counted)
+
+The model also settled points the plan left open, and this specification
+takes them over: an operation's time-out during its fan-out, an entry limit
+while its TLB fence or L1 flush is outstanding, the drain batch under entry
+reuse, the generation rule for firmware, the fabric's fairness rule and the
+node as one reset domain. A counter of matching answers per operation, in
+place of the answered mask, gives the same results in the model. We keep
+the mask, because it names the lowest unanswered node for ``TIMEOUT_NODE``
+and drops a duplicated answer as stray. When these rules were taken over,
+the runs with three nodes had not finished, and the protocol models page
+gives their results.
 
 Agent timing
 ------------

@@ -389,10 +389,12 @@ not yet in the test list or the model runs when this table was written.
        time-out no operation starts until ``GEN`` is written, and after
        reset every push is refused until it is. An answer of another
        generation is stray.
-     - Murphi run with a lone reset and late answers, ``s1_late_answer``
-       (time-out, lone reset of the initiator, late answer, next command to
-       the same node), ``s1_wrap`` (the same without a reset) and
-       ``reset_ini`` (lone resets of an initiator in random traffic)
+     - the agent's Murphi model in ``make model``, with a lone reset and
+       late answers, and each generation rule cleared in turn. Tests
+       ``s1_late_answer`` (time-out, lone reset of the initiator, late
+       answer, next command to the same node), ``s1_wrap`` and
+       ``ce1_gen_match`` (the same without a reset), ``ce11_gen_write_inflight``
+       and ``reset_ini`` (lone resets of an initiator in random traffic)
    * - S2
      - A page fence of a remote range entered the TLB one cycle before the
        hart presented its own sfence.vma, which was acknowledged about 34
@@ -426,8 +428,10 @@ not yet in the test list or the model runs when this table was written.
      - A target entry still unanswered ``TIMEOUT`` cycles after its
        acceptance is answered with an error and freed, so every target queue
        keeps emptying.
-     - Murphi run with a drain that never ends, ``s4_hung_drain`` (one hart
-       never acknowledges its drain while the others keep sending commands)
+     - the agent's Murphi model with a hart that never drains, which
+       deadlocks with the entry limit cleared. Test ``s4_hung_drain`` (one hart
+       never acknowledges its drain while the others keep sending
+       commands)
    * - S5
      - A remote hfence.gvma over 40 pages became 40 page fences, and the TLB
        retired the VMID's slots on each of them, so the target's slots

@@ -783,13 +783,15 @@ out of reset.
 
 A node is one reset domain. The agent, its hart, the hart's Veldt-TLB, its L1
 TLBs and its drain logic are reset together, by one ``rst_n``, and nothing
-else is. The agent must never be reset without the hart side of its ports.
-If it were, a ``drain_ack`` that the hart's drain logic gives for a request
-from before the reset would be taken for a later drain, and a request
-applied after the reset would be answered done without a drain that started
-after it. The fabric keeps running while one node is in reset. Any node can be
-reset alone at any time, also in mid-traffic, and the whole system can be
+else is. The fabric keeps running while one node is in reset. Any node can
+be reset alone at any time, also in mid-traffic, and the whole system can be
 reset at once.
+
+The agent must never be reset without the hart side of its ports. If it
+were, a ``drain_ack`` that the hart's drain logic gives for a request from
+before the reset would be taken for a later drain, and a request applied
+after the reset would be answered done without a drain that started after
+it.
 
 While the agent is in reset, no port accepts a transfer and no request leaves
 it. The outputs below are low from the cycle ``rst_n`` falls until the first

@@ -403,7 +403,7 @@ not yet in the test list or the model runs when this table was written.
      - The hart's fence goes first when both wait, unless the previous fence
        was the hart's. The 16-cycle figure holds at the TLB's port. Through
        the agent the bound is 34 cycles, stated in the interface
-       specification, measured, and listed as a known issue.
+       specification, measured, and carried as a known issue.
      - ``s2_hart_sweep`` (hart fence presented in each cycle of a remote
        range, every fence taking 16 cycles in the TLB) and ``measure_hart``,
        both checking every acknowledge against 34 cycles

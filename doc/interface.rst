@@ -1943,7 +1943,7 @@ cycles later. ``core_fence_ack`` therefore comes at most 34 cycles after the
 hart presents its fence, counted from the end of the TLB's init pass if that
 is later. This is more than the 16 cycles of the requirements, which hold at
 the TLB's own port and are measured there. The 34-cycle bound is the cost of
-one shared fence port and is listed as a known issue.
+one shared fence port, and the agent carries it as a known issue.
 
 The sequencer likewise waits for at most one hart fence before each of its
 own.

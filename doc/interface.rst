@@ -2061,10 +2061,10 @@ Protocol model
 
 The protocol between initiators and targets is checked in a Murphi model of
 the agent, run by ``make model`` and described with its runs on the protocol
-models page. It holds two or three nodes, two operations, a target queue of
-two entries, up to three commands, one lone reset, one hart that hangs, two
-generation values and one page, with messages delivered in any order and
-drains and flushes that take any time or never end. It checks that no
+models page. It holds two nodes with two operations each, a target queue of
+two entries, up to three commands, one lone reset, one hart whose drain or
+L1 flush never ends, two generation values and one or two pages, with
+messages delivered in any order and drains and flushes that take any time. It checks that no
 operation completes without error before every target in its mask applied
 and drained its request, that a stray answer is never counted, and that
 every operation and every accepted request ends. It has no cycle timing and
@@ -2147,8 +2147,9 @@ node as one reset domain. A counter of matching answers per operation, in
 place of the answered mask, gives the same results in the model. We keep
 the mask, because it names the lowest unanswered node for ``TIMEOUT_NODE``
 and drops a duplicated answer as stray. When these rules were taken over,
-the runs with three nodes had not finished, and the protocol models page
-gives their results.
+the design passed every configuration run, and a configuration with three
+nodes, which the plan asks for, did not yet fit in the host's memory. The
+protocol models page gives the runs and what they leave out.
 
 Agent timing
 ------------

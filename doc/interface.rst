@@ -1745,8 +1745,9 @@ with an error.
 Time-out
 ~~~~~~~~
 
-Let F be the cycle in which the first request of an operation is presented.
-The operation times out in the first cycle t in which ``TIMEOUT`` is not zero,
+Let F be the cycle in which the first request of an operation is presented
+(``fab_req_tx_valid`` high with it, whether or not the fabric accepts it in
+that cycle). The operation times out in the first cycle t in which ``TIMEOUT`` is not zero,
 t - F >= ``TIMEOUT`` and it has not ended. An answer accepted in cycle t is
 counted before this check, so an answer in the cycle of the time-out that
 completes the operation ends it without error. The age is compared with the

@@ -392,9 +392,10 @@ not yet in the test list or the model runs when this table was written.
      - the agent's Murphi model in ``make model``, with a lone reset and
        late answers, and each generation rule cleared in turn. Tests
        ``s1_late_answer`` (time-out, lone reset of the initiator, late
-       answer, next command to the same node), ``s1_wrap`` and
-       ``ce1_gen_match`` (the same without a reset), ``ce11_gen_write_inflight``
-       and ``reset_ini`` (lone resets of an initiator in random traffic)
+       answer, next command to the same node), ``s1_wrap``,
+       ``ce1_gen_match`` and ``ce2_gen_after_timeout`` (the same without a
+       reset), ``ce3_gen_after_reset``, ``ce11_op_keeps_gen`` and
+       ``reset_ini`` (lone resets of an initiator in random traffic)
    * - S2
      - A page fence of a remote range entered the TLB one cycle before the
        hart presented its own sfence.vma, which was acknowledged about 34
@@ -429,7 +430,8 @@ not yet in the test list or the model runs when this table was written.
        acceptance is answered with an error and freed, so every target queue
        keeps emptying.
      - the agent's Murphi model with a hart that never drains, which
-       deadlocks with the entry limit cleared. Test ``s4_hung_drain`` (one hart
+       deadlocks with the entry limit cleared. Tests ``ce8_hung_drain`` and
+       ``s4_hung_drain`` (one hart
        never acknowledges its drain while the others keep sending
        commands)
    * - S5

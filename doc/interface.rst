@@ -2091,20 +2091,20 @@ each becomes a directed test.
    * - no operation starts after a time-out until ``GEN`` is written
      - The same case without the ``GEN`` write. C2 carries C1's generation
        and the late answer is counted.
-     - ``s1_wrap``
+     - ``ce2_gen_after_timeout`` and ``s1_wrap``
    * - no push after reset until ``GEN`` is written
      - X is reset alone while Y holds C1. X's C2 to Y takes C1's index, and
        Y's answer to C1 is counted for C2.
-     - ``s1_late_answer``
+     - ``ce3_gen_after_reset`` and ``s1_late_answer``
    * - an operation keeps the generation it started with
      - X sends A and B to Y. Y is reset and drops A, A times out and
        firmware writes ``GEN``. Y's answer to B is then stray, and B never
        completes.
-     - ``ce11_gen_write_inflight``
+     - ``ce11_op_keeps_gen``
    * - a target entry is answered at its limit
      - Y's drain hangs with X's request queued, the entry is never answered,
        and the system deadlocks.
-     - ``s4_hung_drain``
+     - ``ce8_hung_drain`` and ``s4_hung_drain``
    * - an entry at its limit is answered only after its TLB fence is
        acknowledged
      - The entry is answered while its fence is in the TLB, a new request
@@ -2131,14 +2131,14 @@ each becomes a directed test.
      - The batch is kept as a queue pointer. Entries of the batch and after
        it are answered at their limit, the answer pointer passes the
        recorded one, and a new entry is taken as part of the old batch.
-     - ``ce10_drain_wrap``
+     - ``ce10_drain_clamp``
    * - the agent is reset only with its hart side
      - A ``drain_ack`` for a drain from before an agent-only reset is taken
        for a new drain, and the new request is answered done without a
        drain.
-     - ``reset_tgt`` (the testbench resets the node's models with the agent
-       and checks that a ``drain_ack`` given before a new ``drain_req`` is
-       never counted)
+     - ``ce7_reset_with_drain`` (the testbench resets the node's models with
+       the agent and checks that a ``drain_ack`` given before a new
+       ``drain_req`` is never counted)
 
 The model also settled points the plan left open, and this specification
 takes them over: an operation's time-out during its fan-out, an entry limit

@@ -431,9 +431,8 @@ not yet in the test list or the model runs when this table was written.
        keeps emptying.
      - the agent's Murphi model with a hart that never drains, which
        deadlocks with the entry limit cleared. Tests ``ce8_hung_drain`` and
-       ``s4_hung_drain`` (one hart
-       never acknowledges its drain while the others keep sending
-       commands)
+       ``s4_hung_drain`` (one hart never acknowledges its drain while the
+       others keep sending commands)
    * - S5
      - A remote hfence.gvma over 40 pages became 40 page fences, and the TLB
        retired the VMID's slots on each of them, so the target's slots

@@ -2062,15 +2062,19 @@ Protocol model
 
 The protocol between initiators and targets is checked in a Murphi model of
 the agent, run by ``make model`` and described with its runs on the protocol
-models page. It holds two nodes with two operations each, a target queue of
-two entries, up to three commands, one lone reset, one hart whose drain or
-L1 flush never ends, two generation values and one or two pages, with
-messages delivered in any order and drains and flushes that take any time. It checks that no
+models page. Every configuration has two operations per node, a target
+queue of two entries and two generation values. Three nodes run with three
+requests and time-outs, with and without a lone reset. Two nodes that are
+both initiators run with time-outs, a lone reset and a hart whose drain or
+L1 flush never ends, and further two-node runs reuse queue entries with
+three commands and send ranges of one or two pages. Messages are delivered
+in any order, and drains and flushes take any time. The model checks that no
 operation completes without error before every target in its mask applied
 and drained its request, that a stray answer is never counted, and that
 every operation and every accepted request ends. It has no cycle timing and
 no fairness, so the fabric's fairness rule above follows from the generation
-rule and is not checked there.
+rule and is not checked there. A hang is not run with three nodes, and the
+values of the time-out limits are not checked.
 
 Each rule in the table is a constant of the model, and ``make model`` also
 runs the model with the rule cleared. The failure found then is given, and
@@ -2147,10 +2151,9 @@ reuse, the generation rule for firmware, the fabric's fairness rule and the
 node as one reset domain. A counter of matching answers per operation, in
 place of the answered mask, gives the same results in the model. We keep
 the mask, because it names the lowest unanswered node for ``TIMEOUT_NODE``
-and drops a duplicated answer as stray. When these rules were taken over,
-the design passed every configuration run, and a configuration with three
-nodes, which the plan asks for, did not yet fit in the host's memory. The
-protocol models page gives the runs and what they leave out.
+and drops a duplicated answer as stray. The design passed every
+configuration when these rules were taken over, and the protocol models page
+gives the runs and their results.
 
 Agent timing
 ------------
@@ -2248,6 +2251,11 @@ that measured them.
    * - last answer to ``DONE`` and to ``irq``
      - at most 4 and 5 cycles
      - ``measure_latency``
+   * - target cycles of the timing table (request to first fence, fence
+       acknowledge to flush and next fence, L1 acknowledge to ``drain_req``,
+       ``drain_ack`` to answer, answer to answer, hart fence to the TLB port)
+     - the bounds in `Agent timing`_
+     - ``measure_target``
    * - ``PUSH`` to completion for one page on 1, 4 and 8 targets, with the
        fabric model's delay stated
      - within the sum of the timing bounds above (no target in the

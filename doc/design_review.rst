@@ -389,8 +389,11 @@ not yet in the test list or the model runs when this table was written.
        time-out no operation starts until ``GEN`` is written, and after
        reset every push is refused until it is. An answer of another
        generation is stray.
-     - the agent's Murphi model in ``make model``, with a lone reset and
-       late answers, and each generation rule cleared in turn. Tests
+     - ``make model``, agent model runs ``sda_reset`` and ``sda_two`` (lone
+       reset, time-outs and late answers), and ``sda_no_gen_match``,
+       ``sda_no_gen_after_timeout``, ``sda_no_gen_after_reset`` and
+       ``sda_gen_from_register``, which fail with one generation rule
+       cleared each. Tests
        ``s1_late_answer`` (time-out, lone reset of the initiator, late
        answer, next command to the same node), ``s1_wrap``,
        ``ce1_gen_match`` and ``ce2_gen_after_timeout`` (the same without a
@@ -429,8 +432,10 @@ not yet in the test list or the model runs when this table was written.
      - A target entry still unanswered ``TIMEOUT`` cycles after its
        acceptance is answered with an error and freed, so every target queue
        keeps emptying.
-     - the agent's Murphi model with a hart that never drains, which
-       deadlocks with the entry limit cleared. Tests ``ce8_hung_drain`` and
+     - ``make model``, agent model runs ``sda_two`` and ``sda_hung_only``
+       (a hart whose drain or L1 flush never ends), and
+       ``sda_no_target_timeout``, which deadlocks without the entry limit.
+       Tests ``ce8_hung_drain`` and
        ``s4_hung_drain`` (one hart never acknowledges its drain while the
        others keep sending commands)
    * - S5

@@ -2077,8 +2077,10 @@ rule and is not checked there. A hang is not run with three nodes, and the
 values of the time-out limits are not checked.
 
 Each rule in the table is a constant of the model, and ``make model`` also
-runs the model with the rule cleared. The failure found then is given, and
-each becomes a directed test.
+runs the model with the rule cleared, in the run named with the rule. The
+failure found then is given, and each becomes a directed test. The design
+runs are ``sda``, ``sda_reset``, ``sda_two``, ``sda_reuse``, ``sda_pages``
+and ``sda_hung_only``.
 
 .. list-table::
    :header-rows: 1
@@ -2087,56 +2089,64 @@ each becomes a directed test.
    * - rule
      - failure without it
      - test
-   * - answers match on the generation
+   * - answers match on the generation (``sda_no_gen_match``,
+       ``sda_no_gen_match_done``)
      - X's command C1 to Y times out with its request still in X's output.
        After a ``GEN`` write, C2 to Y takes C1's index. Y answers C1 at its
        limit, and X counts that answer for C2 before Y has seen C2.
      - ``ce1_gen_match``
    * - no operation starts after a time-out until ``GEN`` is written
+       (``sda_no_gen_after_timeout``)
      - The same case without the ``GEN`` write. C2 carries C1's generation
        and the late answer is counted.
      - ``ce2_gen_after_timeout`` and ``s1_wrap``
    * - no push after reset until ``GEN`` is written
+       (``sda_no_gen_after_reset``)
      - X is reset alone while Y holds C1. X's C2 to Y takes C1's index, and
        Y's answer to C1 is counted for C2.
      - ``ce3_gen_after_reset`` and ``s1_late_answer``
    * - an operation keeps the generation it started with
+       (``sda_gen_from_register``)
      - X sends A and B to Y. Y is reset and drops A, A times out and
        firmware writes ``GEN``. Y's answer to B is then stray, and B never
        completes.
      - ``ce11_op_keeps_gen``
    * - a target entry is answered at its limit
+       (``sda_no_target_timeout``)
      - Y's drain hangs with X's request queued, the entry is never answered,
        and the system deadlocks.
      - ``ce8_hung_drain`` and ``s4_hung_drain``
    * - an entry at its limit is answered only after its TLB fence is
-       acknowledged
+       acknowledged (``sda_timeout_no_tlb_wait``)
      - The entry is answered while its fence is in the TLB, a new request
        takes the entry, and the late acknowledge and the following L1 flush
        are credited to it. It is answered done without a fence.
      - ``ce4_limit_tlb_inflight``
    * - an L1 acknowledge that arrives after its entry's limit counts for no
-       entry and holds off the next flush
+       entry and holds off the next flush (``sda_timeout_keeps_l1``)
      - The late L1 acknowledge of an entry answered at its limit is credited
        to a new request in the same entry, which is answered done without
        its own fence and flush.
      - ``ce5_limit_l1_inflight``
    * - an entry is applied at the L1 acknowledge of its last fence, not at
-       the TLB acknowledge
+       the TLB acknowledge (``sda_apply_at_tlb_ack``)
      - The drain starts while the L1 flush is outstanding, and the command
        completes with the L1 TLB still holding the old translation.
      - ``ce6_apply_after_l1``
    * - a drain covers the entries applied when it started
+       (``sda_drain_no_record``)
      - An entry applied while a drain runs is drained by that drain's
        acknowledge and answered done without a drain that started after it
        was applied.
      - ``ce9_drain_batch``
    * - an entry answered at its limit leaves the drain batch
+       (``sda_drain_pointer_wraps``)
      - The batch is kept as a queue pointer. Entries of the batch and after
        it are answered at their limit, the answer pointer passes the
        recorded one, and a new entry is taken as part of the old batch.
      - ``ce10_drain_clamp``
    * - the agent is reset only with its hart side
+       (``sda_agent_only_reset``)
      - A ``drain_ack`` for a drain from before an agent-only reset is taken
        for a new drain, and the new request is answered done without a
        drain.
@@ -2149,7 +2159,8 @@ takes them over: an operation's time-out during its fan-out, an entry limit
 while its TLB fence or L1 flush is outstanding, the drain batch under entry
 reuse, the generation rule for firmware, the fabric's fairness rule and the
 node as one reset domain. A counter of matching answers per operation, in
-place of the answered mask, gives the same results in the model. We keep
+place of the answered mask, gives the same results in the model
+(``sda_counter_match``). We keep
 the mask, because it names the lowest unanswered node for ``TIMEOUT_NODE``
 and drops a duplicated answer as stray. The design passed every
 configuration when these rules were taken over, and the protocol models page

@@ -364,9 +364,9 @@ Shootdown agent plan
 
 The plan of the shootdown agent was reviewed in the same way before its
 specification and RTL were written, and the plan was fixed before the
-specification took it over. The tests named here are the directed tests of
-the agent's testbench, and the Murphi runs belong to ``make model``. They were
-not yet in the test list or the model runs when this table was written.
+specification took it over. The tests named here are directed tests of the
+agent's testbench, and the Murphi runs belong to ``make model``. When this
+table was written, none of them had a recorded result in this repository.
 
 .. list-table::
    :header-rows: 1

@@ -2236,8 +2236,7 @@ Measured figures
 ----------------
 
 The agent's testbench measures the figures below and checks each against its
-bound or target. The README gives the measured values with the make target
-that measured them.
+bound or target. This page gives only the bounds, and no measured value.
 
 .. list-table::
    :header-rows: 1

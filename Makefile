@@ -30,7 +30,7 @@ help:
 	@echo "make test          $(TESTS)"
 	@echo "make elab          Yosys elaboration: no latch, loop, undriven or multiply driven net"
 	@echo "make mutants       run the dv/mutants.tsv rows of UNITS=\"<units>\" (or only IDS=\"<ids>\") against their tests"
-	@echo "make mutants-draw  append 30 newly drawn rows to dv/mutants.tsv"
+	@echo "make mutants-draw  append 30 newly drawn rows to dv/mutants.tsv, or three from each of FILES=\"<modules>\""
 	@echo "make mutants-eqy   eqy proofs that the waived mutants m11 and m15 are equivalent (not in CI)"
 	@echo "make coverage      line, branch and cover-point coverage of the top-level tests"
 	@echo "make formal        SymbiYosys proofs of the units at small sizes"
@@ -54,4 +54,4 @@ mutants:
 	@$(PYTHON) scripts/mutants.py run --units "$(UNITS)" --ids "$(IDS)"
 
 mutants-draw:
-	@$(PYTHON) scripts/mutants.py draw
+	@$(PYTHON) scripts/mutants.py draw --files "$(FILES)"

@@ -32,7 +32,8 @@ id\tunit\tfile\tline\told text\tnew text\tkilling test
 
 # helper modules belong to the unit that instantiates them
 UNIT_OF = {"perm": "rsp"}
-TEST_OF = {"arr": "test-arr", "spa": "test-arr", "ptw": "test-ptw", "axi": "test-ptw"}
+TEST_OF = {"arr": "test-arr", "spa": "test-arr", "ptw": "test-ptw", "axi": "test-ptw",
+           "gtlb": "test-ptw", "nlc": "test-ptw"}
 
 # last word of a signal name (after stage and register suffixes) that marks
 # valid, ready, select or state logic
@@ -358,20 +359,37 @@ def draw(args):
             lines[key] = text
             classes[control].append(key)
 
+    # A draw over named files takes per_file rows from each, and alternates
+    # which file gets the extra control row so that half of them are control.
+    picks = []
+    if args.files:
+        for index, stem in enumerate(sorted(args.files.replace(",", " ").split())):
+            rel = "rtl/%s.v" % stem
+            if not os.path.exists(os.path.join(ROOT, rel)):
+                sys.exit("mutants: no such file: %s" % rel)
+            count = (args.per_file + (index % 2 == 0)) // 2
+            for control, wanted in ((True, count), (False, args.per_file - count)):
+                pool = [k for k in classes[control] if k.rsplit(":", 1)[0] == rel]
+                name = "%s-%s" % (stem, "control" if control else "data")
+                picks.append((pool, wanted, name))
+    else:
+        for control in (True, False):
+            picks.append((classes[control], args.per_class, "control" if control else "data"))
+
     new_rows = []
     next_id = len(rows) + 1
-    for control in (True, False):
-        name = "control" if control else "data"
-        pool = classes[control]
+    for pool, wanted, name in picks:
         chosen = []
         order = shuffle_pick(pool, len(pool), source, workdir, name)
         for key in order:
-            if len(chosen) == args.per_class:
+            if len(chosen) == wanted:
                 break
             rng = random.Random(hashlib.sha256((seed + key).encode()).digest())
             new = mutate(lines[key], rng)
             if new is not None:
                 chosen.append((key, new))
+        if len(chosen) < wanted:
+            sys.exit("mutants: only %d of %d rows in %s" % (len(chosen), wanted, name))
         for key, new in chosen:
             rel, number = key.rsplit(":", 1)
             unit = unit_of(rel)
@@ -547,6 +565,8 @@ def main():
     parser.add_argument("--units", default=os.environ.get("UNITS", ""))
     parser.add_argument("--build", default=os.environ.get("BUILD", "build"))
     parser.add_argument("--per-class", type=int, default=PER_CLASS)
+    parser.add_argument("--files", default=os.environ.get("FILES", ""))
+    parser.add_argument("--per-file", type=int, default=3)
     parser.add_argument("--ids", default=os.environ.get("IDS", ""))
     parser.add_argument("--dest", default="")
     parser.add_argument("--jobs", type=int, default=int(os.environ.get("MUTANT_JOBS", 3)))

@@ -9,7 +9,14 @@ PYTHON ?= python3
 UNITS ?=
 IDS ?=
 
+# Test targets of make test and CI, one per block or unit testbench
 TESTS := test-model test-arr test-ptw test-top test-top-variants dedup-compare test-spike
+
+# Every Verilator build compiles through ccache when it is installed. The
+# cache sits in the build folder, and mutant copies share it.
+CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+OBJCACHE ?= $(if $(shell command -v ccache),ccache)
+export CCACHE_DIR OBJCACHE
 
 .DEFAULT_GOAL := help
 
@@ -23,11 +30,12 @@ include dv/murphi/model.mk
 include syn/syn.mk
 include dv/gl/gl.mk
 
-.PHONY: help lint test elab mutants mutants-draw
+.PHONY: help lint test test-build elab mutants mutants-draw
 
 help:
 	@echo "make lint          Verilator -Wall and slang on the four builds, checkers included"
 	@echo "make test          $(TESTS)"
+	@echo "make test-build    build the binaries of make test and run nothing"
 	@echo "make elab          Yosys elaboration: no latch, loop, undriven or multiply driven net"
 	@echo "make mutants       run the dv/mutants.tsv rows of UNITS=\"<units>\" (or only IDS=\"<ids>\") against their tests"
 	@echo "make mutants-draw  append 30 newly drawn rows to dv/mutants.tsv, or three from each of FILES=\"<modules>\""
@@ -46,6 +54,9 @@ lint:
 
 test:
 	@MAKE="$(MAKE)" bash scripts/run_tests.sh $(TESTS)
+
+test-build:
+	@MAKE="$(MAKE)" bash scripts/run_tests.sh --build-only $(TESTS)
 
 elab:
 	@bash scripts/elab.sh

@@ -17,14 +17,27 @@ TOP_SOURCES := \
   $(VT_ROOT)/dv/tb/tb_top.sv
 
 TOP_DEPS = $(TOP_SOURCES) $(wildcard $(VT_ROOT)/dv/tb/*.svh) $(wildcard $(VT_ROOT)/rtl/*.v) \
-  $(wildcard $(VT_ROOT)/rtl/*.vh) $(wildcard $(VT_ROOT)/rtl/sva/*.sv) $(VT_ROOT)/rtl/vt_tlb.f
+  $(wildcard $(VT_ROOT)/rtl/*.vh) $(wildcard $(VT_ROOT)/rtl/sva/*.sv) $(VT_ROOT)/rtl/vt_tlb.f \
+  $(VT_ROOT)/dv/coverage/rtl_only.vlt $(VT_ROOT)/dv/coverage/vt_cov_reset.sv
 
-# Warnings are lint's job; the testbench build only has to succeed.
+# Every top-level build carries the line and branch counters of the RTL, so
+# that make coverage reads the data of the test runs and no test runs twice.
+# Without -fno-split Verilator moves the counter of a straight-line
+# combinational block into a block of its own that only runs at time zero,
+# and vt_cov_reset.sv would then clear its only count.
 TOP_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   --x-initial unique --x-assign unique --timescale 1ns/1ps \
-  -CFLAGS -O1 --output-split 20000 --output-split-cfuncs 2000 \
-  --build-jobs $(TOP_JOBS) --top-module tb_top \
-  +incdir+$(VT_ROOT)/rtl +incdir+$(VT_ROOT)/dv/tb
+  -CFLAGS -O1 --output-split 20000 --output-split-cfuncs 2000 --output-groups 0 \
+  --coverage-line --coverage-user -fno-split \
+  --build-jobs $(TOP_JOBS) --top-module tb_top +incdir+rtl +incdir+dv/tb
+
+# Verilator runs in the tree with relative names, and every .cpp file is
+# compiled alone. The generated code then does not depend on where the tree
+# is, so a mutant copy recompiles through ccache only the files its one line
+# changes.
+TOP_INPUTS = dv/coverage/rtl_only.vlt -f rtl/vt_tlb.f \
+  $(patsubst $(VT_ROOT)/%,%,$(wildcard $(VT_ROOT)/rtl/sva/*.sv) $(TOP_SOURCES)) \
+  dv/coverage/vt_cov_reset.sv
 
 # variant name, then its -G settings
 TOP_VARIANTS := base d0 h0 d0h0
@@ -36,9 +49,8 @@ TOP_G_d0h0 := -GDEDUP=0 -GHYP=0
 define top_variant
 $(TOP_BUILD)/$(1)/Vtb_top: $(TOP_DEPS)
 	@mkdir -p $(TOP_BUILD)/$(1)
-	VT_ROOT=$(VT_ROOT) $(VERILATOR) $(TOP_FLAGS) $(TOP_G_$(1)) --Mdir $(TOP_BUILD)/$(1) \
-	  -f $(VT_ROOT)/rtl/vt_tlb.f $(wildcard $(VT_ROOT)/rtl/sva/*.sv) $(TOP_SOURCES) \
-	  > $(TOP_BUILD)/$(1)/build.log 2>&1 || { tail -n 40 $(TOP_BUILD)/$(1)/build.log; exit 1; }
+	cd $(VT_ROOT) && VT_ROOT=. $(VERILATOR) $(TOP_FLAGS) $(TOP_G_$(1)) --Mdir $(abspath $(TOP_BUILD)/$(1)) \
+	  $(TOP_INPUTS) > $(abspath $(TOP_BUILD)/$(1))/build.log 2>&1 || { tail -n 40 $(TOP_BUILD)/$(1)/build.log; exit 1; }
 endef
 $(foreach v,$(TOP_VARIANTS),$(eval $(call top_variant,$(v))))
 

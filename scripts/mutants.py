@@ -448,38 +448,102 @@ CLOSING = re.compile(r"(\d+) passed, (\d+) failed")
 SIM_STOP = re.compile(r"^(\[\d+\] %(Error|Fatal)|.*Verilog \$(stop|fatal))", re.M)
 
 
+def make_env(build_jobs):
+    env = {k: v for k, v in os.environ.items()
+           if k not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "VT_ROOT", "BUILD")}
+    env["TOP_JOBS"] = build_jobs
+    return env
+
+
+def prerequisites(tree, build, words, env):
+    """Files the make goal of a row depends on, from make's database."""
+    goals = [w for w in words if "=" not in w]
+    settings = [w for w in words if "=" in w]
+    database = subprocess.run(
+        ["make", "-pq", "-C", tree, "BUILD=" + build] + settings + goals,
+        capture_output=True, text=True, env=env).stdout
+    files = []
+    for goal in goals:
+        for text in database.splitlines():
+            if text.startswith(goal + ":") and "=" not in text:
+                files += text.split(":", 1)[1].split()
+                break
+    return settings, files
+
+
+def run_make(tree, build, words, jobs, build_jobs, log, timeout=None):
+    """Make in a process group of its own, killed whole at the time-out."""
+    with open(log, "a") as out:
+        # A process group, not a session, so that the run stays in the
+        # caller's scheduling group and a nice on the caller still holds.
+        proc = subprocess.Popen(
+            ["make", "--no-print-directory", "-j", jobs, "-C", tree, "BUILD=" + build] + words,
+            stdout=out, stderr=subprocess.STDOUT, env=make_env(build_jobs), process_group=0)
+        try:
+            return proc.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(proc.pid, signal.SIGKILL)
+            proc.wait()
+            return None
+
+
 def run_one(row, args, build_jobs):
     dest = os.path.join(ROOT, args.build, "mutants", row["id"])
     log = dest + ".log"
     copy_tree(dest)
     start = time.time()
     if not apply(dest, row):
+        shutil.rmtree(dest, ignore_errors=True)
         return row, "gone", 0.0
-    env = {k: v for k, v in os.environ.items()
-           if k not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "VT_ROOT", "BUILD")}
-    env["TOP_JOBS"] = build_jobs
-    with open(log, "w") as out:
-        # A process group, not a session, so that the run stays in the
-        # caller's scheduling group and a nice on the caller still holds.
-        proc = subprocess.Popen(
-            ["make", "--no-print-directory", "-j", build_jobs, "-C", dest, "BUILD=build"]
-            + row["test"].split(),
-            stdout=out, stderr=subprocess.STDOUT, env=env, process_group=0)
-        try:
-            code = proc.wait(timeout=args.timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(proc.pid, signal.SIGKILL)
-            proc.wait()
-            return row, "timeout", time.time() - start
-    with open(log, errors="replace") as out:
-        text = out.read()
-    counts = CLOSING.findall(text)
-    seconds = time.time() - start
-    if code == 0:
-        return row, "survived", seconds
-    if (counts and int(counts[-1][1]) > 0) or SIM_STOP.search(text):
-        return row, "killed", seconds
-    return row, "no build", seconds
+    open(log, "w").close()
+
+    # The binaries are built first and without a time-out, because a build
+    # slowed by other work must not be taken for a hung test. Only the test
+    # itself runs against the clock. A build error or a time-out kills no
+    # mutant.
+    words = row["test"].split()
+    settings, files = prerequisites(dest, "build", words, make_env(build_jobs))
+    code = run_make(dest, "build", settings + files, build_jobs, build_jobs, log) if files else 0
+    if code != 0:
+        result = "no build"
+    else:
+        built = time.time()
+        code = run_make(dest, "build", words, build_jobs, build_jobs, log, args.timeout)
+        with open(log, "a") as out:
+            out.write("mutants: built in %.0f s, tested in %.0f s\n" % (
+                built - start, time.time() - built))
+        with open(log, errors="replace") as out:
+            text = out.read()
+        counts = CLOSING.findall(text)
+        if code is None:
+            result = "timeout"
+        elif code == 0:
+            result = "survived"
+        elif (counts and int(counts[-1][1]) > 0) or SIM_STOP.search(text):
+            result = "killed"
+        else:
+            result = "error"
+    if not args.keep:
+        shutil.rmtree(dest, ignore_errors=True)
+    return row, result, time.time() - start
+
+
+def build_reference(rows, args, build_jobs):
+    """Build the unmutated binaries of every row's goal in the tree itself.
+
+    This fills the compiler cache that the copies share, and a binary that
+    does not build from the sources fails the whole run."""
+    files = set()
+    for row in rows:
+        files.update(prerequisites(ROOT, args.build, row["test"].split(), make_env(build_jobs))[1])
+    log = os.path.join(ROOT, args.build, "mutants", "reference.log")
+    os.makedirs(os.path.dirname(log), exist_ok=True)
+    open(log, "w").close()
+    start = time.time()
+    code = run_make(ROOT, args.build, sorted(files), str(args.jobs), build_jobs, log) if files else 0
+    print("mutants: unmutated binaries built in %.0f s%s" % (
+        time.time() - start, "" if code == 0 else ", FAILED (%s)" % log), flush=True)
+    return code == 0
 
 
 def is_top(row):
@@ -516,12 +580,20 @@ def run(args):
         print("mutants: no rows to run")
         return 1
 
-    # Each top-level mutant rebuilds the whole testbench, so those go first and
-    # every build gets its share of the cores.
-    cores = os.cpu_count() or 2
+    # The copies share the compiler cache of the tree.
+    os.environ.setdefault("CCACHE_DIR", os.path.join(ROOT, args.build, "ccache"))
+    if not os.environ.get("OBJCACHE") and shutil.which("ccache"):
+        os.environ["OBJCACHE"] = "ccache"
+
+    # The top-level rows have the longest tests, so they go first, and every
+    # build gets its share of the cores.
+    cores = len(os.sched_getaffinity(0))
     build_jobs = os.environ.get("TOP_JOBS", str(max(1, cores // args.jobs)))
     order = sorted((r for r in listed if r["id"] not in waivers), key=lambda r: not is_top(r))
     results = {r["id"]: ("waived", 0.0) for r in listed if r["id"] in waivers}
+    if not build_reference(order, args, build_jobs):
+        print("mutants: the unmutated binaries do not build, nothing run")
+        return 1
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(run_one, r, args, build_jobs) for r in order]
         for future in concurrent.futures.as_completed(futures):
@@ -569,9 +641,12 @@ def main():
     parser.add_argument("--per-file", type=int, default=3)
     parser.add_argument("--ids", default=os.environ.get("IDS", ""))
     parser.add_argument("--dest", default="")
-    parser.add_argument("--jobs", type=int, default=int(os.environ.get("MUTANT_JOBS", 3)))
+    parser.add_argument("--jobs", type=int, default=int(
+        os.environ.get("MUTANT_JOBS", max(2, len(os.sched_getaffinity(0)) // 2))), help="rows at a time")
     parser.add_argument("--timeout", type=int, default=int(
-        os.environ.get("MUTANT_TIMEOUT", 2400)))
+        os.environ.get("MUTANT_TIMEOUT", 2400)), help="seconds for a row's test, its build aside")
+    parser.add_argument("--keep", action="store_true", default=bool(os.environ.get("MUTANT_KEEP")),
+                        help="keep the mutant copies and their builds")
     args = parser.parse_args()
     if not shutil.which("shuf") or not shutil.which("make"):
         sys.exit("mutants: shuf and make are needed")

@@ -2,6 +2,13 @@
 # Build the test binaries once, run the test targets side by side, and total their closing lines
 set -uo pipefail
 
+# With --build-only the binaries are built and nothing is run.
+build_only=0
+if [ "${1:-}" = --build-only ]; then
+  build_only=1
+  shift
+fi
+
 out="${BUILD:-build}/test"
 mkdir -p "$out"
 make_cmd=${MAKE:-make}
@@ -38,6 +45,11 @@ if [ -n "$binaries" ]; then
     echo "test: some binaries failed to build ($out/build.log)"
     grep -E '%Error|error:|\*\*\*' "$out/build.log" | head -n 20
   fi
+fi
+
+if [ "$build_only" -eq 1 ]; then
+  [ -z "$broken" ] && [ "${code:-0}" -eq 0 ]
+  exit
 fi
 
 # The targets share no output file, so they run at once. Each keeps its own

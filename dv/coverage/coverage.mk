@@ -1,4 +1,4 @@
-# Line and branch coverage of the top-level tests
+# Line, branch and cover-point coverage of the top-level tests
 
 ifndef TOP_SOURCES
 $(error dv/coverage/coverage.mk must be included after dv/top.mk)
@@ -11,50 +11,27 @@ COV_TESTS ?=
 COV_MIN ?= 90
 VERILATOR_COVERAGE ?= verilator_coverage
 
-# Without -fno-split Verilator moves the counter of a straight-line
-# combinational block into a block of its own that only runs at time zero,
-# and vt_cov_reset.sv would then clear its only count.
-COV_FLAGS = $(TOP_FLAGS) --coverage-line --coverage-user -fno-split $(COV_DIR)/rtl_only.vlt
-
-cov_comma := ,
-cov_space := $(subst ,, )
 cov_make = $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST))
+cov_report = $(PYTHON) $(COV_DIR)/coverage_report.py --root $(VT_ROOT) --tool $(VERILATOR_COVERAGE) \
+  --build $(TOP_BUILD) --list $(TOP_LIST) --variants "$(COV_VARIANTS)" --tests "$(COV_TESTS)"
 
-# Each variant is built under obj/ and called through run_variant.sh, which
-# gives every run its own data file.
-define cov_variant
-$(COV_BUILD)/obj/$(1)/Vtb_top: $(TOP_DEPS) $(COV_DIR)/rtl_only.vlt $(COV_DIR)/vt_cov_reset.sv
-	@mkdir -p $(COV_BUILD)/obj/$(1)
-	@echo "coverage: building $(1)"
-	@VT_ROOT=$(VT_ROOT) $(VERILATOR) $(COV_FLAGS) $(TOP_G_$(1)) --Mdir $(COV_BUILD)/obj/$(1) \
-	  -f $(VT_ROOT)/rtl/vt_tlb.f $(wildcard $(VT_ROOT)/rtl/sva/*.sv) $(TOP_SOURCES) \
-	  $(COV_DIR)/vt_cov_reset.sv > $(COV_BUILD)/obj/$(1)/build.log 2>&1 || { tail -n 40 $(COV_BUILD)/obj/$(1)/build.log; exit 1; }
+.PHONY: coverage coverage-report
 
-$(COV_BUILD)/$(1)/Vtb_top: $(COV_BUILD)/obj/$(1)/Vtb_top $(COV_DIR)/run_variant.sh
-	@mkdir -p $(COV_BUILD)/$(1)
-	@cp $(COV_DIR)/run_variant.sh $$@
-endef
-$(foreach v,$(COV_VARIANTS),$(eval $(call cov_variant,$(v))))
-
-.PHONY: coverage coverage-build coverage-report
-
-coverage-build:
-	@$(cov_make) -j $(words $(COV_VARIANTS)) \
-	  $(foreach v,$(COV_VARIANTS),$(COV_BUILD)/$(v)/Vtb_top)
-
-# The report also runs after a failed test so that the figures are still
-# seen, and the target fails afterwards.
-coverage: coverage-build
-	@rm -rf $(COV_BUILD)/data $(COV_BUILD)/logs
-	@bash $(VT_ROOT)/dv/tests/run_top.sh $(COV_BUILD) $(subst $(cov_space),$(cov_comma),$(COV_VARIANTS)) \
-	  $(TOP_LIST) $(COV_TESTS) | tee $(COV_BUILD)/tests.log; tests=$${PIPESTATUS[0]}; \
-	$(cov_make) coverage-report; report=$$?; \
-	[ $$tests -eq 0 ] || echo "coverage: failed tests, see $(COV_BUILD)/tests.log" >&2; \
-	[ $$tests -eq 0 ] && [ $$report -eq 0 ]
+# The top-level builds are instrumented, and the data comes from the runs of
+# make test. Runs without data, or with data older than their build, are run
+# here first, so that the target also works alone.
+coverage:
+	@mkdir -p $(COV_BUILD)
+	@if ! $(cov_report) --check-runs > $(COV_BUILD)/missing.txt; then \
+	  echo "coverage: $$(grep -c . $(COV_BUILD)/missing.txt) runs without current data, running the top-level tests"; \
+	  $(cov_make) test-top test-top-variants TOP_TESTS="$(COV_TESTS)" > $(COV_BUILD)/tests.log 2>&1; \
+	  tail -n 1 $(COV_BUILD)/tests.log; \
+	fi
+	@$(cov_make) coverage-report
 
 coverage-report:
+	@mkdir -p $(COV_BUILD)
 	@rm -rf $(COV_BUILD)/merged.dat $(COV_BUILD)/annotated
-	@$(PYTHON) $(COV_DIR)/coverage_report.py --root $(VT_ROOT) --tool $(VERILATOR_COVERAGE) \
-	  --data $(COV_BUILD)/data --merged $(COV_BUILD)/merged.dat --annotate $(COV_BUILD)/annotated \
+	@$(cov_report) --merged $(COV_BUILD)/merged.dat --annotate $(COV_BUILD)/annotated \
 	  --exclude $(COV_DIR)/exclusions.txt --plan $(VT_ROOT)/doc/test_plan.rst \
-	  --logs $(COV_BUILD)/logs --min $(COV_MIN) --out $(COV_BUILD)/report.txt
+	  --known $(dir $(TOP_LIST))known_failures.txt --min $(COV_MIN) --out $(COV_BUILD)/report.txt

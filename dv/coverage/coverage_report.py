@@ -154,19 +154,64 @@ def excluded(entry, name, point):
 
 # Cover points of the test plan
 
-def read_summaries(logs):
+def expected_runs(build, listing, variants, tests):
+    """(variant, test, seed) of every run of the list in the given builds."""
     runs = []
-    for log in sorted(glob.glob(os.path.join(logs, "*", "*.log"))):
-        variant = os.path.basename(os.path.dirname(log))
-        name = os.path.basename(log)[:-4]
-        with open(log, encoding="utf-8", errors="replace") as text:
-            body = text.read()
+    with open(listing, encoding="utf-8") as text:
+        for line in text:
+            fields = line.split()
+            if not fields or fields[0].startswith("#") or len(fields) < 4:
+                continue
+            name, seeds, builds = fields[0], fields[1].split(","), fields[2].split(",")
+            if tests and name not in tests:
+                continue
+            for variant in variants:
+                if variant in builds:
+                    runs += [(variant, name, seed) for seed in seeds]
+    return runs
+
+
+def stale_runs(build, runs):
+    """Runs without a result or a data file as new as their build."""
+    missing = []
+    for variant, name, seed in runs:
+        binary = os.path.join(build, variant, "Vtb_top")
+        log = os.path.join(build, "logs", variant, f"{name}_{seed}.log")
+        data = os.path.join(build, "data", variant, f"{name}_{seed}.dat")
+        if not all(os.path.exists(p) for p in (binary, log + ".result", data)):
+            missing.append(f"{variant}/{name}_{seed}")
+        elif os.path.getmtime(data) < os.path.getmtime(binary):
+            missing.append(f"{variant}/{name}_{seed}")
+    return missing
+
+
+def read_known(path):
+    known = set()
+    if os.path.exists(path):
+        with open(path, encoding="utf-8") as text:
+            for line in text:
+                fields = line.split()
+                if len(fields) >= 3 and not fields[0].startswith("#"):
+                    known.add(f"{fields[0]}/{fields[1]}_{fields[2]}")
+    return known
+
+
+def read_summaries(build, expected):
+    runs = []
+    for variant, test, seed in expected:
+        log = os.path.join(build, "logs", variant, f"{test}_{seed}.log")
+        name = f"{test}_{seed}"
+        try:
+            with open(log, encoding="utf-8", errors="replace") as text:
+                body = text.read()
+        except OSError:
+            body = ""
         try:
             with open(log + ".result", encoding="utf-8") as result:
                 passed = result.read().strip() == "PASS"
         except OSError:
             passed = False
-        run = {"run": f"{variant}/{name}", "test": name.rsplit("_", 1)[0], "passed": passed, "printed": False}
+        run = {"run": f"{variant}/{name}", "test": test, "passed": passed, "printed": False}
         runs.append(run)
         patterns = {
             "events": r"events: hit (\d+) miss (\d+) walk (\d+) pte (\d+) merge (\d+) alloc (\d+) "
@@ -257,16 +302,29 @@ def cover_points(plan, runs, out):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--root", required=True)
-    parser.add_argument("--data", required=True, help="directory of per-run data files")
-    parser.add_argument("--merged", required=True)
-    parser.add_argument("--annotate", required=True)
-    parser.add_argument("--exclude", required=True)
-    parser.add_argument("--plan", required=True)
-    parser.add_argument("--logs", required=True)
+    parser.add_argument("--build", required=True, help="top-level build folder with data/ and logs/")
+    parser.add_argument("--list", required=True, help="list of top-level runs")
+    parser.add_argument("--variants", required=True)
+    parser.add_argument("--tests", default="")
+    parser.add_argument("--check-runs", action="store_true", help="only list runs without current data")
+    parser.add_argument("--merged")
+    parser.add_argument("--annotate")
+    parser.add_argument("--exclude")
+    parser.add_argument("--plan")
+    parser.add_argument("--known", default="")
     parser.add_argument("--min", type=float, default=90.0)
-    parser.add_argument("--out", required=True)
+    parser.add_argument("--out")
     parser.add_argument("--tool", default=os.environ.get("VERILATOR_COVERAGE", "verilator_coverage"))
     args = parser.parse_args()
+
+    expected = expected_runs(args.build, args.list, args.variants.split(), args.tests.split())
+    stale = stale_runs(args.build, expected)
+    if args.check_runs:
+        for run in stale:
+            print(run)
+        return 1 if stale or not expected else 0
+    if not all((args.merged, args.annotate, args.exclude, args.plan, args.out)):
+        parser.error("--merged, --annotate, --exclude, --plan and --out are needed for the report")
 
     lines = []
 
@@ -274,18 +332,31 @@ def main():
         lines.append(text)
         print(text)
 
-    files = sorted(glob.glob(os.path.join(args.data, "*", "*.dat")))
+    # Every run of the list must have left current data, and a failed run
+    # fails the target unless it is a known failure.
+    if not expected:
+        problem(f"{args.list}: no runs for the builds {args.variants}")
+    for run in stale:
+        problem(f"{run}: no result or no data newer than its build")
+    known = read_known(args.known)
+    files = []
+    for variant, test, seed in expected:
+        data = os.path.join(args.build, "data", variant, f"{test}_{seed}.dat")
+        if os.path.exists(data):
+            files.append(data)
     if not files:
-        problem(f"{args.data}: no data files")
+        problem(f"{args.build}/data: no data files")
     merge_builds(args.tool, files, args.merged)
     header, points = read_points(args.merged) if os.path.exists(args.merged) else (None, [])
-    subprocess.run([args.tool, "--annotate", args.annotate, "--annotate-min", "1", args.merged],
+    subprocess.run([args.tool, "--annotate", os.path.abspath(args.annotate), "--annotate-min", "1",
+                    os.path.abspath(args.merged)],
                    capture_output=True,
+                   cwd=args.root,
                    check=False)
     rtl_dir = os.path.realpath(os.path.join(args.root, "rtl"))
     by_file = {}
     for point in points:
-        path = os.path.realpath(point["f"])
+        path = os.path.realpath(os.path.join(args.root, point["f"]))
         name = os.path.basename(path)
         if os.path.dirname(path) == rtl_dir and fnmatch.fnmatch(name, "vt_*.v"):
             by_file.setdefault(name, []).append(point)
@@ -348,8 +419,12 @@ def main():
     # cover points
     out()
     out("test plan cover points")
-    runs = read_summaries(args.logs)
+    runs = read_summaries(args.build, expected)
     missed = cover_points(args.plan, runs, out)
+    failed_runs = [r["run"] for r in runs if not r["passed"] and r["run"] not in known]
+    out()
+    out(f"runs: {len(runs)} read, {sum(r['passed'] for r in runs)} passed, "
+        f"{len(runs) - sum(r['passed'] for r in runs) - len(failed_runs)} known failures, {len(failed_runs)} failed")
 
     # verdict
     out()
@@ -363,6 +438,8 @@ def main():
         failed.append("no figures")
     if missed:
         failed.append(f"{missed} cover points missed or not passed")
+    if failed_runs:
+        failed.append(f"failed runs: {' '.join(failed_runs)}")
     if problems:
         failed.append(f"{len(problems)} problems reading the inputs")
     for text in failed:

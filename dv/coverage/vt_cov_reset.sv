@@ -1,4 +1,4 @@
-// Coverage build only: counts start at the power-on reset
+// Coverage counts start at the power-on reset
 
 module vt_cov_reset (
     input logic rst_n

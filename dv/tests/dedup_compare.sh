@@ -6,10 +6,11 @@ set -uo pipefail
 build=$1
 declare -A walks
 for variant in base d0; do
-  log="$build/logs/$variant/dedup_compare.log"
-  mkdir -p "$(dirname "$log")"
+  log="$build/dedup/$variant.log"
+  mkdir -p "$build/dedup"
   "$build/$variant/Vtb_top" +TEST=dedup_workload +SEED=11 +MAXCYCLES=8000000 \
-    +verilator+rand+reset+2 +verilator+seed+11 > "$log" 2>&1
+    +verilator+rand+reset+2 +verilator+seed+11 +verilator+coverage+file+"$build/dedup/$variant.dat" \
+    > "$log" 2>&1
   walks[$variant]=$(grep -oE "walks [0-9]+" "$log" | tail -n 1 | cut -d' ' -f2)
   grep "dedup workload" "$log"
 done

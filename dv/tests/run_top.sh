@@ -11,12 +11,15 @@ shift 3
 only=" $* "
 jobs=${TOP_JOBS:-$(nproc)}
 
+# Every run writes its own coverage data file for make coverage.
 run_one() {
   local variant=$1 name=$2 seed=$3 limit=$4 build=$5
   local log="$build/logs/$variant/${name}_$seed.log"
+  local data="$build/data/$variant/${name}_$seed.dat"
+  rm -f "$data"
   "$build/$variant/Vtb_top" +TEST="$name" +SEED="$seed" +MAXCYCLES="$limit" \
     +verilator+rand+reset+2 +verilator+seed+"$seed" +verilator+error+limit+100 \
-    > "$log" 2>&1
+    +verilator+coverage+file+"$data" > "$log" 2>&1
   local code=$?
   if [ $code -eq 0 ] && grep -q "^TEST $name PASSED" "$log" && ! grep -q "%Error" "$log"; then
     echo PASS > "$log.result"
@@ -29,7 +32,7 @@ export -f run_one
 # the runs, one line each
 runs=()
 for variant in ${variants//,/ }; do
-  mkdir -p "$build/logs/$variant"
+  mkdir -p "$build/logs/$variant" "$build/data/$variant"
   while read -r name seeds builds limit; do
     [[ -z "$name" || "$name" == \#* ]] && continue
     [[ ",$builds," == *",$variant,"* ]] || continue

@@ -19,21 +19,25 @@ SPA_SRC := \
 	$(VT_ROOT)/rtl/sva/vt_spa_chk.sv \
 	$(ARR_DIR)/tb_spa.sv
 
+# Verilator runs in the tree with relative names, one .cpp file per compile,
+# so that ccache serves a mutant copy every file its line leaves alone.
 ARR_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-	--x-initial unique --x-assign unique -O2 -j 0 -I$(VT_ROOT)/rtl
+	--x-initial unique --x-assign unique -O2 -Irtl --output-split 20000 --output-groups 0
 
 # d<DEDUP>h<HYP>
 $(ARR_BUILD)/d%/Vtb_arr: $(ARR_SRC)
 	@mkdir -p $(@D)
-	verilator $(ARR_VFLAGS) --top-module tb_arr \
+	cd $(VT_ROOT) && verilator $(ARR_VFLAGS) --build-jobs $(TOP_JOBS) --top-module tb_arr \
 		-GDEDUP=$(word 1,$(subst h, ,$*)) -GHYP=$(word 2,$(subst h, ,$*)) \
-		--Mdir $(@D) $(ARR_SRC) > $(@D)/build.log 2>&1 || (cat $(@D)/build.log; exit 1)
+		--Mdir $(abspath $(@D)) $(ARR_SRC:$(VT_ROOT)/%=%) > $(abspath $(@D))/build.log 2>&1 \
+		|| (cat $(abspath $(@D))/build.log; exit 1)
 
 $(ARR_BUILD)/spa_d%/Vtb_spa: $(SPA_SRC)
 	@mkdir -p $(@D)
-	verilator $(ARR_VFLAGS) --top-module tb_spa \
+	cd $(VT_ROOT) && verilator $(ARR_VFLAGS) --build-jobs $(TOP_JOBS) --top-module tb_spa \
 		-GDEDUP=$(word 1,$(subst h, ,$*)) -GHYP=$(word 2,$(subst h, ,$*)) \
-		--Mdir $(@D) $(SPA_SRC) > $(@D)/build.log 2>&1 || (cat $(@D)/build.log; exit 1)
+		--Mdir $(abspath $(@D)) $(SPA_SRC:$(VT_ROOT)/%=%) > $(abspath $(@D))/build.log 2>&1 \
+		|| (cat $(abspath $(@D))/build.log; exit 1)
 
 .PHONY: test-arr
 test-arr: $(foreach b,$(ARR_BUILDS),$(ARR_BUILD)/$(b)/Vtb_arr) \

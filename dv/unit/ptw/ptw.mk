@@ -20,14 +20,16 @@ PTW_SRC := \
 	$(PTW_DIR)/ptw_ref_pkg.sv \
 	$(PTW_DIR)/tb_ptw.sv
 
+# relative names and one .cpp file per compile, for ccache (see arr.mk)
 PTW_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-	--x-initial unique --x-assign unique -O2 \
-	-I$(VT_ROOT)/rtl --top-module tb_ptw
+	--x-initial unique --x-assign unique -O2 --output-split 20000 --output-groups 0 \
+	-Irtl --top-module tb_ptw
 
 $(PTW_BUILD)/hyp%/Vtb_ptw: $(PTW_SRC) $(wildcard $(VT_ROOT)/rtl/*.vh)
 	@mkdir -p $(PTW_BUILD)/hyp$*
-	verilator $(PTW_VFLAGS) -GHYP=$* --Mdir $(PTW_BUILD)/hyp$* \
-		$(PTW_SRC) > $(PTW_BUILD)/hyp$*/build.log 2>&1 || (cat $(PTW_BUILD)/hyp$*/build.log; exit 1)
+	cd $(VT_ROOT) && verilator $(PTW_VFLAGS) --build-jobs $(TOP_JOBS) -GHYP=$* --Mdir $(abspath $(PTW_BUILD))/hyp$* \
+		$(PTW_SRC:$(VT_ROOT)/%=%) > $(abspath $(PTW_BUILD))/hyp$*/build.log 2>&1 \
+		|| (cat $(abspath $(PTW_BUILD))/hyp$*/build.log; exit 1)
 
 .PHONY: test-ptw
 test-ptw: $(PTW_BUILD)/hyp1/Vtb_ptw $(PTW_BUILD)/hyp0/Vtb_ptw

@@ -172,15 +172,21 @@ def expected_runs(build, listing, variants, tests):
 
 
 def stale_runs(build, runs):
-    """Runs without a result or a data file as new as their build."""
+    """Runs without a result as new as their build, or passed without data.
+
+    A run that stops on an error writes no data, and its result stands."""
     missing = []
     for variant, name, seed in runs:
         binary = os.path.join(build, variant, "Vtb_top")
-        log = os.path.join(build, "logs", variant, f"{name}_{seed}.log")
+        result = os.path.join(build, "logs", variant, f"{name}_{seed}.log.result")
         data = os.path.join(build, "data", variant, f"{name}_{seed}.dat")
-        if not all(os.path.exists(p) for p in (binary, log + ".result", data)):
+        if not os.path.exists(binary) or not os.path.exists(result):
             missing.append(f"{variant}/{name}_{seed}")
-        elif os.path.getmtime(data) < os.path.getmtime(binary):
+            continue
+        with open(result, encoding="utf-8") as text:
+            passed = text.read().strip() == "PASS"
+        newest = data if passed else result
+        if not os.path.exists(newest) or os.path.getmtime(newest) < os.path.getmtime(binary):
             missing.append(f"{variant}/{name}_{seed}")
     return missing
 

@@ -1,0 +1,193 @@
+Veldt-TLB known issues
+======================
+
+Each section gives the whole case behind one line of the README's known
+issues, with what was run and what was not.
+
+Layout of the whole block
+-------------------------
+
+The full-size design is 4.5 times the 40,000-cell layout limit, so it is laid
+out only unit by unit, and the G-stage TLB and the walker only at reduced
+sizes (see ``doc/implementation.rst``). No layout of the whole block has been
+run.
+
+Layout of the walker and vt_gtlb
+--------------------------------
+
+``make pnr`` finished on the final RTL for eight of the ten units (vt_axi,
+vt_rsp, vt_fnc, vt_spa, vt_ctx, vt_fe, vt_arr and vt_nlc), with every net
+routed, no DRC violation and no negative slack at either corner. The walker
+(``GTLB_ENTRIES`` 16, ``NLC_ENTRIES`` 8) was stopped in the first pass of
+detailed routing in both of its runs, for lack of memory and then of time. Its
+best figures are those after global routing: +249.1 ps of setup and +10.6 ps
+of hold slack with estimated parasitics. vt_gtlb at 32 entries has had one
+run, at 40% utilization and 0.55 density, whose detailed routing did not
+finish (+464 ps and +12.6 ps after global routing). The layout targets are not
+shown to be met for these two units. The detailed routing of the main array
+peaked at 17.1 GB, and the walker's is expected to need as much, so it must
+run alone on a 23 GB machine.
+
+Formal proofs
+-------------
+
+The formal proofs are bounded or small. The front end's 17-cycle answer bound
+is checked to depth 24 from reset and fails in a 40-cycle check, at cycle 26,
+with a request answered 19 cycles after acceptance. No answer bound is proved
+without a depth; only the bound on how long a walk stays busy in the front end
+is. The main array is proved at 4 ways and the superpage array at 4 entries.
+The walker's cycle bound per read holds at two walks only, with the AR queue
+never full. The front-end proof takes the walker's levels as free inputs, and
+no proof covers end to end that an old leaf is never filled after an address
+fence. The top-level tests check that.
+
+New context in the cycle of an address fence
+--------------------------------------------
+
+The review case in which a new context's first request is accepted in the
+cycle an address fence is accepted cannot be reached at the ports, because the
+fence's set operation takes that SRAM cycle. ``afence_global_new_slot`` covers
+the cycles on either side.
+
+RETRY from slot pressure
+------------------------
+
+The ports do not show when a sweep pass ends or when a waiting context's slot
+becomes ready, which counts as a use, so the victim and cycle of a slot-table
+retirement cannot be predicted at the ports. The scoreboard accepts such a
+RETRY wherever the slot table may retire the context under the rule in
+``dv/model/README.rst``, which counts a context with a request outstanding as
+used.
+
+Seed sweeps
+-----------
+
+A seed sweep of ``super_slot_mix`` (18 seeds on three builds) against the RTL
+before the slot-recency fix (design review row 29) failed 10, 10 and 17 of
+them, and it fired ``a_fill_stable`` (design review row 30) in five ``random``
+and ``random_fastmem`` runs of the ``HYP=0`` builds. On this release all of
+those runs pass again (seeds 32 and 201 to 211 on three builds, ``random``
+204, ``random_fastmem`` 302, 303, 309 and 305). A further sweep of 825 runs on
+the four builds (``random`` and ``random_fastmem`` seeds 400 to 411, more
+``super_slot_mix``, ``random_fastmem`` and directed-test seeds) had no
+scoreboard, checker or assertion error. Its only failures were 12 of 40
+``mc_fence_storm`` seeds of the ``HYP=0`` build, which ended below the test's
+own count of sweep passes. The test now fences whole address spaces in that
+build, and seeds 9 and 500 to 539 pass. These sweeps are not part of ``make
+test``, and they ran before the corner-case monitor was added.
+
+Waived mutants
+--------------
+
+Two mutants (m11, m15) stay waived. ``make mutants-eqy`` (outside CI, about 15
+minutes) proves both equivalent with eqy at their unit's ports at reduced
+sizes: m15 on vt_arr at 4 sets, 4 ways and 4 slots in the sharer format only,
+and m11 on vt_ptw at 2 walks with ``ptw_rd_addr`` and ``ptw_fin_res`` compared
+only under their valids. The tag format of m15 was not run. The m11 proof
+sends its hardest partition to k-induction by the name eqy gives it, so a
+walker change that renames it will time out.
+
+Spike cross-check
+-----------------
+
+The Spike cross-check (272 cases, 390 runs, all agreeing with the model) runs
+no misaligned access, because neither the interface specification nor the
+model defines one, and of the AMOs it runs only ``amoswap.d``. Access faults
+are compared only for PTE reads where Spike has no memory, which stand in for
+the SLVERR and DECERR answers of the model.
+
+Walker overhead under a stream of misses
+----------------------------------------
+
+The walker misses its overhead of 3 cycles a read when misses arrive as a
+stream. ``walk_overhead_stream`` starts a new walk as soon as one of six
+answers, and 36 of 144 walks of 3 or 4 reads took more than 3 cycles a read,
+13 cycles for 3 reads at worst (default and ``HYP=0`` builds, listed in
+``dv/tests/known_failures.txt``). A walk is freed only after its fill is
+written and three more cycles have passed (``doc/microarchitecture.rst``, walk
+interface), so a miss accepted just after another walk answers can wait up to
+6 cycles for a free walk before its first read. In waves of six
+(``walk_overhead_six``) every walk met the bound. The overhead counts a read's
+wait for the AR channel behind reads of other walks as part of its round trip
+(``doc/interface.rst``, timing). The ports do not show when a read was ready,
+so the test counts the whole busy run of the AR channel before each handshake,
+which can hide a few cycles. One 2-read walk of ``make test-ptw`` in the
+``HYP=0`` build took 6 cycles at the walker with such a wait.
+
+Superpage array replacement at the top level
+--------------------------------------------
+
+``super_array_full`` fills the superpage array far past its 32 entries and
+checks every hit and miss against its replacement rule (empty entries first,
+then the rotating pointer). Fills whose places the specification leaves open
+(after reset, after a fence empties several entries, and fills that finish
+together) are not checked until the pointer has passed them. It passed with
+seeds 1 to 23 in all four builds.
+
+Stimulus of the random tests
+----------------------------
+
+``random`` never resets while a fence is in progress and never maps one frame
+with two page sizes, and ``random_fastmem`` reaches only four reads
+outstanding. The cover point of a reset with walks and a fence in flight
+counts any reset, so the reset-in-fence case rests on the checked claims of
+``reset_traffic`` and ``reset_in_fence``.
+
+Cover points from measured figures
+----------------------------------
+
+The cover points taken from a measured figure count as seen when any run has
+that figure above zero, so such a point can be met without the extreme case in
+its name (``doc/test_plan.rst``).
+
+Page-table changes during a walk
+--------------------------------
+
+The scoreboard does not model a walk that reads some levels before a
+page-table change and some after it, which can give a translation that matches
+no single image. The page-table builder avoids such walks for the changes the
+tests make.
+
+Elaboration at reduced size
+---------------------------
+
+``make elab`` reads the three reduced builds only at 16 sets; only the default
+build is elaborated at full size.
+
+Hand-written address-fence mutants
+----------------------------------
+
+The address-fence lines carry seven hand-written mutants (m31 to m37). All but
+m36 are caught first by a bound checker (vt_fe_chk, vt_fnc_chk or vt_ptw_chk),
+and m36 by the scoreboard as a RETRY that no fence allows. The checkers
+restate the RTL's region compare, fence timing and level rules, so a mistake
+made in both would go unseen. m31 (a level-2 walk compared as level 1) was
+caught only by the compare assertion of vt_fe_chk in ``fence_walks_random``.
+With that assertion removed it passed the 13 earlier ``afence_`` tests,
+``fence_walks_random``, ``fence_around_miss``, ``splinter_fence``,
+``mc_fence_storm`` and both ``fence_storm_`` tests (default build), so
+``afence_gigapage`` was added, which fails on it in its own checks and in the
+scoreboard.
+
+RETRY inside the fenced leaf
+----------------------------
+
+The scoreboard allows RETRY anywhere in the largest first-stage leaf of the
+fenced address (1 GiB or 512 GiB), so a walk cancelled needlessly inside that
+block is caught only where a directed test expects no RETRY
+(``afence_spare_walk``, ``afence_nlc_start``, ``afence_gonly``,
+``fence_storm_sv39``, ``fence_storm_sv48``) or by the compare assertion.
+
+Murphi run of a queued miss
+---------------------------
+
+The Murphi run in which a queued miss keeps its descriptor
+(``case3_queue_keeps_desc``) is cut to one request to stay well inside five
+minutes on a loaded host. A second miss of the same page and slot meeting that
+queued miss is not checked by ``make model``.
+
+Size of the top module
+----------------------
+
+``rtl/vt_tlb.v`` has about 840 non-comment lines, nearly all wire declarations
+and instance connections. It is not split.

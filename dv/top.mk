@@ -18,7 +18,7 @@ TOP_SOURCES := \
 
 TOP_DEPS = $(TOP_SOURCES) $(wildcard $(VT_ROOT)/dv/tb/*.svh) $(wildcard $(VT_ROOT)/rtl/*.v) \
   $(wildcard $(VT_ROOT)/rtl/*.vh) $(wildcard $(VT_ROOT)/rtl/sva/*.sv) $(VT_ROOT)/rtl/vt_tlb.f \
-  $(VT_ROOT)/dv/coverage/rtl_only.vlt $(VT_ROOT)/dv/coverage/vt_cov_reset.sv
+  $(VT_ROOT)/dv/coverage/rtl_only.vlt $(VT_ROOT)/dv/coverage/vt_cov_reset.sv $(VT_ROOT)/dv/top.mk
 
 # Every top-level build carries the line and branch counters of the RTL, so
 # that make coverage reads the data of the test runs and no test runs twice.
@@ -27,21 +27,24 @@ TOP_DEPS = $(TOP_SOURCES) $(wildcard $(VT_ROOT)/dv/tb/*.svh) $(wildcard $(VT_ROO
 # and vt_cov_reset.sv would then clear its only count.
 TOP_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   --x-initial unique --x-assign unique --timescale 1ns/1ps \
-  -CFLAGS -O1 --output-split 20000 --output-split-cfuncs 2000 --output-groups 0 \
+  -CFLAGS -O1 --output-split 20000 --output-split-cfuncs 2000 \
   --coverage-line --coverage-user -fno-split \
   --build-jobs $(TOP_JOBS) --top-module tb_top +incdir+rtl +incdir+dv/tb
 
-# Verilator runs in the tree with relative names, and every .cpp file is
-# compiled alone. The generated code then does not depend on where the tree
-# is, so a mutant copy recompiles through ccache only the files its one line
-# changes.
+# Verilator runs in the tree with relative names, so the generated code does
+# not depend on where the tree is. The default build is the one that mutant
+# copies rebuild, and there every .cpp file is compiled alone and DFG is off,
+# because DFG numbers its temporaries across the whole model and a one-line
+# change would then touch the model's header and every file with it. A copy
+# so recompiles through ccache mostly the few files its line changes. The
+# other builds keep Verilator's grouping and DFG, which build and run faster.
 TOP_INPUTS = dv/coverage/rtl_only.vlt -f rtl/vt_tlb.f \
   $(patsubst $(VT_ROOT)/%,%,$(wildcard $(VT_ROOT)/rtl/sva/*.sv) $(TOP_SOURCES)) \
   dv/coverage/vt_cov_reset.sv
 
-# variant name, then its -G settings
+# variant name, then its -G settings and build options
 TOP_VARIANTS := base d0 h0 d0h0
-TOP_G_base :=
+TOP_G_base := --output-groups 0 -fno-dfg
 TOP_G_d0 := -GDEDUP=0
 TOP_G_h0 := -GHYP=0
 TOP_G_d0h0 := -GDEDUP=0 -GHYP=0

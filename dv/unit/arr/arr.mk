@@ -19,20 +19,21 @@ SPA_SRC := \
 	$(VT_ROOT)/rtl/sva/vt_spa_chk.sv \
 	$(ARR_DIR)/tb_spa.sv
 
-# Verilator runs in the tree with relative names, one .cpp file per compile,
-# so that ccache serves a mutant copy every file its line leaves alone.
+# Verilator runs in the tree with relative names, one .cpp file per compile
+# and without DFG, so that ccache serves a mutant copy every file its line
+# leaves alone (see dv/top.mk).
 ARR_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-	--x-initial unique --x-assign unique -O2 -Irtl --output-split 20000 --output-groups 0
+	--x-initial unique --x-assign unique -O2 -Irtl --output-split 20000 --output-groups 0 -fno-dfg
 
 # d<DEDUP>h<HYP>
-$(ARR_BUILD)/d%/Vtb_arr: $(ARR_SRC)
+$(ARR_BUILD)/d%/Vtb_arr: $(ARR_SRC) $(ARR_DIR)/arr.mk
 	@mkdir -p $(@D)
 	cd $(VT_ROOT) && verilator $(ARR_VFLAGS) --build-jobs $(TOP_JOBS) --top-module tb_arr \
 		-GDEDUP=$(word 1,$(subst h, ,$*)) -GHYP=$(word 2,$(subst h, ,$*)) \
 		--Mdir $(abspath $(@D)) $(ARR_SRC:$(VT_ROOT)/%=%) > $(abspath $(@D))/build.log 2>&1 \
 		|| (cat $(abspath $(@D))/build.log; exit 1)
 
-$(ARR_BUILD)/spa_d%/Vtb_spa: $(SPA_SRC)
+$(ARR_BUILD)/spa_d%/Vtb_spa: $(SPA_SRC) $(ARR_DIR)/arr.mk
 	@mkdir -p $(@D)
 	cd $(VT_ROOT) && verilator $(ARR_VFLAGS) --build-jobs $(TOP_JOBS) --top-module tb_spa \
 		-GDEDUP=$(word 1,$(subst h, ,$*)) -GHYP=$(word 2,$(subst h, ,$*)) \

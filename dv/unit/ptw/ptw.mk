@@ -22,10 +22,10 @@ PTW_SRC := \
 
 # relative names and one .cpp file per compile, for ccache (see arr.mk)
 PTW_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-	--x-initial unique --x-assign unique -O2 --output-split 20000 --output-groups 0 \
+	--x-initial unique --x-assign unique -O2 --output-split 20000 --output-groups 0 -fno-dfg \
 	-Irtl --top-module tb_ptw
 
-$(PTW_BUILD)/hyp%/Vtb_ptw: $(PTW_SRC) $(wildcard $(VT_ROOT)/rtl/*.vh)
+$(PTW_BUILD)/hyp%/Vtb_ptw: $(PTW_SRC) $(wildcard $(VT_ROOT)/rtl/*.vh) $(PTW_DIR)/ptw.mk
 	@mkdir -p $(PTW_BUILD)/hyp$*
 	cd $(VT_ROOT) && verilator $(PTW_VFLAGS) --build-jobs $(TOP_JOBS) -GHYP=$* --Mdir $(abspath $(PTW_BUILD))/hyp$* \
 		$(PTW_SRC:$(VT_ROOT)/%=%) > $(abspath $(PTW_BUILD))/hyp$*/build.log 2>&1 \

@@ -134,7 +134,7 @@ The bare-metal programs are built with Debian's `gcc-riscv64-unknown-elf`.
 | G-stage TLB and VS-stage non-leaf cache | 64 and 32 entries | not measured, no test checks their capacity | none |
 | RTL line and branch coverage, test-plan cover points | 90% each, every cover point | 99.6% of lines (254 of 255) and 99.3% of branches (448 of 451) over the four builds, every cover point seen | `make coverage` |
 | planted RTL faults | 30, at most two waived | 49 rows. The last run of all rows had 37 rows, 35 killed, 2 waived, 0 not killed (3,447 s with two jobs beside two layout runs), and was not repeated after the build changes of this release. The 12 rows drawn on vt_gtlb, vt_nlc, vt_ptw_cache and vt_spa (m38 to m49) were each run against their killing test and killed. The two waived rows proved equivalent at reduced sizes (280 s and 606 s) | `make mutants`, `make mutants-eqy` |
-| CI run time | about 10 minutes for lint, test and elab, 30 for all six targets | not measured on a quiet machine. The previous release took 1,729 s on a clean checkout. Beside the vt_arr layout in detailed routing, `.ci/run` on this release took 2,588 s (lint 126 s, elab 51 s, formal 72 s, test 1,041 s, coverage 1,475 s), and its mutants step was stopped under that load and run again with `make mutants` | `.ci/run` |
+| CI run time | about 10 minutes for lint, test and elab, 30 for all six targets | not measured for this release. Estimated from its parts, timed on a shared machine, at about 23 minutes on 8 cores and about 80 minutes pinned to two cores (`taskset -c 0,1`), about 148 CPU-minutes in all. A clean run of the previous CI, which built every top-level mutant from scratch and ran the top-level tests twice, took 31 minutes on 8 cores (1,861 s for the mutants) and 195 CPU-minutes. Beside the vt_arr layout in detailed routing, that CI took 2,588 s (lint 126 s, elab 51 s, formal 72 s, test 1,041 s, coverage 1,475 s), and its mutants step was stopped under that load and run again with `make mutants`. The release before took 1,729 s on a clean checkout | `.ci/run` |
 | Murphi model run | at most 5 minutes each | 115 s for the longest (`protocol`) on a host running a layout job, 11 minutes for all 19 runs | `make model` |
 | slow-corner slack at 320 MHz, before placement | 0 ps or more | +867 ps (the worst path ends at an output port; the worst inside a unit is +1,004 ps in vt_ctx) | `make synth` |
 | cells, full size | layout limit 40,000 | 178,008 (35,260 um2), over the limit, so the layout is unit by unit | `make synth` |

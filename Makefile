@@ -9,7 +9,14 @@ PYTHON ?= python3
 UNITS ?=
 IDS ?=
 
+# Test targets of make test and CI, one per block or unit testbench
 TESTS := test-model test-arr test-ptw test-top test-top-variants dedup-compare test-spike
+
+# Every Verilator build compiles through ccache when it is installed. The
+# cache sits in the build folder, and mutant copies share it.
+CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+OBJCACHE ?= $(if $(shell command -v ccache),ccache)
+export CCACHE_DIR OBJCACHE
 
 .DEFAULT_GOAL := help
 
@@ -23,14 +30,15 @@ include dv/murphi/model.mk
 include syn/syn.mk
 include dv/gl/gl.mk
 
-.PHONY: help lint test elab mutants mutants-draw
+.PHONY: help lint test test-build elab mutants mutants-draw
 
 help:
 	@echo "make lint          Verilator -Wall and slang on the four builds, checkers included"
 	@echo "make test          $(TESTS)"
+	@echo "make test-build    build the binaries of make test and run nothing"
 	@echo "make elab          Yosys elaboration: no latch, loop, undriven or multiply driven net"
 	@echo "make mutants       run the dv/mutants.tsv rows of UNITS=\"<units>\" (or only IDS=\"<ids>\") against their tests"
-	@echo "make mutants-draw  append 30 newly drawn rows to dv/mutants.tsv"
+	@echo "make mutants-draw  append 30 newly drawn rows to dv/mutants.tsv, or three from each of FILES=\"<modules>\""
 	@echo "make mutants-eqy   eqy proofs that the waived mutants m11 and m15 are equivalent (not in CI)"
 	@echo "make coverage      line, branch and cover-point coverage of the top-level tests"
 	@echo "make formal        SymbiYosys proofs of the units at small sizes"
@@ -47,6 +55,9 @@ lint:
 test:
 	@MAKE="$(MAKE)" bash scripts/run_tests.sh $(TESTS)
 
+test-build:
+	@MAKE="$(MAKE)" bash scripts/run_tests.sh --build-only $(TESTS)
+
 elab:
 	@bash scripts/elab.sh
 
@@ -54,4 +65,4 @@ mutants:
 	@$(PYTHON) scripts/mutants.py run --units "$(UNITS)" --ids "$(IDS)"
 
 mutants-draw:
-	@$(PYTHON) scripts/mutants.py draw
+	@$(PYTHON) scripts/mutants.py draw --files "$(FILES)"

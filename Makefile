@@ -8,7 +8,15 @@ SHELL := /bin/bash
 PYTHON ?= python3
 UNITS ?=
 IDS ?=
+
+# Test targets of make test and CI, one per block or unit testbench
 TESTS := test-model test-arr test-ptw test-top test-top-variants dedup-compare test-spike test-sda-tgt test-sda-ini
+
+# Every Verilator build compiles through ccache when it is installed. The
+# cache sits in the build folder, and mutant copies share it.
+CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+OBJCACHE ?= $(if $(shell command -v ccache),ccache)
+export CCACHE_DIR OBJCACHE
 
 .DEFAULT_GOAL := help
 
@@ -23,21 +31,21 @@ include dv/murphi/model.mk
 include syn/syn.mk
 include dv/gl/gl.mk
 
-.PHONY: help lint test elab mutants mutants-draw
+.PHONY: help lint test test-build elab mutants mutants-draw
 
 help:
 	@echo "make lint          Verilator -Wall and slang on the four builds, checkers included"
 	@echo "make test          $(TESTS)"
+	@echo "make test-build    build the binaries of make test and run nothing"
 	@echo "make elab          Yosys elaboration: no latch, loop, undriven or multiply driven net"
 	@echo "make mutants       run the dv/mutants.tsv rows of UNITS=\"<units>\" (or only IDS=\"<ids>\") against their tests"
-	@echo "make mutants-draw  append 30 newly drawn rows to dv/mutants.tsv"
+	@echo "make mutants-draw  append 30 newly drawn rows to dv/mutants.tsv, or three from each of FILES=\"<modules>\""
 	@echo "make mutants-eqy   eqy proofs that the waived mutants m11 and m15 are equivalent (not in CI)"
 	@echo "make coverage      line, branch and cover-point coverage of the top-level tests"
 	@echo "make formal        SymbiYosys proofs of the units at small sizes"
 	@echo "make model         Murphi models of the fence, fill and sweep protocol (not in CI)"
 	@echo "make synth         ASAP7 synthesis and slow-corner timing (not in CI)"
 	@echo "make synth-units   ASAP7 synthesis of every unit alone at full size (not in CI)"
-	@echo "make sta-unit-<u>  ASAP7 synthesis and slow-corner timing of unit <u> alone at full size (not in CI)"
 	@echo "make pnr           ASAP7 layout of PNR_UNITS=\"<units>\" at their layout sizes (not in CI)"
 	@echo "make gl-test       one top-level test on the synthesized netlist (GL_TEST, GL_SEED; default random 21), Verilator (not in CI)"
 	@echo "make gl-reset      netlist from unknown state in Icarus: control outputs known after reset (not in CI)"
@@ -48,6 +56,9 @@ lint:
 test:
 	@MAKE="$(MAKE)" bash scripts/run_tests.sh $(TESTS)
 
+test-build:
+	@MAKE="$(MAKE)" bash scripts/run_tests.sh --build-only $(TESTS)
+
 elab:
 	@bash scripts/elab.sh
 
@@ -55,4 +66,4 @@ mutants:
 	@$(PYTHON) scripts/mutants.py run --units "$(UNITS)" --ids "$(IDS)"
 
 mutants-draw:
-	@$(PYTHON) scripts/mutants.py draw
+	@$(PYTHON) scripts/mutants.py draw --files "$(FILES)"

@@ -73,3 +73,43 @@ model:
 	$(call murphi_run,afence_own_page,protocol,$(MURPHI_PAGES);s/AFENCE_BY_LEVEL: true;/AFENCE_BY_LEVEL: false;/,$(MURPHI_VS_ERR))
 	$(call murphi_run,afence_fill_size,protocol,$(MURPHI_PAGES);s/AFENCE_LEAF_LEVEL: true;/AFENCE_LEAF_LEVEL: false;/,$(MURPHI_VS_ERR))
 	$(call murphi_run,afence_no_splinter_retire,protocol,$(MURPHI_PAGES);s/SPLINTER_RETIRE: true;/SPLINTER_RETIRE: false;/,$(MURPHI_VS_ERR))
+
+# shootdown agent (sda.m), two checker threads each
+SDA_OPTS := --threads 2 --deadlock-detection stuck
+SDA_TWO := s/NODES: 3;/NODES: 2;/;s/INITIATORS: 1;/INITIATORS: 2;/
+SDA_REUSE := s/NODES: 3;/NODES: 2;/;s/CMDS: 2;/CMDS: 3;/;s/RESETS: 1;/RESETS: 0;/
+SDA_PAGES := s/NODES: 3;/NODES: 2;/;s/PAGES: 1;/PAGES: 2;/
+SDA_DONE_EARLY := operation completed without error before a target applied and drained its request
+SDA_STRAY := stray answer counted
+
+.PHONY: model-sda
+model: model-sda
+model-sda:
+	@mkdir -p $(MURPHI_OUT)
+	@printf '%-26s %-6s %10s %6s\n' run result states time
+
+	@# the design
+	$(call murphi_run,sda,sda,,No error found,$(SDA_OPTS))
+	$(call murphi_run,sda_two,sda,$(SDA_TWO),No error found,$(SDA_OPTS))
+	$(call murphi_run,sda_reuse,sda,$(SDA_REUSE),No error found,$(SDA_OPTS))
+	$(call murphi_run,sda_pages,sda,$(SDA_PAGES),No error found,$(SDA_OPTS))
+	$(call murphi_run,sda_hung_only,sda,$(SDA_TWO);s/ANY_TIMEOUT: true;/ANY_TIMEOUT: false;/,No error found,$(SDA_OPTS))
+
+	@# generation rules (review case S1)
+	$(call murphi_run,sda_no_gen_match,sda,$(SDA_TWO);s/GEN_MATCH: true;/GEN_MATCH: false;/,$(SDA_STRAY),$(SDA_OPTS))
+	$(call murphi_run,sda_no_gen_match_done,sda,$(SDA_TWO);s/GEN_MATCH: true;/GEN_MATCH: false;/;/"$(SDA_STRAY)";/d,$(SDA_DONE_EARLY),$(SDA_OPTS))
+	$(call murphi_run,sda_no_gen_after_timeout,sda,$(SDA_TWO);s/GEN_AFTER_TIMEOUT: true;/GEN_AFTER_TIMEOUT: false;/,$(SDA_STRAY),$(SDA_OPTS))
+	$(call murphi_run,sda_no_gen_after_reset,sda,$(SDA_TWO);s/GEN_AFTER_RESET: true;/GEN_AFTER_RESET: false;/,$(SDA_STRAY),$(SDA_OPTS))
+	$(call murphi_run,sda_gen_from_register,sda,$(SDA_TWO);s/OP_KEEPS_GEN: true;/OP_KEEPS_GEN: false;/;s/ANY_TIMEOUT: true;/ANY_TIMEOUT: false;/,deadlock,$(SDA_OPTS))
+	$(call murphi_run,sda_counter_match,sda,$(SDA_TWO);s/MATCH_SOURCE: true;/MATCH_SOURCE: false;/,No error found,$(SDA_OPTS))
+
+	@# target time-out (review case S4) and what it must wait for
+	$(call murphi_run,sda_no_target_timeout,sda,$(SDA_TWO);s/TARGET_TIMEOUT: true;/TARGET_TIMEOUT: false;/,deadlock,$(SDA_OPTS))
+	$(call murphi_run,sda_timeout_no_tlb_wait,sda,$(SDA_REUSE);s/TIMEOUT_WAITS_TLB: true;/TIMEOUT_WAITS_TLB: false;/,$(SDA_DONE_EARLY),$(SDA_OPTS))
+	$(call murphi_run,sda_timeout_keeps_l1,sda,$(SDA_REUSE);s/TIMEOUT_DROPS_L1: true;/TIMEOUT_DROPS_L1: false;/,$(SDA_DONE_EARLY),$(SDA_OPTS))
+
+	@# apply and drain
+	$(call murphi_run,sda_apply_at_tlb_ack,sda,$(SDA_TWO);s/APPLY_AFTER_L1: true;/APPLY_AFTER_L1: false;/,$(SDA_DONE_EARLY),$(SDA_OPTS))
+	$(call murphi_run,sda_drain_no_record,sda,$(SDA_TWO);s/DRAIN_RECORDS: true;/DRAIN_RECORDS: false;/,$(SDA_DONE_EARLY),$(SDA_OPTS))
+	$(call murphi_run,sda_drain_pointer_wraps,sda,$(SDA_REUSE);s/DRAIN_CLAMP: true;/DRAIN_CLAMP: false;/,$(SDA_DONE_EARLY),$(SDA_OPTS))
+	$(call murphi_run,sda_agent_only_reset,sda,$(SDA_TWO);s/AGENT_ONLY_RESET: false;/AGENT_ONLY_RESET: true;/,$(SDA_DONE_EARLY),$(SDA_OPTS))

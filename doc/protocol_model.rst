@@ -459,3 +459,453 @@ which would merge onto the walk started from that descriptor or join the same
 reservation, and a fence never drains two lookups. The two-request version
 passed with the same rules in the runs described under Results, but
 ``make model`` no longer runs it.
+
+Shootdown agent model
+---------------------
+
+The shootdown agent's protocol between initiators and targets is checked in
+its own message model, ``dv/murphi/sda.m``. Each node has the initiator
+(GEN register, a command queue of one, the operation table with sent and
+answered masks, and the request output register), the target (request queue
+with its head pointer, fence sequencer, L1 flush stage and drain), and the
+far ends of the hart's handshakes: the TLB fence port, the L1 flush port and
+the drain. Requests and answers travel on two networks, each an array indexed
+by a scalarset, which the checker's symmetry reduction turns into a multiset,
+so that any delivery order is explored. One rule is one message or one step
+of a unit:
+
+- Firmware writes GEN, or pushes a command with one or two target nodes. A
+  pushed command takes a free operation at once unless a time-out or a reset
+  is still waiting for a new GEN.
+- The fan-out puts one request into the output register, and the fabric
+  takes it when it holds no other request for that target. The output
+  register therefore blocks the fan-out behind a target whose queue is full.
+- A target accepts a request into a free entry. The sequencer sends the TLB
+  fence of the oldest queued entry, a page at a time. After each
+  ``fence_ack`` it sends the L1 flush of that page, which overlaps the next
+  TLB fence. The entry is applied at the L1 acknowledge of its last page.
+- The drain starts in the cycle after an entry is applied while no drain
+  runs and records its batch. At ``drain_ack`` the batch's entries become
+  drained, and the head entry is answered once it is drained. The response
+  network takes every answer at once, so the model frees the entry in the
+  step in which it is answered.
+- The initiator counts an answer whose generation, operation index and
+  source node match a request of a live operation that has no answer from
+  that node yet, and drops any other answer as stray. An operation
+  completes when its fan-out is done and every node it sent to has answered.
+- An operation can time out at any step while it is live. It then completes
+  with the time-out error, and the node starts nothing until GEN is written.
+- A target entry can time out while it is queued or applied, oldest first,
+  because every entry has the same limit. It is answered with an error once
+  it is the head and no TLB fence of it is in flight.
+- The TLB acknowledges a fence at any later step, also on a hung hart. The
+  L1 flush and the drain acknowledge at any later step, or never once the
+  hart has hung.
+- A node is reset alone: its operations, command, output register, queue,
+  sequencer, L1 stage and drain are cleared, and so are the far ends of its
+  handshakes. While it is in reset the fabric may drop any message
+  addressed to it, and messages still in the fabric may reach it after the
+  reset ends. After the reset no push is accepted until GEN is written.
+
+Firmware writes a GEN value that no live operation, request, target entry or
+answer of its node still carries. This is the rule that the model needs, and
+it is what a firmware that keeps its last value across the reset and adds one
+on every write gives, provided that the value cannot wrap within the life of
+a message.
+
+Configurations
+~~~~~~~~~~~~~~
+
+Every configuration has 2 operations per node, a target queue of 2, 2
+generation values and at most one request per target in the fabric. The
+checked-in ``sda.m`` has 3 nodes, of which one pushes commands: 3 requests in
+all (one command to both other nodes and one to a single node, or three
+commands to single nodes), with time-outs at any step and no reset or hang.
+The other runs change these constants.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - run
+     - configuration
+   * - ``sda``
+     - 3 nodes, one initiator, 3 requests, time-outs
+   * - ``sda_reset``
+     - as ``sda``, with one lone reset
+   * - ``sda_two``
+     - 2 nodes, both initiators naming each other, 2 commands, time-outs, one
+       lone reset and one hang (drain or L1 flush)
+   * - ``sda_hung_only``
+     - as ``sda_two``, with an operation timing out only while it waits on a
+       hung target or on a request that a reset dropped
+   * - ``sda_reuse``
+     - 2 nodes, one initiator, 3 commands, so that a target reuses a queue
+       slot, time-outs, one lone reset and one hang
+   * - ``sda_pages``
+     - 2 nodes, one initiator, 2 commands of one or two pages, time-outs,
+       one lone reset and one hang
+
+Ghost state
+~~~~~~~~~~~
+
+Every message and entry carries a stale bit, set when its operation ends (by
+completion, time-out or reset). Every entry counts the pages whose TLB fence
+was acknowledged for that entry and whose L1 flush was sent after that
+acknowledge and acknowledged in turn, and notes whether an acknowledge that
+belonged to another entry was taken for it. The entry is covered by a drain
+if the hart's drain began after all its pages were done, and its answer is
+good if it leaves drained after such a drain. The initiator records, for each
+node it counted, whether the answer was good and not stale.
+
+Properties
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - property
+     - how it is checked
+   * - No operation completes without error before every target in its mask
+       applied and drained its own request.
+     - assertion at completion on the recorded good bits
+   * - A stray answer (an answer of an operation that has ended) is never
+       counted.
+     - assertion when an answer is counted
+   * - An answer is counted at most once, and only from a node the operation
+       sent to.
+     - assertion when an answer is counted
+   * - Every command ends (with or without error) and every accepted request
+       is answered, also when a hart hangs: from every reachable state, a
+       state with no command, operation or target entry left can be
+       reached.
+     - Rumur liveness
+   * - No state is stuck.
+     - deadlock check (a state with no enabled rule)
+
+The model ends idle once its commands are done. A rule that is enabled only
+in that state and changes nothing keeps it from counting as a deadlock, and
+the checker runs with ``--deadlock-detection stuck``, because the default
+mode would count that rule as one.
+
+Design rules
+~~~~~~~~~~~~
+
+Each rule below is a boolean constant of the model, and ``make model`` also
+runs a copy with the rule cleared, which must give the result in the run
+table. All but one of them fail.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - constant
+     - rule
+   * - ``GEN_MATCH``
+     - An answer is counted only if its generation equals the operation's.
+   * - ``GEN_AFTER_TIMEOUT``
+     - After a time-out the initiator starts no operation until GEN is
+       written.
+   * - ``GEN_AFTER_RESET``
+     - After reset no push is accepted until GEN is written.
+   * - ``OP_KEEPS_GEN``
+     - An operation keeps the generation it started with, for its requests
+       and for matching its answers. A GEN write leaves live operations
+       alone.
+   * - ``MATCH_SOURCE``
+     - Answers are recorded in the answered mask by source node, rather than
+       counted.
+   * - ``TARGET_TIMEOUT``
+     - A target entry that reaches its limit is answered with an error.
+   * - ``TIMEOUT_WAITS_TLB``
+     - That answer waits for the ``fence_ack`` of a TLB fence of the entry
+       in flight, and the sequencer then drops the entry.
+   * - ``TIMEOUT_DROPS_L1``
+     - That answer does not wait for an L1 flush of the entry in flight. The
+       L1 stage keeps the flush outstanding, credits its acknowledge to no
+       entry, and sends no other flush before it.
+   * - ``APPLY_AFTER_L1``
+     - An entry is applied at the L1 acknowledge of its last page, not at
+       its last ``fence_ack``.
+   * - ``DRAIN_RECORDS``
+     - ``drain_ack`` drains only the batch recorded when ``drain_req`` rose.
+   * - ``DRAIN_CLAMP``
+     - An entry answered at its limit leaves the batch. Once the answer
+       pointer reaches the recorded pointer, the batch is empty.
+
+Two constants describe the surroundings rather than the design.
+``ANY_TIMEOUT`` cleared lets an operation time out only while it waits on a
+hung target or on a request that a reset dropped, which is how the agent
+behaves with a limit long enough for healthy targets. ``AGENT_ONLY_RESET``
+set resets the agent without its hart, so the far ends of the fence, flush
+and drain handshakes keep running through the reset.
+
+Results
+~~~~~~~
+
+These are the figures of one ``make model-sda`` run on the 8-core host while
+other jobs kept its load average between 15 and 24. The time is the
+checker's own, with the liveness proof and without the C compile. The whole
+target took 19 minutes of wall time, most of it compiling the 19 generated
+verifiers. The longest run is ``sda_reset`` at 54 seconds. The same
+configuration had taken 61 and 168 seconds in earlier runs on the same host
+under a heavier load. A failing run stops at the first error that one of
+its two threads finds, so its state count changes from run to run.
+"Completed early" is the assertion that an operation completed without error
+before a target applied and drained its request.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 27 43 12 9 9
+
+   * - run
+     - configuration
+     - result
+     - states
+     - seconds
+   * - ``sda``
+     - 3 nodes, one initiator, 3 requests, time-outs
+     - no error
+     - 88,266
+     - 19
+   * - ``sda_reset``
+     - as ``sda``, one lone reset
+     - no error
+     - 256,756
+     - 54
+   * - ``sda_two``
+     - 2 nodes, two initiators, reset and hang
+     - no error
+     - 98,640
+     - 16
+   * - ``sda_reuse``
+     - 2 nodes, 3 commands, reset and hang
+     - no error
+     - 94,062
+     - 16
+   * - ``sda_pages``
+     - 2 nodes, 1 or 2 pages, reset and hang
+     - no error
+     - 31,557
+     - 5
+   * - ``sda_hung_only``
+     - as ``sda_two``, time-outs only on hung or reset targets
+     - no error
+     - 51,017
+     - 6
+   * - ``sda_no_gen_match``
+     - as ``sda_two``, answers matched without the generation
+     - stray answer counted
+     - 12,946
+     - 1
+   * - ``sda_no_gen_match_done``
+     - as ``sda_no_gen_match``, without the stray check
+     - completed early
+     - 21,909
+     - 1
+   * - ``sda_no_gen_after_timeout``
+     - as ``sda_two``, no GEN write needed after a time-out
+     - stray answer counted
+     - 5,912
+     - 0
+   * - ``sda_no_gen_after_reset``
+     - as ``sda_two``, no GEN write needed after reset
+     - stray answer counted
+     - 12,901
+     - 0
+   * - ``sda_gen_from_register``
+     - as ``sda_hung_only``, answers matched against the GEN register
+     - deadlock
+     - 36,077
+     - 3
+   * - ``sda_counter_match``
+     - as ``sda_two``, answers counted, not masked
+     - no error
+     - 98,640
+     - 19
+   * - ``sda_no_target_timeout``
+     - as ``sda_two``, no target time-out
+     - deadlock
+     - 4,003
+     - 1
+   * - ``sda_timeout_no_tlb_wait``
+     - as ``sda_reuse``, time-out answer without waiting for ``fence_ack``
+     - completed early
+     - 43,123
+     - 3
+   * - ``sda_timeout_keeps_l1``
+     - as ``sda_reuse``, time-out leaves the L1 flush with its slot
+     - completed early
+     - 45,482
+     - 3
+   * - ``sda_apply_at_tlb_ack``
+     - as ``sda_two``, applied at the last ``fence_ack``
+     - completed early
+     - 4,044
+     - 1
+   * - ``sda_drain_no_record``
+     - as ``sda_two``, ``drain_ack`` drains every applied entry
+     - completed early
+     - 46,549
+     - 4
+   * - ``sda_drain_pointer_wraps``
+     - as ``sda_reuse``, recorded pointer compared without the clamp
+     - completed early
+     - 64,519
+     - 4
+   * - ``sda_agent_only_reset``
+     - as ``sda_two``, agent reset without its hart
+     - completed early
+     - 101,445
+     - 6
+
+Every property holds in the runs without error. ``sda_counter_match`` is
+expected to pass, as explained below.
+
+Counterexamples
+~~~~~~~~~~~~~~~
+
+Each trace below is the one the checker reported, with X the initiator and Y
+the target. Each one is a directed test of the agent's top-level testbench.
+
+Generation not compared (``sda_no_gen_match``). X pushes C1 to Y, and C1's
+request waits in X's output register when C1 times out. Firmware writes a
+new GEN, and C2 to Y takes the same operation index. C1's request now leaves,
+Y applies, drains and answers it, and X counts that answer for C2. The run
+stops at the count. With that check taken out (``sda_no_gen_match_done``), X
+completes C2 without error in the next step, while C2's own request has not
+yet reached Y. This is review case S1.
+
+No GEN write after a time-out (``sda_no_gen_after_timeout``) gives the same
+trace without the write, and C2 carries C1's generation. No GEN write after a
+reset (``sda_no_gen_after_reset``) gives it through a reset of X: Y holds C1's
+request, X is reset alone, X pushes C2 to Y on the same index, and Y's answer
+to C1 is counted for C2.
+
+Answers compared with the GEN register (``sda_gen_from_register``). X starts
+A and B to Y. Y is reset and drops A's entry, A times out and firmware writes
+GEN. Y's answer to B carries the old generation and is dropped as stray, so B
+never completes. With time-outs only on hung or reset targets, the model
+stops with nothing left to do. Each operation must keep its own generation.
+
+No target time-out (``sda_no_target_timeout``). Y's drain hangs with a
+request of X in Y's queue, and the entry is never answered. This is review
+case S4. With the time-out, every entry leaves within its limit and the
+liveness property holds with a hung drain or a hung L1 flush.
+
+Entry answered at its limit while its TLB fence is in flight
+(``sda_timeout_no_tlb_wait``). Y's entry e0 in slot 0 times out while its
+fence is in the TLB and is answered at once, with the sequencer still
+waiting. The ``fence_ack`` then arrives, and the sequencer sends the L1 flush
+for slot 0, which is now free. e1 in slot 1 times out as well, a third
+request e2 takes slot 0, and the acknowledge of that L1 flush applies e2,
+which is drained and answered done although it was never fenced.
+
+L1 acknowledge credited after a time-out (``sda_timeout_keeps_l1``). Y
+accepts e0 into slot 0 and e1 into slot 1. e0's fence is acknowledged and its
+L1 flush sent, and e0 then times out and is answered. e1 is fenced and times
+out as well, a third request takes slot 0, and the L1 acknowledge of e0's
+flush arrives. Credited to slot 0, it applies the new entry, which is drained
+and answered done without its own fence.
+
+Applied at the TLB acknowledge (``sda_apply_at_tlb_ack``). Y takes X's
+request and fences the TLB. At ``fence_ack`` the entry counts as applied and
+the drain starts while the L1 flush is still in flight. ``drain_ack``
+arrives, Y answers done, and X completes with Y's L1 flush still
+outstanding.
+
+Drain without a recorded batch (``sda_drain_no_record``). Y applies e0 and
+starts a drain for it, and e1 is applied while that drain runs.
+``drain_ack`` makes both drained, and e1 is answered done although no drain
+began after it was applied.
+
+Recorded pointer without the clamp (``sda_drain_pointer_wraps``). Y applies
+e0, and the drain records the pointer just past it. e0 times out and is
+answered, and so does e1, which was not yet applied when the drain started.
+The answer pointer is now past the recorded pointer. e2 arrives and is
+applied while the old drain still runs, and when its ``drain_ack`` arrives,
+the compare modulo twice the queue depth puts e2 below the recorded pointer.
+e2 is answered done without a drain of its own.
+
+Agent reset without its hart (``sda_agent_only_reset``). Y applies a request
+and raises ``drain_req``, and the hart starts draining. The entry times out
+and is answered, and the agent alone is reset. After the reset, a new request
+is applied and ``drain_req`` rises again, and the hart's ``drain_ack`` for
+the old request drains the new entry, which is answered done. The agent must
+be reset together with the far ends of its handshakes.
+
+Counting instead of the answered mask (``sda_counter_match``) passes, with
+the same number of states as the design, because the fabric delivers every
+message exactly once and the generation rules keep stale answers out. We
+keep the masks, since the time-out error names the lowest unanswered node
+and a duplicated answer is then dropped as stray.
+
+Decisions
+~~~~~~~~~
+
+- An operation keeps the generation it started with. Its requests carry it,
+  its answers are compared with it, and a GEN write does not touch it.
+- Firmware writes a GEN value that no live operation, request, entry or
+  answer of its node still carries. The specification states this as the
+  firmware's rule, together with the width of GEN and a requirement on the
+  fabric that a request for one target is never passed over forever.
+  Without that requirement a request can live without bound, and no width of
+  GEN is safe.
+- When an operation times out during its fan-out, no further request is sent
+  for it, and a request already in the output register still leaves. Its
+  answer is stray.
+- Target entries time out oldest first and are answered in queue order. A
+  drained entry is answered done, even if its limit has passed.
+- An entry answered at its limit with its L1 flush in flight does not wait
+  for the L1 acknowledge, because an L1 that never acknowledges is one of the
+  reasons for the limit. The flush stays outstanding but belongs to no entry.
+  While it is outstanding, later entries get their TLB fences, wait for the
+  L1 stage, and reach their own limits.
+- The L1 flush port takes one flush at a time, with ready low from accept to
+  acknowledge, like the TLB fence port.
+- A running drain is never withdrawn. It holds ``drain_req`` until
+  ``drain_ack`` even when every entry of its batch has been answered, and
+  entries applied meanwhile wait for the next drain.
+- A lone reset resets the agent together with its hart's side of the TLB
+  fence port, the L1 flush port and the drain. The hart's own fences share
+  the TLB port, so an agent reset alone would also lose the acknowledge of a
+  hart fence in the TLB.
+- One ``TIMEOUT`` value serves both the operation and the entry. A request to
+  a healthy node can wait in the output register behind a request to a hung
+  node, and that request waits up to one entry limit for each request ahead
+  of it at the hung node. The operation limit must cover that wait, or
+  commands to healthy nodes fail with time-outs while another node hangs. We
+  propose separate fields for the two limits, with the operation limit a
+  few times the entry limit. The model does not check this figure.
+
+What the model leaves out
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The model has no fence types, IDs, address ranges beyond a page count of one
+or two, malformed requests or empty ranges, and no APB side: the command
+queue holds one command, a push to a full queue is not made, and the error
+bits and ``irq`` are not kept (a stray answer is only dropped). The hart's
+own fences and the fence-port arbiter are left out. They share the TLB port
+but change no protocol state, since the TLB holds ``fence_ready`` low while a
+fence is in progress, and the arbiter's bound is proved on the RTL. The limits
+are events rather than counters, so the model says nothing about their
+values, including the relation between the operation limit and the entry
+limit. It has no fairness either, so its liveness property says that every
+command can end, not that it must.
+
+The sizes are 2 generation values, 2 operations per node, a command queue of
+one, one request per target in the fabric, and at most 2 or 3 commands, one
+lone reset and one hang per run. A run ends once its commands are done, so a
+fault can meet state left by earlier commands only within one run. We cut
+two things to keep each run inside five minutes on the loaded host:
+
+- Letting the firmware push again whenever the system is idle, with two
+  nodes, passed 1.6 million states at two and a half minutes without
+  finishing.
+- Three nodes with every fault (time-outs at any step, a reset and a hang)
+  and 2 commands of up to two targets passed 1.2 million states at four and
+  a half minutes, and still did with a target queue of one. The three-node
+  runs therefore have 3 requests and no hang (a hang with 3 requests passed
+  410,000 states in a minute and a half), and the two-node runs carry every
+  fault.

@@ -76,9 +76,9 @@ model:
 
 # shootdown agent (sda.m), two checker threads each
 SDA_OPTS := --threads 2 --deadlock-detection stuck
-SDA_TWO := s/NODES: 3;/NODES: 2;/;s/INITIATORS: 1;/INITIATORS: 2;/
-SDA_REUSE := s/NODES: 3;/NODES: 2;/;s/CMDS: 2;/CMDS: 3;/;s/RESETS: 1;/RESETS: 0;/
-SDA_PAGES := s/NODES: 3;/NODES: 2;/;s/PAGES: 1;/PAGES: 2;/
+SDA_TWO := s/NODES: 3;/NODES: 2;/;s/INITIATORS: 1;/INITIATORS: 2;/;s/CMDS: 3;/CMDS: 2;/;s/COUNT_REQUESTS: true;/COUNT_REQUESTS: false;/;s/RESETS: 0;/RESETS: 1;/;s/HANGS: 0;/HANGS: 1;/
+SDA_REUSE := s/NODES: 3;/NODES: 2;/;s/COUNT_REQUESTS: true;/COUNT_REQUESTS: false;/;s/RESETS: 0;/RESETS: 1;/;s/HANGS: 0;/HANGS: 1;/
+SDA_PAGES := s/NODES: 3;/NODES: 2;/;s/PAGES: 1;/PAGES: 2;/;s/CMDS: 3;/CMDS: 2;/;s/COUNT_REQUESTS: true;/COUNT_REQUESTS: false;/;s/RESETS: 0;/RESETS: 1;/;s/HANGS: 0;/HANGS: 1;/
 SDA_DONE_EARLY := operation completed without error before a target applied and drained its request
 SDA_STRAY := stray answer counted
 
@@ -90,6 +90,7 @@ model-sda:
 
 	@# the design
 	$(call murphi_run,sda,sda,,No error found,$(SDA_OPTS))
+	$(call murphi_run,sda_reset,sda,s/RESETS: 0;/RESETS: 1;/,No error found,$(SDA_OPTS))
 	$(call murphi_run,sda_two,sda,$(SDA_TWO),No error found,$(SDA_OPTS))
 	$(call murphi_run,sda_reuse,sda,$(SDA_REUSE),No error found,$(SDA_OPTS))
 	$(call murphi_run,sda_pages,sda,$(SDA_PAGES),No error found,$(SDA_OPTS))

@@ -8,15 +8,14 @@ const
   PAGES: 1;
   NET: 4;
   DEST_CAP: 1;
-  OUT_PORT: true;
 
-  -- commands pushed between two idle points of the whole system, lone
-  -- resets and hangs per run
-  CMDS: 2;
+  -- commands pushed between two idle points of the whole system (or
+  -- requests, with COUNT_REQUESTS), lone resets and hangs per run
+  CMDS: 3;
+  COUNT_REQUESTS: true;
   INITIATORS: 1;
-  REFILL: false;
-  RESETS: 1;
-  HANGS: 1;
+  RESETS: 0;
+  HANGS: 0;
 
   -- environment: an initiator may time out at any time, or only while it
   -- waits on a hung target or on a request that a reset dropped
@@ -488,30 +487,15 @@ end;
 -- initiator
 
 procedure send(n: Node; i: Op; t: Node);
-var
-  r: Request;
-  placed: boolean;
 begin
   ini[n].ops[i].sent[t] := true;
-  r.valid := true;
-  r.src := n;
-  r.dst := t;
-  r.gen := op_gen(n, i);
-  r.idx := i;
-  r.pages := ini[n].ops[i].pages;
-  r.stale := false;
-  if OUT_PORT then
-    ini[n].out := r;
-  else
-    placed := false;
-    for s: Slot do
-      if !placed & !reqnet[s].valid then
-        placed := true;
-        reqnet[s] := r;
-      end;
-    end;
-    assert placed "request network overflow";
-  end;
+  ini[n].out.valid := true;
+  ini[n].out.src := n;
+  ini[n].out.dst := t;
+  ini[n].out.gen := op_gen(n, i);
+  ini[n].out.idx := i;
+  ini[n].out.pages := ini[n].ops[i].pages;
+  ini[n].out.stale := false;
 end;
 
 function fabric_room(t: Node): boolean;
@@ -560,8 +544,12 @@ end;
 ruleset n: Node; g: Gen do
   rule "firmware writes GEN"
     !in_reset[n] & (!ini[n].gen_set | ini[n].gen_stale) & !gen_in_flight(n, g)
+    & (INITIATORS > 1 | isundefined(pusher) | pusher = n)
   ==>
   begin
+    if INITIATORS = 1 then
+      pusher := n;
+    end;
     ini[n].gen := g;
     ini[n].gen_set := true;
     ini[n].gen_stale := false;
@@ -573,11 +561,14 @@ ruleset n: Node; a: Node; b: Node; k: Pages do
   rule "firmware pushes a command"
     !in_reset[n] & ini[n].gen_set & !ini[n].cmd.valid & budget > 0
     & a != n & b != n
-    & (INITIATORS > 1 | isundefined(pusher) | pusher = n)
+    & (INITIATORS > 1 | pusher = n)
+    & (COUNT_REQUESTS & a != b -> budget > 1)
   ==>
   begin
     budget := budget - 1;
-    pusher := n;
+    if COUNT_REQUESTS & a != b then
+      budget := budget - 1;
+    end;
     ini[n].cmd.valid := true;
     for t: Node do
       ini[n].cmd.mask[t] := t = a | t = b;
@@ -587,16 +578,12 @@ ruleset n: Node; a: Node; b: Node; k: Pages do
   end;
 end;
 
--- With REFILL the firmware pushes again once the system is idle, so that a
--- fault can meet state left by earlier commands. Without it the run ends
--- idle, and the rule keeps that state from counting as a deadlock.
+-- The run ends idle once its commands are done, and this rule keeps that
+-- state from counting as a deadlock.
 rule "idle point"
   budget = 0 & quiet()
 ==>
 begin
-  if REFILL then
-    budget := CMDS;
-  end;
 end;
 
 -- initiator
@@ -620,8 +607,7 @@ end;
 ruleset n: Node; i: Op; t: Node do
   rule "fan-out sends a request"
     !in_reset[n] & ini[n].ops[i].live & ini[n].ops[i].mask[t]
-    & !ini[n].ops[i].sent[t]
-    & (OUT_PORT -> !ini[n].out.valid) & (!OUT_PORT -> fabric_room(t))
+    & !ini[n].ops[i].sent[t] & !ini[n].out.valid
   ==>
   begin
     send(n, i, t);
@@ -632,7 +618,7 @@ end;
 
 ruleset n: Node do
   rule "fabric takes a request"
-    OUT_PORT & !in_reset[n] & ini[n].out.valid & fabric_room(ini[n].out.dst)
+    !in_reset[n] & ini[n].out.valid & fabric_room(ini[n].out.dst)
   ==>
   var placed: boolean;
   begin
@@ -1010,6 +996,7 @@ ruleset n: Node do
 
   rule "drain hangs"
     hangs < HANGS & !hung(n)
+    & (INITIATORS > 1 | (!isundefined(pusher) & pusher != n))
   ==>
   begin
     hangs := hangs + 1;
@@ -1018,6 +1005,7 @@ ruleset n: Node do
 
   rule "L1 flush hangs"
     hangs < HANGS & !hung(n)
+    & (INITIATORS > 1 | (!isundefined(pusher) & pusher != n))
   ==>
   begin
     hangs := hangs + 1;

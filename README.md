@@ -135,7 +135,7 @@ The bare-metal programs are built with Debian's `gcc-riscv64-unknown-elf`.
 | RTL line and branch coverage, test-plan cover points | 90% each, every cover point | 99.6% of lines (254 of 255) and 99.3% of branches (448 of 451) over the four builds, every cover point seen | `make coverage` |
 | planted RTL faults | 30, at most two waived | 37 rows, 35 killed, 2 waived, 0 not killed (3,447 s with two jobs beside two layout runs). The two waived rows proved equivalent at reduced sizes (280 s and 606 s) | `make mutants`, `make mutants-eqy` |
 | CI run time | about 10 minutes for lint, test and elab, 30 for all six targets | not measured on a quiet machine. The previous release took 1,729 s on a clean checkout. Beside the vt_arr layout in detailed routing, `.ci/run` on this release took 2,588 s (lint 126 s, elab 51 s, formal 72 s, test 1,041 s, coverage 1,475 s), and its mutants step was stopped under that load and run again with `make mutants` | `.ci/run` |
-| Murphi model run | at most 5 minutes each | 115 s for the longest (`protocol`) on a host running a layout job, 11 minutes for all 19 runs | `make model` |
+| Murphi model run | at most 5 minutes each | 115 s for the longest TLB run (`protocol`) on a host running a layout job, 11 minutes for those 19 runs. Shootdown agent: 54 s for the longest (`sda_reset`) at a load average of 15 to 24, 19 minutes for its 19 runs, most of it compiling | `make model`, `make model-sda` |
 | slow-corner slack at 320 MHz, before placement | 0 ps or more | +867 ps (the worst path ends at an output port; the worst inside a unit is +1,004 ps in vt_ctx) | `make synth` |
 | cells, full size | layout limit 40,000 | 178,008 (35,260 um2), over the limit, so the layout is unit by unit | `make synth` |
 | layout, every unit | every net routed, no router DRC violation | met by the 8 of 10 units that finished. The walker and vt_gtlb did not finish (see Layout and Known issues) | `make pnr` |

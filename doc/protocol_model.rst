@@ -866,7 +866,9 @@ Decisions
   acknowledge, like the TLB fence port.
 - A running drain is never withdrawn. It holds ``drain_req`` until
   ``drain_ack`` even when every entry of its batch has been answered, and
-  entries applied meanwhile wait for the next drain.
+  entries applied meanwhile wait for the next drain. An entry whose last L1
+  acknowledge arrives in the cycle in which ``drain_req`` rises is not in
+  that batch.
 - A lone reset resets the agent together with its hart's side of the TLB
   fence port, the L1 flush port and the drain. The hart's own fences share
   the TLB port, so an agent reset alone would also lose the acknowledge of a

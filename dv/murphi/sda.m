@@ -9,8 +9,7 @@ const
   NET: 4;
   DEST_CAP: 1;
 
-  -- commands pushed between two idle points of the whole system (or
-  -- requests, with COUNT_REQUESTS), lone resets and hangs per run
+  -- commands (requests with COUNT_REQUESTS), lone resets and hangs per run
   CMDS: 3;
   COUNT_REQUESTS: true;
   INITIATORS: 1;
@@ -484,7 +483,7 @@ begin
   hangs := 0;
 end;
 
--- initiator
+-- fan-out and operation start
 
 procedure send(n: Node; i: Op; t: Node);
 begin
@@ -777,8 +776,9 @@ begin
   end;
 end;
 
--- The drain starts in the cycle after an entry is applied while no drain
--- runs. Nothing that the model tracks can happen in between.
+-- The drain starts in the step that applies an entry while no drain runs.
+-- The RTL starts it a cycle later, and an entry applied in that cycle is
+-- left for the next drain, as the model does.
 procedure start_drain(n: Node);
 var last: Offset;
 begin

@@ -766,16 +766,17 @@ expected to pass, as explained below.
 Counterexamples
 ~~~~~~~~~~~~~~~
 
-Each trace below is the one the checker reported, with X the initiator and Y
-the target. Each one is a directed test of the agent's top-level testbench.
+Each trace below is one that the checker reported, with X the initiator and
+Y the target. Each one is a directed test of the agent's top-level testbench.
 
 Generation not compared (``sda_no_gen_match``). X pushes C1 to Y, and C1's
 request waits in X's output register when C1 times out. Firmware writes a
 new GEN, and C2 to Y takes the same operation index. C1's request now leaves,
-Y applies, drains and answers it, and X counts that answer for C2. The run
-stops at the count. With that check taken out (``sda_no_gen_match_done``), X
-completes C2 without error in the next step, while C2's own request has not
-yet reached Y. This is review case S1.
+Y answers it (here with an error at the entry's limit), and X counts that
+answer for C2. The run stops at the count. With that check taken out
+(``sda_no_gen_match_done``), Y applies, drains and answers C1's request done,
+and X completes C2 without error while C2's own request has not yet reached
+Y. This is review case S1.
 
 No GEN write after a time-out (``sda_no_gen_after_timeout``) gives the same
 trace without the write, and C2 carries C1's generation. No GEN write after a
@@ -789,9 +790,10 @@ GEN. Y's answer to B carries the old generation and is dropped as stray, so B
 never completes. With time-outs only on hung or reset targets, the model
 stops with nothing left to do. Each operation must keep its own generation.
 
-No target time-out (``sda_no_target_timeout``). Y's drain hangs with a
-request of X in Y's queue, and the entry is never answered. This is review
-case S4. With the time-out, every entry leaves within its limit and the
+No target time-out (``sda_no_target_timeout``). Y's L1 flush hangs (its
+drain in other runs) with a request of X in Y's queue, the entry is never
+answered, and the run stops with nothing left to do. This is review case
+S4. With the time-out, every entry leaves within its limit and the
 liveness property holds with a hung drain or a hung L1 flush.
 
 Entry answered at its limit while its TLB fence is in flight

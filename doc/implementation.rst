@@ -226,15 +226,15 @@ a quiet machine's.
      - ``make pnr PNR_UNITS=vt_ptw``
    * - vt_gtlb
      - ``GTLB_ENTRIES`` 32
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     - not run at the present settings
+     - 23,359
+     - 3,334
+     - 25.8%
+     - +463.3 ps
+     - +12.2 ps
+     - +1,193.5 ps
+     - +3.2 ps
+     - 0
+     - 134 min, 10.9 GB
      - ``make pnr PNR_UNITS=vt_gtlb``
 
 
@@ -254,10 +254,12 @@ second to leave memory to the main array. Run again on 6 threads from the
 same global route, it took 36 minutes and four passes to reach none. The
 time in the table is that of the flow's steps, without the stopped run.
 
-vt_gtlb has not been laid out at its present utilization (25%) and density
-(0.40). In an earlier layout round, at 40% and 0.55 and on the same RTL, it
-had 22,706 cells, +464 ps of setup slack and +12.6 ps of hold slack after
-global routing, and its detailed routing did not finish.
+vt_gtlb was laid out at 25% utilization and 0.40 density with 8 threads,
+beside Verilator builds and simulations of other work (its detailed routing
+averaged 1.8 cores). Detailed routing took 1 hour 43 minutes and four passes,
+from 5,032 violations after the first to none after the fourth, and peaked
+at 11.1 GB. An earlier run at 40% and 0.55 on the same RTL did not finish its
+detailed routing.
 
 The detailed routing of the main array peaked at 17.1 GB, and the walker's is
 expected to need as much, so it must run alone on a 23 GB machine.

@@ -12,21 +12,19 @@ out only unit by unit, and the G-stage TLB and the walker only at reduced
 sizes (see ``doc/implementation.rst``). No layout of the whole block has been
 run.
 
-Layout of the walker and vt_gtlb
---------------------------------
+Layout of the walker
+--------------------
 
-``make pnr`` finished on the final RTL for eight of the ten units (vt_axi,
-vt_rsp, vt_fnc, vt_spa, vt_ctx, vt_fe, vt_arr and vt_nlc), with every net
-routed, no DRC violation and no negative slack at either corner. The walker
-(``GTLB_ENTRIES`` 16, ``NLC_ENTRIES`` 8) was stopped in the first pass of
-detailed routing in both of its runs, for lack of memory and then of time. Its
-best figures are those after global routing: +249.1 ps of setup and +10.6 ps
-of hold slack with estimated parasitics. vt_gtlb at 32 entries has had one
-run, at 40% utilization and 0.55 density, whose detailed routing did not
-finish (+464 ps and +12.6 ps after global routing). The layout targets are not
-shown to be met for these two units. The detailed routing of the main array
-peaked at 17.1 GB, and the walker's is expected to need as much, so it must
-run alone on a 23 GB machine.
+``make pnr`` finished for nine of the ten units (vt_axi, vt_rsp, vt_fnc,
+vt_spa, vt_ctx, vt_fe, vt_arr, vt_nlc and vt_gtlb at 32 entries), with every
+net routed, no DRC violation and no negative slack at either corner. The
+walker (``GTLB_ENTRIES`` 16, ``NLC_ENTRIES`` 8) was stopped in the first pass
+of detailed routing in both of its runs, for lack of memory and then of time.
+Its best figures are those after global routing: +249.1 ps of setup and
++10.6 ps of hold slack with estimated parasitics. The layout targets are not
+shown to be met for the walker. The detailed routing of the main array peaked
+at 17.1 GB, and the walker's is expected to need as much, so it must run alone
+on a 23 GB machine.
 
 Formal proofs
 -------------

@@ -138,8 +138,8 @@ The bare-metal programs are built with Debian's `gcc-riscv64-unknown-elf`.
 | Murphi model run | at most 5 minutes each | 115 s for the longest (`protocol`) on a host running a layout job, 11 minutes for all 19 runs | `make model` |
 | slow-corner slack at 320 MHz, before placement | 0 ps or more | +867 ps (the worst path ends at an output port; the worst inside a unit is +1,004 ps in vt_ctx) | `make synth` |
 | cells, full size | layout limit 40,000 | 178,008 (35,260 um2), over the limit, so the layout is unit by unit | `make synth` |
-| layout, every unit | every net routed, no router DRC violation | met by the 8 of 10 units that finished. The walker and vt_gtlb did not finish (see doc/implementation.rst) | `make pnr` |
-| layout slack at 3,125 ps, slow and fast corners | 0 ps or more, setup and hold | met by the 8 units that finished, worst +370.8 ps setup and +5.4 ps hold (see doc/implementation.rst) | `make pnr` |
+| layout, every unit | every net routed, no router DRC violation | met by the 9 of 10 units that finished. The walker did not finish (see doc/implementation.rst) | `make pnr` |
+| layout slack at 3,125 ps, slow and fast corners | 0 ps or more, setup and hold | met by the 9 units that finished, worst +370.8 ps setup and +3.2 ps hold (see doc/implementation.rst) | `make pnr` |
 | block past 40,000 cells | laid out at reduced sizes or unit by unit | unit by unit, every unit at full size except vt_gtlb (44,971 cells) and the walker with its caches (84,052), which are configured at reduced sizes | `make synth-units` |
 | synthesized netlist, one top-level test | passes | `random` seed 21 passed, 1,350,879 cycles on the full-size netlist (see doc/implementation.rst) | `make gl-test` |
 | synthesized netlist from unknown state in Icarus | every control output known after reset | known from the first reset cycle on, ready 258 cycles after the release (see doc/implementation.rst) | `make gl-reset` |
@@ -165,7 +165,7 @@ before placement, with wire loads ignored.
 The whole case behind each line is in [doc/known_issues.rst](doc/known_issues.rst).
 
 - No layout of the whole block has been run, because the full-size design is 4.5 times the 40,000-cell layout limit, so it is laid out unit by unit, and vt_gtlb and the walker only at reduced sizes.
-- The layout targets are not shown to be met for the walker and vt_gtlb, because `make pnr` did not finish their detailed routing (the walker was stopped twice, for lack of memory and then of time).
+- The layout targets are not shown to be met for the walker, because `make pnr` did not finish its detailed routing (it was stopped twice, for lack of memory and then of time).
 - The formal proofs are bounded or at small sizes, and the front end's 17-cycle answer bound holds only to depth 24 from reset, because a request queued behind two busy walks can be answered 19 cycles after acceptance (cycle 26 of a 40-cycle check), which the specification allows.
 - A new context's first request accepted in the cycle an address fence is accepted is not tested, because the fence's set operation takes that SRAM cycle, so the ports cannot reach the case.
 - With 15 or more contexts on slots, the scoreboard accepts a RETRY from slot pressure where the slot table may have retired the context, not only where it did, because the ports do not show when a context waiting on a reserved slot is used at the end of a sweep pass.

@@ -9,13 +9,14 @@ PYTHON ?= python3
 UNITS ?=
 IDS ?=
 
-TESTS := test-model test-arr test-ptw test-top test-top-variants dedup-compare test-spike
+TESTS := test-model test-arr test-ptw test-top test-top-variants dedup-compare test-spike test-sda
 
 .DEFAULT_GOAL := help
 
 include $(wildcard dv/unit/*/*.mk)
 include dv/model/model.mk
 include dv/top.mk
+include dv/sda/sda.mk
 include dv/coverage/coverage.mk
 include dv/formal/formal.mk
 include dv/spike/spike.mk

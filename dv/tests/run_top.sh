@@ -10,11 +10,13 @@ list=$3
 shift 3
 only=" $* "
 jobs=${TOP_JOBS:-$(nproc)}
+bin=${TOP_BIN:-Vtb_top}
+export bin
 
 run_one() {
   local variant=$1 name=$2 seed=$3 limit=$4 build=$5
   local log="$build/logs/$variant/${name}_$seed.log"
-  "$build/$variant/Vtb_top" +TEST="$name" +SEED="$seed" +MAXCYCLES="$limit" \
+  "$build/$variant/$bin" +TEST="$name" +SEED="$seed" +MAXCYCLES="$limit" \
     +verilator+rand+reset+2 +verilator+seed+"$seed" +verilator+error+limit+100 \
     > "$log" 2>&1
   local code=$?

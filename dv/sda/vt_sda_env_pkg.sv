@@ -1,0 +1,357 @@
+// Shootdown agent testbench environment and firmware
+
+// verilator lint_off DECLFILENAME
+package vt_sda_env_pkg;
+
+  import vt_sda_ref_pkg::*;
+  import vt_sda_tb_pkg::*;
+
+  // cycles from the rst_n release to the agent's own release
+  localparam int RELEASE_CYCLES = 3;
+
+  class sda_env;
+    int agents;
+    int ids[];
+    int nodes;
+    vt_sda_ref model;
+    sda_fabric fabric;
+    sda_tlb_dev tlb[];
+    sda_l1_dev l1[];
+    sda_drain_dev drain[];
+    sda_hart_dev hart[];
+    sda_apb_dev apb[];
+    sda_in_t cur[];
+    sda_in_t next[];
+    sda_out_t outs[];
+    int reset_left[];
+    int resets[];
+    longint release_at[];
+    longint cycle;
+    int errors;
+    bit probe_after_reset = 1;
+    int probes;
+    int first_cycle_accesses;
+
+    // measurements
+    longint fanout_first[];
+    longint fanout_last[];
+    int fanout_count[];
+
+    function new(int agent_count, int node_ids[], vt_sda_ref reference);
+      agents = agent_count;
+      ids = node_ids;
+      model = reference;
+      nodes = reference.nodes;
+      fabric = new(agents, node_ids);
+      tlb = new[agents];
+      l1 = new[agents];
+      drain = new[agents];
+      hart = new[agents];
+      apb = new[agents];
+      cur = new[agents];
+      next = new[agents];
+      outs = new[agents];
+      reset_left = new[agents];
+      resets = new[agents];
+      release_at = new[agents];
+      fanout_first = new[agents];
+      fanout_last = new[agents];
+      fanout_count = new[agents];
+      for (int a = 0; a < agents; a++) begin
+        tlb[a] = new(a);
+        l1[a] = new(a);
+        drain[a] = new(a);
+        hart[a] = new(a);
+        apb[a] = new(a);
+        cur[a] = '{default: 0};
+        next[a] = '{default: 0};
+        reset_left[a] = 0;
+      end
+    endfunction
+
+    function void fail(string text);
+      errors++;
+      if (errors <= 30) $display("ERROR tb cycle %0d: %s", cycle, text);
+    endfunction
+
+    function void check(bit condition, string text);
+      if (!condition) fail(text);
+    endfunction
+
+    // Reset one node (agent and its local models) for a number of cycles
+    function void reset_node(int a, int cycles);
+      if (cycles > reset_left[a]) reset_left[a] = cycles;
+    endfunction
+
+    function void reset_all(int cycles);
+      for (int a = 0; a < agents; a++) reset_node(a, cycles);
+    endfunction
+
+    function bit in_reset(int a);
+      return !cur[a].rst_n || reset_left[a] != 0 || cycle < release_at[a] + RELEASE_CYCLES;
+    endfunction
+
+    // While a node is in reset nothing may move at its ports
+    function void reset_checks(int a);
+      sda_out_t o = outs[a];
+      string who = $sformatf("node %0d in reset", ids[a]);
+      check(!o.pready, {who, ": PREADY high"});
+      check(!o.core_ready, {who, ": core_fence_ready high"});
+      check(!o.req_rx_ready && !o.rsp_rx_ready, {who, ": a fabric input ready"});
+      check(!o.tlb_valid && !o.l1_valid && !o.drain_req, {who, ": a fence, flush or drain valid"});
+      check(!o.req_tx_valid && !o.rsp_tx_valid, {who, ": a fabric output valid"});
+      check(!o.irq && !o.core_ack, {who, ": irq or core_fence_ack high"});
+    endfunction
+
+    function void step(longint t, sda_out_t sampled[]);
+      cycle = t;
+      outs  = sampled;
+      model.tick(t);
+
+      // reset sequencing, applied from the next cycle
+      for (int a = 0; a < agents; a++) begin
+        next[a] = cur[a];
+        if (reset_left[a] != 0) begin
+          next[a].rst_n = 0;
+          reset_left[a]--;
+        end else next[a].rst_n = 1;
+        if (!next[a].rst_n && cur[a].rst_n) resets[a]++;
+        if (next[a].rst_n && !cur[a].rst_n) release_at[a] = t + 1;
+      end
+
+      for (int a = 0; a < agents; a++) begin
+        if (!cur[a].rst_n) begin
+          reset_checks(a);
+          model.reset_node(a, t);
+          continue;
+        end
+        if (t >= release_at[a] + RELEASE_CYCLES) begin
+          check(outs[a].rsp_rx_ready, $sformatf("node %0d: response input not ready", ids[a]));
+          if (cur[a].psel && cur[a].penable)
+            check(outs[a].pready, $sformatf("node %0d: PREADY low in an access phase", ids[a]));
+        end
+        if (outs[a].req_tx_valid && cur[a].req_tx_ready) begin
+          model.request_sent(a, outs[a].req_tx, t);
+          if (fanout_count[a] == 0) fanout_first[a] = t;
+          fanout_last[a] = t;
+          fanout_count[a]++;
+        end
+        if (cur[a].rsp_rx_valid && outs[a].rsp_rx_ready) model.response_taken(a, cur[a].rsp_rx, t);
+        if (cur[a].req_rx_valid && outs[a].req_rx_ready) model.request_taken(a, cur[a].req_rx, t);
+        if (outs[a].rsp_tx_valid && cur[a].rsp_tx_ready) model.response_sent(a, outs[a].rsp_tx, t);
+      end
+
+      fabric.step(t, outs, cur, next);
+
+      for (int a = 0; a < agents; a++) begin
+        sda_apb_op op;
+        int d;
+        if (hart[a].step(t, outs[a], cur[a], next[a])) model.hart_fence_taken(a, cur[a].core);
+        if (cur[a].rst_n && cur[a].tlb_ack) begin
+          bit hart_owned = model.tlb_fence_acked(a, t);
+          check(outs[a].core_ack == hart_owned, $sformatf(
+                "node %0d: core_fence_ack %0d with the TLB acknowledge of a %s fence",
+                ids[a],
+                outs[a].core_ack,
+                hart_owned ? "hart" : "sequencer"
+                ));
+        end else if (cur[a].rst_n && outs[a].core_ack)
+          fail($sformatf("node %0d: core_fence_ack without a TLB acknowledge", ids[a]));
+        if (tlb[a].step(t, outs[a], cur[a], next[a])) model.tlb_fence_taken(a, outs[a].tlb, t);
+        if (cur[a].rst_n && cur[a].l1_ack) model.l1_flush_acked(a, t);
+        if (l1[a].step(t, outs[a], cur[a], next[a])) model.l1_flush_taken(a, outs[a].l1, t);
+        d = drain[a].step(t, outs[a], cur[a], next[a]);
+        if (d == 2) model.drain_acked(a, t);
+        if (d == 1) model.drain_started(a, t);
+        op = apb[a].step(t, outs[a], cur[a], next[a]);
+        if (op != null) begin
+          if (op.write) model.write(a, op.addr, op.data, op.strb, op.slverr, t);
+          else begin
+            check(!op.slverr, $sformatf("node %0d: PSLVERR on a read of %03h", ids[a], op.addr));
+            model.read_check(a, op.addr, op.rdata, op.irq, t);
+          end
+          if (t < release_at[a] + RELEASE_CYCLES + 4) first_cycle_accesses++;
+          op.done = 1;
+        end
+        if (cur[a].rst_n && t >= release_at[a] + RELEASE_CYCLES) model.irq_check(a, outs[a].irq, t);
+      end
+
+      for (int a = 0; a < agents; a++) begin
+        if (probe_after_reset && next[a].rst_n && !cur[a].rst_n) probe(a);
+        cur[a] = next[a];
+      end
+    endfunction
+
+    // Accesses that start in the first cycle after a reset ends
+    function void probe(int a);
+      sda_apb_op op = new();
+      op.write = 0;
+      op.addr  = A_NODE_ID;
+      apb[a].q.push_front(op);
+      if (!hart[a].busy()) hart[a].want.push_back(hart[a].random_fence());
+      hart[a].step_exempt = 1;
+      probes++;
+    endfunction
+
+    function int unsigned total_errors();
+      int unsigned e = errors + model.errors + fabric.errors;
+      for (int a = 0; a < agents; a++)
+      e += tlb[a].errors + drain[a].errors + hart[a].errors + apb[a].errors;
+      return e;
+    endfunction
+
+    function bit quiet();
+      if (fabric.in_flight() != 0) return 0;
+      for (int a = 0; a < agents; a++) begin
+        if (hart[a].busy() || tlb[a].busy || drain[a].open || l1[a].busy) return 0;
+        if (outs[a].req_tx_valid || outs[a].rsp_tx_valid) return 0;
+      end
+      return 1;
+    endfunction
+
+    function void report(string test_name);
+      int worst = 0;
+      int worst_node = 0;
+      for (int a = 0; a < agents; a++) begin
+        if (hart[a].max_latency > worst) begin
+          worst = hart[a].max_latency;
+          worst_node = ids[a];
+        end
+      end
+      $display("summary %s: %0d cycles, %0d agents, NODES %0d", test_name, cycle, agents, nodes);
+      $display("  fabric: %0d requests, %0d responses, %0d dropped at a reset", fabric.sent_req,
+               fabric.sent_rsp, fabric.dropped);
+      $display("  hart fences: worst acknowledge %0d cycles (node %0d), bound %0d", worst,
+               worst_node, hart[0].bound);
+      $display(
+          "  resets: %0d probes in the first cycle after a reset, %0d APB accesses completed there",
+          probes, first_cycle_accesses);
+      model.report();
+      $display("  errors: tb %0d model %0d fabric %0d", errors, model.errors, fabric.errors);
+    endfunction
+  endclass
+
+  // Firmware on one node's APB port
+  class sda_fw;
+    sda_env env;
+    int a;
+    int id;
+    int unsigned gen_memory;
+
+    function new(sda_env environment, int agent_index);
+      env = environment;
+      a = agent_index;
+      id = environment.ids[agent_index];
+      gen_memory = 8'(agent_index * 37);
+    endfunction
+
+    task access (bit write, bit [11:0] addr, bit [31:0] data, bit [3:0] strb, output bit slverr,
+                 output bit [31:0] rdata, output bit aborted);
+      sda_apb_op op = new();
+      op.write = write;
+      op.addr  = addr;
+      op.data  = data;
+      op.strb  = strb;
+      env.apb[a].q.push_back(op);
+      while (!op.done) #10;
+      slverr  = op.slverr;
+      rdata   = op.rdata;
+      aborted = op.aborted;
+    endtask
+
+    task write(bit [11:0] addr, bit [31:0] data, output bit slverr);
+      bit [31:0] unused;
+      bit aborted;
+      access (1, addr, data, 4'hf, slverr, unused, aborted);
+    endtask
+
+    task write_strb(bit [11:0] addr, bit [31:0] data, bit [3:0] strb);
+      bit [31:0] unused;
+      bit aborted;
+      bit slverr;
+      access (1, addr, data, strb, slverr, unused, aborted);
+    endtask
+
+    task wr(bit [11:0] addr, bit [31:0] data);
+      bit slverr;
+      write(addr, data, slverr);
+    endtask
+
+    task read(bit [11:0] addr, output bit [31:0] data);
+      bit slverr;
+      bit aborted;
+      access (0, addr, 0, 4'h0, slverr, data, aborted);
+    endtask
+
+    // firmware rule: a generation it has not used since the answers of the
+    // last one could still be in flight
+    task new_gen();
+      gen_memory = (gen_memory + 1) & 8'hff;
+      wr(A_GEN, gen_memory);
+    endtask
+
+    task stage(sda_cmd_t c);
+      wr(A_CMD_TYPE, {23'b0, c.addr_valid, 2'b0, c.vmid_valid, c.asid_valid, 2'b0, c.kind});
+      wr(A_CMD_ASID, 32'(c.asid));
+      wr(A_CMD_VMID, 32'(c.vmid));
+      wr(A_CMD_START_LO, c.start[31:0]);
+      wr(A_CMD_START_HI, 32'(c.start[51:32]));
+      wr(A_CMD_COUNT, c.count);
+      wr(A_CMD_MASK, c.mask[31:0]);
+      if (env.nodes > 32) wr(A_CMD_MASK + 4, c.mask[63:32]);
+    endtask
+
+    task push(sda_cmd_t c, output bit slverr);
+      stage(c);
+      write(A_PUSH, 1, slverr);
+    endtask
+
+    task push_retry(sda_cmd_t c);
+      bit slverr = 1;
+      stage(c);
+      while (slverr) begin
+        write(A_PUSH, 1, slverr);
+        if (slverr) #200;
+      end
+    endtask
+
+    task pending(output int count);
+      bit [31:0] v;
+      read(A_STATUS, v);
+      count = v[7:0];
+    endtask
+
+    task wait_idle(int unsigned limit = 2_000_000);
+      int p = 1;
+      longint stop_at = env.cycle + limit;
+      while (p != 0 && env.cycle < stop_at) begin
+        pending(p);
+        if (p != 0) #80;
+      end
+    endtask
+
+    task done_count(output int unsigned d);
+      bit [31:0] v;
+      read(A_DONE, v);
+      d = v;
+    endtask
+
+    task events(output bit [7:0] e);
+      bit [31:0] v;
+      read(A_EVENT, v);
+      e = v[7:0];
+    endtask
+
+    task clear_events();
+      wr(A_EVENT, 32'hff);
+    endtask
+
+    // what firmware does after a reset of its node
+    task boot();
+      wr(A_TIMEOUT, 32'd4000);
+      new_gen();
+    endtask
+  endclass
+
+endpackage
+// verilator lint_on DECLFILENAME

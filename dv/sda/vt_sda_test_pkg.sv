@@ -1,0 +1,93 @@
+// Shootdown agent tests
+
+// verilator lint_off DECLFILENAME
+package vt_sda_test_pkg;
+
+  import vt_sda_ref_pkg::*;
+  import vt_sda_tb_pkg::*;
+  import vt_sda_env_pkg::*;
+
+  class vt_sda_test;
+    sda_env env;
+    vt_sda_ref model;
+    sda_fw fw[];
+    string test_name;
+    int agents;
+    int errors;
+
+    function new(sda_env environment, string name);
+      env = environment;
+      model = environment.model;
+      test_name = name;
+      agents = environment.agents;
+      fw = new[agents];
+      for (int a = 0; a < agents; a++) fw[a] = new(env, a);
+    endfunction
+
+    function void fail(string text);
+      errors++;
+      if (errors <= 20) $display("ERROR test cycle %0d: %s", env.cycle, text);
+    endfunction
+
+    function void check(bit condition, string text);
+      if (!condition) fail(text);
+    endfunction
+
+    function void measure(string what, string value);
+      $display("MEASURE %s %s: %s", test_name, what, value);
+    endfunction
+
+    `include "vt_sda_tests_common.svh"
+    `include "vt_sda_tests_basic.svh"
+    `include "vt_sda_tests_review.svh"
+    `include "vt_sda_tests_error.svh"
+    `include "vt_sda_tests_reset.svh"
+    `include "vt_sda_tests_random.svh"
+    `include "vt_sda_tests_measure.svh"
+
+    task run();
+      wait_out_of_reset();
+      case (test_name)
+        "smoke": test_smoke();
+        "regs": test_regs();
+        "fence_types": test_fence_types();
+        "malformed": test_malformed();
+        "range_empty": test_range_empty();
+        "range_limits": test_range_limits();
+        "range_max_clamp": test_range_max_clamp();
+        "gvma_range": test_gvma_range();
+        "push_no_gen": test_push_no_gen();
+        "cq_full": test_cq_full();
+        "tq_full": test_tq_full();
+        "cross_initiators": test_cross_initiators();
+        "inject": test_inject();
+        "timeout_ini": test_timeout_ini();
+        "timeout_tgt": test_timeout_tgt();
+        "timeout_race": test_timeout_race();
+        "s1_late_answer": test_s1_late_answer();
+        "s1_wrap": test_s1_wrap();
+        "s2_hart_sweep": test_s2_hart_sweep();
+        "s3_range": test_range_limits();
+        "s4_hung_drain": test_s4_hung_drain();
+        "s5_gvma": test_gvma_range();
+        "reset_ini": test_reset_ini();
+        "reset_tgt": test_reset_tgt();
+        "reset_system": test_reset_system();
+        "reset_first_cycle": test_reset_first_cycle();
+        "random": test_random(0);
+        "random_errors": test_random(1);
+        "random_resets": test_random(2);
+        "measure_fanout": test_measure_fanout();
+        "measure_latency": test_measure_latency();
+        "measure_hart": test_measure_hart();
+        default: begin
+          fail($sformatf("unknown test %s", test_name));
+          return;
+        end
+      endcase
+      finish();
+    endtask
+  endclass
+
+endpackage
+// verilator lint_on DECLFILENAME

@@ -1,0 +1,77 @@
+// Measurements, included in vt_sda_test
+
+// requests per cycle while one command fans out to every other node
+task test_measure_fanout();
+  int a = 0;
+  int n = agents - 1;
+  boot_all();
+  set_delays(4, 4, 0, 0);
+  env.fabric.req_room = 64;
+  env.fanout_count[a] = 0;
+  run_cmd(a, page_cmd(52'h9000, 1, all_but(a)));
+  measure("fanout", $sformatf(
+          "%0d requests in %0d cycles (%0.2f per cycle), no backpressure",
+          env.fanout_count[a],
+          env.fanout_last[a] - env.fanout_first[a] + 1,
+          real'(env.fanout_count[a]) / real'(env.fanout_last[a] - env.fanout_first[a] + 1)
+          ));
+  check(env.fanout_count[a] == n, "fan-out count");
+  check(env.fanout_last[a] - env.fanout_first[a] + 1 == n,
+        "fan-out slower than one request a cycle");
+endtask
+
+// push to irq for one page on 1, 4 and all other nodes, fixed delays
+task test_measure_latency();
+  int counts[$];
+  int fabric_delay = 10;
+  boot_all();
+  set_delays(fabric_delay, fabric_delay, 0, 0);
+  set_tlb_ack(4, 4);
+  set_l1_ack(2, 2, 0);
+  set_drain(8, 8);
+  counts = '{1, 4, agents - 1};
+  if (agents - 1 > 8) counts.push_back(8);
+  fw[0].wr(A_IRQ_ENABLE, 32'h1 << EV_COMPLETE);
+  foreach (counts[i]) begin
+    bit [63:0] m = '0;
+    longint pushed;
+    longint took;
+    for (int k = 1; k <= counts[i]; k++) m |= node_bit(k);
+    fw[0].clear_events();
+    fw[0].stage(page_cmd(52'ha000, 1, m));
+    fw[0].wr(A_PUSH, 1);
+    pushed = env.apb[0].accesses;
+    took   = env.cycle;
+    while (!env.outs[0].irq) #10;
+    measure($sformatf("push_to_done_%0d", counts[i]), $sformatf(
+            "%0d cycles from the PUSH access to irq, %0d targets, fabric delay %0d cycles each way, TLB acknowledge 4, L1 acknowledge 2, drain 8",
+            env.cycle - took,
+            counts[i],
+            fabric_delay
+            ));
+    fw[0].wait_idle();
+  end
+endtask
+
+// hart fences at random times against heavy remote traffic
+task test_measure_hart();
+  longint stop_at;
+  boot_all();
+  for (int a = 0; a < agents; a++) begin
+    booted[a] = env.resets[a];
+    env.hart[a].issue_pct = 20;
+  end
+  set_tlb_ack(1, 16);
+  stop_at = env.cycle + 20000;
+  start_traffic(stop_at, 16, 10);
+  wait fork;
+  for (int a = 0; a < agents; a++) env.hart[a].issue_pct = 0;
+  drain_all();
+  for (int a = 0; a < agents; a++)
+    measure($sformatf("hart_fence_ack_node%0d", env.ids[a]), $sformatf(
+            "worst %0d cycles over %0d fences, bound %0d",
+            env.hart[a].max_latency,
+            env.hart[a].fences,
+            env.hart[a].bound
+            ));
+endtask

@@ -340,8 +340,19 @@ module tb_sda
     ids  = new[AGENTS];
     outs = new[AGENTS];
     for (int a = 0; a < AGENTS; a++) ids[a] = id_of(a);
-    model = new(AGENTS, ids, NODES, OPS, CQ_DEPTH, TQ_DEPTH, PAGES_W, GEN_W, RANGE_MAX_RESET,
-                TIMEOUT_RESET);
+    model = new(
+        AGENTS,
+        ids,
+        NODES,
+        OPS,
+        CQ_DEPTH,
+        TQ_DEPTH,
+        PAGES_W,
+        GEN_W,
+        TIMEOUT_W,
+        RANGE_MAX_RESET,
+        TIMEOUT_RESET
+    );
     env = new(AGENTS, ids, model);
     env.reset_all(4);
     test = new(env, test_name);

@@ -7,7 +7,7 @@ package vt_sda_env_pkg;
   import vt_sda_tb_pkg::*;
 
   // cycles from the rst_n release to the agent's own release
-  localparam int RELEASE_CYCLES = 3;
+  localparam int RELEASE_CYCLES = 2;
 
   class sda_env;
     int agents;
@@ -31,6 +31,16 @@ package vt_sda_env_pkg;
     bit probe_after_reset = 1;
     int probes;
     int first_cycle_accesses;
+
+    // presentation of the fabric outputs
+    longint req_shown[];
+    longint rsp_shown[];
+    bit req_open[];
+    bit rsp_open[];
+    sda_req_t req_last[];
+    sda_rsp_t rsp_last[];
+    int irq_due[$];
+    bit [7:0] irq_event[$];
 
     // measurements
     longint fanout_first[];
@@ -57,6 +67,12 @@ package vt_sda_env_pkg;
       fanout_first = new[agents];
       fanout_last = new[agents];
       fanout_count = new[agents];
+      req_shown = new[agents];
+      rsp_shown = new[agents];
+      req_open = new[agents];
+      rsp_open = new[agents];
+      req_last = new[agents];
+      rsp_last = new[agents];
       for (int a = 0; a < agents; a++) begin
         tlb[a] = new(a);
         l1[a] = new(a);
@@ -119,26 +135,38 @@ package vt_sda_env_pkg;
         if (next[a].rst_n && !cur[a].rst_n) release_at[a] = t + 1;
       end
 
+      // irq one cycle after an EVENT read
+      while (irq_due.size() != 0) begin
+        int a = irq_due.pop_front();
+        bit [7:0] e = irq_event.pop_front();
+        if (cur[a].rst_n && !in_reset(a)) model.irq_after_read(a, e, outs[a].irq);
+      end
+
       for (int a = 0; a < agents; a++) begin
-        if (!cur[a].rst_n) begin
+        if (!cur[a].rst_n || t < release_at[a] + RELEASE_CYCLES) begin
           reset_checks(a);
-          model.reset_node(a, t);
+          if (!cur[a].rst_n) model.reset_node(a, t);
+          req_open[a] = 0;
+          rsp_open[a] = 0;
           continue;
         end
-        if (t >= release_at[a] + RELEASE_CYCLES) begin
-          check(outs[a].rsp_rx_ready, $sformatf("node %0d: response input not ready", ids[a]));
-          if (cur[a].psel && cur[a].penable)
-            check(outs[a].pready, $sformatf("node %0d: PREADY low in an access phase", ids[a]));
-        end
+        check(outs[a].rsp_rx_ready, $sformatf("node %0d: response input not ready", ids[a]));
+        if (cur[a].psel && cur[a].penable)
+          check(outs[a].pready, $sformatf("node %0d: PREADY low in an access phase", ids[a]));
+        if (model.held(a) < model.tq_depth)
+          check(outs[a].req_rx_ready, $sformatf(
+                "node %0d: request input not ready with %0d entries held", ids[a], model.held(a)));
+        track_outputs(a, t);
         if (outs[a].req_tx_valid && cur[a].req_tx_ready) begin
-          model.request_sent(a, outs[a].req_tx, t);
+          model.request_sent(a, outs[a].req_tx, t, req_shown[a]);
           if (fanout_count[a] == 0) fanout_first[a] = t;
           fanout_last[a] = t;
           fanout_count[a]++;
         end
         if (cur[a].rsp_rx_valid && outs[a].rsp_rx_ready) model.response_taken(a, cur[a].rsp_rx, t);
         if (cur[a].req_rx_valid && outs[a].req_rx_ready) model.request_taken(a, cur[a].req_rx, t);
-        if (outs[a].rsp_tx_valid && cur[a].rsp_tx_ready) model.response_sent(a, outs[a].rsp_tx, t);
+        if (outs[a].rsp_tx_valid && cur[a].rsp_tx_ready)
+          model.response_sent(a, outs[a].rsp_tx, t, rsp_shown[a]);
       end
 
       fabric.step(t, outs, cur, next);
@@ -157,9 +185,12 @@ package vt_sda_env_pkg;
                 ));
         end else if (cur[a].rst_n && outs[a].core_ack)
           fail($sformatf("node %0d: core_fence_ack without a TLB acknowledge", ids[a]));
-        if (tlb[a].step(t, outs[a], cur[a], next[a])) model.tlb_fence_taken(a, outs[a].tlb, t);
+        if (tlb[a].step(t, outs[a], cur[a], next[a]))
+          model.tlb_fence_taken(a, outs[a].tlb, t, tlb[a].taken_shown);
+        hart[a].ready_from = tlb[a].blocked_until;
         if (cur[a].rst_n && cur[a].l1_ack) model.l1_flush_acked(a, t);
-        if (l1[a].step(t, outs[a], cur[a], next[a])) model.l1_flush_taken(a, outs[a].l1, t);
+        if (l1[a].step(t, outs[a], cur[a], next[a]))
+          model.l1_flush_taken(a, outs[a].l1, t, l1[a].taken_shown);
         d = drain[a].step(t, outs[a], cur[a], next[a]);
         if (d == 2) model.drain_acked(a, t);
         if (d == 1) model.drain_started(a, t);
@@ -168,7 +199,11 @@ package vt_sda_env_pkg;
           if (op.write) model.write(a, op.addr, op.data, op.strb, op.slverr, t);
           else begin
             check(!op.slverr, $sformatf("node %0d: PSLVERR on a read of %03h", ids[a], op.addr));
-            model.read_check(a, op.addr, op.rdata, op.irq, t);
+            model.read_check(a, op.addr, op.rdata, t);
+            if (op.addr == A_EVENT) begin
+              irq_due.push_back(a);
+              irq_event.push_back(op.rdata[7:0]);
+            end
           end
           if (t < release_at[a] + RELEASE_CYCLES + 4) first_cycle_accesses++;
           op.done = 1;
@@ -182,6 +217,32 @@ package vt_sda_env_pkg;
       end
     endfunction
 
+    // A message once presented stays presented, unchanged, until taken
+    function void track_outputs(int a, longint t);
+      if (req_open[a]) begin
+        check(outs[a].req_tx_valid && req_same(outs[a].req_tx, req_last[a]), $sformatf(
+              "node %0d: request %s withdrawn or changed before acceptance",
+              ids[a],
+              req_str(
+                  req_last[a]
+              )
+              ));
+      end else if (outs[a].req_tx_valid) req_shown[a] = t;
+      req_open[a] = outs[a].req_tx_valid && !cur[a].req_tx_ready;
+      req_last[a] = outs[a].req_tx;
+      if (rsp_open[a]) begin
+        check(outs[a].rsp_tx_valid && rsp_same(outs[a].rsp_tx, rsp_last[a]), $sformatf(
+              "node %0d: response %s withdrawn or changed before acceptance",
+              ids[a],
+              rsp_str(
+                  rsp_last[a]
+              )
+              ));
+      end else if (outs[a].rsp_tx_valid) rsp_shown[a] = t;
+      rsp_open[a] = outs[a].rsp_tx_valid && !cur[a].rsp_tx_ready;
+      rsp_last[a] = outs[a].rsp_tx;
+    endfunction
+
     // Accesses that start in the first cycle after a reset ends
     function void probe(int a);
       sda_apb_op op = new();
@@ -189,14 +250,13 @@ package vt_sda_env_pkg;
       op.addr  = A_NODE_ID;
       apb[a].q.push_front(op);
       if (!hart[a].busy()) hart[a].want.push_back(hart[a].random_fence());
-      hart[a].step_exempt = 1;
       probes++;
     endfunction
 
     function int unsigned total_errors();
       int unsigned e = errors + model.errors + fabric.errors;
       for (int a = 0; a < agents; a++)
-      e += tlb[a].errors + drain[a].errors + hart[a].errors + apb[a].errors;
+      e += tlb[a].errors + l1[a].errors + drain[a].errors + hart[a].errors + apb[a].errors;
       return e;
     endfunction
 

@@ -6,8 +6,9 @@ package vt_sda_ref_pkg;
   localparam int MAX_NODES = 64;
   localparam int MAX_AGENTS = 16;
 
-  // cycles allowed between a handshake and the register or counter it moves
-  localparam int LAT = 4;
+  // An operation that ends in cycle t shows in DONE and EVENT from t+4, one
+  // cycle later for each operation counted ahead of it.
+  localparam int SHOW = 4;
 
   localparam longint NEVER = 64'h3fff_ffff_ffff_ffff;
 
@@ -152,6 +153,16 @@ package vt_sda_ref_pkg;
                      r.err ? "error" : "done");
   endfunction
 
+  function automatic bit req_same(sda_req_t a, sda_req_t b);
+    return a.src == b.src && a.dst == b.dst && a.gen == b.gen && a.op == b.op && a.kind == b.kind &&
+        a.asid_valid == b.asid_valid && a.asid == b.asid && a.vmid_valid == b.vmid_valid &&
+        a.vmid == b.vmid && a.addr_valid == b.addr_valid && a.start == b.start && a.count == b.count;
+  endfunction
+
+  function automatic bit rsp_same(sda_rsp_t a, sda_rsp_t b);
+    return a.src == b.src && a.dst == b.dst && a.gen == b.gen && a.op == b.op && a.err == b.err;
+  endfunction
+
   function automatic bit malformed(bit [1:0] kind, bit vmid_valid);
     return kind == T_RESERVED || (kind == T_HVVMA && !vmid_valid);
   endfunction
@@ -218,15 +229,13 @@ package vt_sda_ref_pkg;
     int op;
     mask_t sent;
     mask_t answered;
-    int next_dst;
-    longint first_req = NEVER;
+    longint first_shown = NEVER;
     longint last_req;
-    longint may_done = NEVER;
-    longint must_done = NEVER;
+    longint end_cycle = NEVER;
+    longint show_by = NEVER;
     bit finished;
     bit timed_out;
     bit error_answer;
-    bit ambiguous;
   endclass
 
   // One request in a target queue
@@ -239,7 +248,7 @@ package vt_sda_ref_pkg;
     int l1_sent;
     int l1_acked;
     longint applied = -1;
-    bit drained;
+    longint drained = -1;
     bit bad;
     bit answered;
   endclass
@@ -251,10 +260,11 @@ package vt_sda_ref_pkg;
     longint ack_cycle;
   } sda_flush_due_t;
 
+  // A register record with the cycle it was written
   typedef struct {
-    longint start;
-    longint ack;
-  } sda_drain_t;
+    longint t;
+    int value;
+  } sda_record_t;
 
   // What one agent holds, as the model sees it
   class sda_node_state;
@@ -264,7 +274,7 @@ package vt_sda_ref_pkg;
     // registers
     bit gen_written;
     longint gen_write_cycle;
-    bit [7:0] gen;
+    bit [31:0] gen;
     int gens_used[$];
     bit [31:0] timeout;
     bit [31:0] range_max;
@@ -282,16 +292,15 @@ package vt_sda_ref_pkg;
     longint ev_must[EVENTS];
     longint ev_may[EVENTS];
     longint ev_clear[EVENTS];
-    int timeout_nodes[$];
-    int error_nodes[$];
+    sda_record_t timeout_node[$];
+    sda_record_t error_node[$];
 
     // initiator
     sda_command queued[$];
     sda_command live[$];
     sda_command history[$];
-    longint hold_must = NEVER;
-    longint hold_last = -1;
-    bit timeout_seen;
+    sda_command ended[$];
+    longint hold_set = -1;
     longint timeout_gen_cycle[int];
     longint last_req_cycle = -1;
 
@@ -299,7 +308,6 @@ package vt_sda_ref_pkg;
     sda_entry entries[$];
     sda_flush_due_t flush_due[$];
     sda_entry l1_open[$];
-    sda_drain_t drains[$];
     bit drain_open;
     longint drain_start;
     sda_fence_t hart_owed[$];
@@ -309,6 +317,7 @@ package vt_sda_ref_pkg;
     // counters for the report
     int pushes;
     int completed;
+    int timeouts;
     int stray_seen;
     int requests_sent;
     int requests_taken;
@@ -334,18 +343,18 @@ package vt_sda_ref_pkg;
     int tq_depth;
     int pages_w;
     int gen_w;
+    int timeout_w;
     int unsigned range_max_reset;
     int unsigned timeout_reset;
-    int agent_of[int];
+    int lat;
     sda_node_state node[];
     int errors;
     int next_id;
     longint cycle;
-    bit quiet_stray;
 
     function new(int agent_count, int node_ids[], int nodes_param, int ops_param, int cq_param,
-                 int tq_param, int pages_param, int gen_param, int unsigned range_max_param,
-                 int unsigned timeout_param);
+                 int tq_param, int pages_param, int gen_param, int timeout_param,
+                 int unsigned range_max_param, int unsigned timeout_reset_param);
       agents = agent_count;
       nodes = nodes_param;
       ops = ops_param;
@@ -353,12 +362,13 @@ package vt_sda_ref_pkg;
       tq_depth = tq_param;
       pages_w = pages_param;
       gen_w = gen_param;
+      timeout_w = timeout_param;
       range_max_reset = range_max_param;
-      timeout_reset = timeout_param;
+      timeout_reset = timeout_reset_param;
+      lat = SHOW + ops + 1;
       node = new[agents];
       for (int a = 0; a < agents; a++) begin
         node[a] = new(a, node_ids[a]);
-        agent_of[node_ids[a]] = a;
         reset_node(a, 0);
       end
     endfunction
@@ -376,10 +386,24 @@ package vt_sda_ref_pkg;
       return (1 << pages_w) - 1;
     endfunction
 
+    function bit [31:0] field_mask(int width);
+      return width >= 32 ? 32'hffff_ffff : (32'h1 << width) - 1;
+    endfunction
+
     function mask_t present_mask();
       mask_t m = '0;
       for (int a = 0; a < agents; a++) m[node[a].id] = 1'b1;
       return m;
+    endfunction
+
+    function int lowest(mask_t m);
+      for (int k = 0; k < MAX_NODES; k++) if (m[k]) return k;
+      return -1;
+    endfunction
+
+    function bit in_list(int list[$], int v);
+      foreach (list[k]) if (list[k] == v) return 1;
+      return 0;
     endfunction
 
     // reset
@@ -392,6 +416,7 @@ package vt_sda_ref_pkg;
       n.timeout = timeout_reset;
       n.range_max = range_max_reset;
       n.irq_enable = '0;
+      n.irq_change = now;
       n.stage_type = '0;
       n.stage_asid = '0;
       n.stage_vmid = '0;
@@ -404,37 +429,33 @@ package vt_sda_ref_pkg;
         n.ev_may[b]   = -1;
         n.ev_clear[b] = now;
       end
-      n.timeout_nodes.delete();
-      n.error_nodes.delete();
+      n.timeout_node.delete();
+      n.error_node.delete();
+      n.timeout_node.push_back('{now, 0});
+      n.error_node.push_back('{now, 0});
       foreach (n.live[k]) n.live[k].finished = 1;
       n.queued.delete();
       n.live.delete();
       n.history.delete();
-      n.hold_must = NEVER;
-      n.hold_last = -1;
-      n.timeout_seen = 0;
+      n.ended.delete();
+      n.hold_set = -1;
       n.timeout_gen_cycle.delete();
       n.gens_used.delete();
       n.entries.delete();
       n.flush_due.delete();
       n.l1_open.delete();
-      n.drains.delete();
       n.drain_open = 0;
       n.hart_owed.delete();
       n.tlb_owner = 0;
       n.tlb_entry = null;
     endfunction
 
-    // events
+    // events and records
 
     function void event_must(int a, int b, longint t);
       sda_node_state n = node[a];
       if (n.ev_must[b] == NEVER) n.ev_must[b] = t;
       if (t > n.ev_may[b]) n.ev_may[b] = t;
-    endfunction
-
-    function void event_may(int a, int b, longint t);
-      if (t > node[a].ev_may[b]) node[a].ev_may[b] = t;
     endfunction
 
     function void event_clear(int a, bit [7:0] bits, longint t);
@@ -443,23 +464,37 @@ package vt_sda_ref_pkg;
         if (!bits[b]) continue;
         n.ev_clear[b] = t;
         n.irq_change  = t;
-        // an event that lands in the write's own cycles may survive the clear
-        if (n.ev_must[b] != NEVER && n.ev_must[b] >= t - LAT) event_may(a, b, n.ev_must[b]);
-        n.ev_must[b] = NEVER;
+        n.ev_must[b]  = NEVER;
       end
     endfunction
 
     function bit [7:0] events_required(int a, longint t);
       bit [7:0] v = '0;
-      for (int b = 0; b < EVENTS; b++) v[b] = node[a].ev_must[b] + LAT <= t;
+      for (int b = 0; b < EVENTS; b++) v[b] = node[a].ev_must[b] + lat <= t;
       return v;
     endfunction
 
+    // an event may still land up to lat cycles after the clear that preceded it
     function bit [7:0] events_allowed(int a, longint t);
       bit [7:0] v = '0;
       for (int b = 0; b < EVENTS; b++)
-      v[b] = node[a].ev_must[b] != NEVER || node[a].ev_may[b] >= node[a].ev_clear[b] - LAT;
+      v[b] = node[a].ev_must[b] != NEVER || node[a].ev_may[b] + lat > node[a].ev_clear[b];
       return v;
+    endfunction
+
+    function void record(ref sda_record_t list[$], input longint t, input int value);
+      list.push_back('{t, value});
+      while (list.size() > 16) void'(list.pop_front());
+    endfunction
+
+    // values a record register may show at t: the newest one shown by now,
+    // and any newer one still on its way
+    function bit record_allowed(sda_record_t list[$], longint t, int value);
+      for (int k = list.size() - 1; k >= 0; k--) begin
+        if (list[k].value == value) return 1;
+        if (list[k].t + lat <= t) return 0;
+      end
+      return 0;
     endfunction
 
     // initiator
@@ -471,22 +506,27 @@ package vt_sda_ref_pkg;
       return null;
     endfunction
 
-    function void finish(sda_command c, longint t_may, longint t_must);
-      c.may_done  = t_may;
-      c.must_done = t_must;
+    // An operation ends in cycle t and shows in DONE by show_by
+    function void finish(sda_command c, longint t);
+      sda_node_state n = node[c.node];
+      int ahead = 0;
+      foreach (n.history[k]) begin
+        if (n.history[k] != c && n.history[k].finished && n.history[k].end_cycle <= t &&
+            n.history[k].end_cycle + ops + 1 >= t)
+          ahead++;
+      end
+      c.end_cycle = t;
+      c.show_by   = t + SHOW + ahead;
       c.finished  = 1;
-      node[c.node].completed++;
-      foreach (node[c.node].live[k]) begin
-        if (node[c.node].live[k] == c) begin
-          node[c.node].live.delete(k);
+      n.completed++;
+      foreach (n.live[k]) begin
+        if (n.live[k] == c) begin
+          n.live.delete(k);
           break;
         end
       end
-    endfunction
-
-    function int lowest(mask_t m);
-      for (int k = 0; k < MAX_NODES; k++) if (m[k]) return k;
-      return -1;
+      n.ended.push_back(c);
+      while (n.ended.size() > 8) void'(n.ended.pop_front());
     endfunction
 
     // A write to PUSH: its outcome, checked against PSLVERR
@@ -495,8 +535,7 @@ package vt_sda_ref_pkg;
       sda_cmd_t c;
       sda_command r;
       mask_t targets;
-      int unstarted;
-      int started_live;
+      int waiting;
       c.kind = n.stage_type[1:0];
       c.asid_valid = n.stage_type[TYPE_ASID_VALID];
       c.vmid_valid = n.stage_type[TYPE_VMID_VALID];
@@ -533,31 +572,21 @@ package vt_sda_ref_pkg;
         r.node = a;
         r.cmd = c;
         r.push_cycle = t;
-        finish(r, t, t + LAT);
         n.history.push_back(r);
+        finish(r, t - SHOW + 1);
         event_must(a, EV_COMPLETE, t);
         return;
       end
 
-      unstarted = n.queued.size();
-      started_live = 0;
-      foreach (n.live[k]) begin
-        sda_command l = n.live[k];
-        if (!(may_time_out(
-                l, t
-            ) || l.ambiguous || (l.sent == l.targets && l.answered == l.targets)))
-          started_live++;
-      end
-      if (unstarted < cq_depth)
-        check(!slverr, $sformatf(
-              "node %0d: PUSH refused with %0d commands waiting for an operation", n.id, unstarted
+      // The queue holds the commands that have not started. Of those the
+      // model counts as waiting, at most two may have left it: the one whose
+      // first request waits for the fabric, and one that timed out there.
+      waiting = n.queued.size();
+      if (waiting < cq_depth)
+        check(!slverr, $sformatf("node %0d: PUSH refused with %0d commands waiting", n.id, waiting
               ));
-      if (unstarted >= cq_depth + ops - started_live)
-        check(slverr, $sformatf(
-              "node %0d: PUSH accepted with %0d commands queued and %0d operations sending",
-              n.id,
-              unstarted,
-              started_live
+      if (waiting >= cq_depth + 2)
+        check(slverr, $sformatf("node %0d: PUSH accepted with %0d commands waiting", n.id, waiting
               ));
       if (slverr) begin
         event_must(a, EV_CQ_FULL, t);
@@ -577,8 +606,8 @@ package vt_sda_ref_pkg;
       n.history.push_back(r);
     endfunction
 
-    // A request leaves an initiator
-    function void request_sent(int a, sda_req_t m, longint t);
+    // A request leaves an initiator; shown is the cycle it was first presented
+    function void request_sent(int a, sda_req_t m, longint t, longint shown);
       sda_node_state n = node[a];
       sda_command c;
       int expect_dst;
@@ -588,18 +617,29 @@ package vt_sda_ref_pkg;
       n.last_req_cycle = t;
       c = find_live(a, m.gen, m.op);
 
-      // a slot whose fan-out is over can only be taken again once it completed
+      // a request presented before its operation timed out still leaves
+      if (c == null) begin
+        foreach (n.ended[k]) begin
+          sda_command e = n.ended[k];
+          if (e.timed_out && e.gen == m.gen && e.op == m.op && shown <= e.end_cycle &&
+              e.targets[m.dst] && !e.sent[m.dst]) begin
+            e.sent[m.dst] = 1'b1;
+            return;
+          end
+        end
+      end
+
       if (c != null && c.sent == c.targets) begin
-        check(c.answered == c.targets, $sformatf(
-              "node %0d: operation %0d of generation %0d reused before every answer arrived (%s)",
-              n.id,
-              m.op,
-              m.gen,
-              req_str(
-                  m
-              )
-              ));
-        finish(c, c.last_req, t);
+        fail($sformatf(
+             "node %0d: operation %0d of generation %0d reused before every answer arrived (%s)",
+             n.id,
+             m.op,
+             m.gen,
+             req_str(
+                 m
+             )
+             ));
+        finish(c, t);
         c = null;
       end
 
@@ -612,14 +652,17 @@ package vt_sda_ref_pkg;
         c.started = 1;
         c.gen = m.gen;
         c.op = m.op;
-        c.first_req = t;
+        c.first_shown = shown;
         check(m.op < ops, $sformatf("node %0d: operation index %0d out of range", n.id, m.op));
-        check(m.gen == n.gen || (c.push_cycle < n.gen_write_cycle + LAT && in_list(
-              n.gens_used, 32'(m.gen))), $sformatf(
+        foreach (n.live[k])
+        check(n.live[k].sent == n.live[k].targets, $sformatf(
+              "node %0d: %s starts before the previous fan-out ended", n.id, req_str(m)));
+        check(m.gen == n.gen[7:0] || (c.push_cycle <= n.gen_write_cycle && in_list(
+              n.gens_used, int'(m.gen))), $sformatf(
               "node %0d: new operation carries generation %0d, GEN holds %0d", n.id, m.gen, n.gen));
-        // a command pushed after a time-out cannot have taken its operation before it
-        if (n.timeout_gen_cycle.exists(m.gen))
-          check(c.push_cycle <= n.timeout_gen_cycle[m.gen] + LAT, $sformatf(
+        // a command pushed after a time-out cannot have started before it
+        if (n.timeout_gen_cycle.exists(int'(m.gen)))
+          check(c.push_cycle <= n.timeout_gen_cycle[int'(m.gen)], $sformatf(
                 "node %0d: operation of generation %0d started after that generation timed out and before GEN was written",
                 n.id,
                 m.gen
@@ -639,104 +682,81 @@ package vt_sda_ref_pkg;
       c.last_req = t;
     endfunction
 
-    // A response reaches an initiator
+    // A response reaches an initiator. The time-outs of earlier cycles are
+    // already applied, and an answer in the cycle of a time-out counts first.
     function void response_taken(int a, sda_rsp_t m, longint t);
       sda_node_state n = node[a];
       sda_command c;
-      bit possible;
       c = find_live(a, m.gen, m.op);
-      possible = c != null && m.src >= 0 && m.src < MAX_NODES && c.sent[m.src] &&
-          !c.answered[m.src];
-      if (!possible) begin
+      if (c == null || m.src < 0 || m.src >= MAX_NODES || !c.sent[m.src] || c.answered[m.src]) begin
         n.stray_seen++;
         event_must(a, EV_STRAY, t);
-        return;
-      end
-      if (may_time_out(c, t)) begin
-        // the answer meets the time-out, and either may win
-        c.ambiguous = 1;
-        n.timeout_nodes.push_back(lowest(c.targets & ~c.answered));
-        if (m.err) n.error_nodes.push_back(m.src);
-        n.hold_last = t;
-        event_may(a, EV_STRAY, t);
-        event_may(a, EV_COMPLETE, t);
-        if (m.err) event_may(a, EV_ERR_ANSWER, t);
-        c.answered[m.src] = 1'b1;
         return;
       end
       c.answered[m.src] = 1'b1;
       if (m.err) begin
         c.error_answer = 1;
         event_must(a, EV_ERR_ANSWER, t);
-        n.error_nodes.push_back(m.src);
+        record(n.error_node, t, m.src);
       end
       if (c.answered == c.targets) begin
         event_must(a, EV_COMPLETE, t);
-        finish(c, t, t + LAT);
+        finish(c, t);
       end
     endfunction
 
-    function bit may_time_out(sda_command c, longint t);
-      int unsigned limit = node[c.node].timeout;
-      return limit != 0 && c.started && t + LAT >= c.push_cycle + limit;
-    endfunction
-
-    // time-outs that must have happened by now
+    // time-outs of the previous cycle
     function void tick(longint t);
       cycle = t;
       for (int a = 0; a < agents; a++) begin
         sda_node_state n = node[a];
-        int unsigned   limit = n.timeout;
+        longint limit = n.timeout;
         for (int k = n.live.size() - 1; k >= 0; k--) begin
           sda_command c = n.live[k];
-          if (c.ambiguous && c.answered == c.targets && c.sent == c.targets) begin
-            event_may(a, EV_COMPLETE, t);
-            event_may(a, EV_TIMEOUT, t);
-            n.hold_last = t;
-            finish(c, c.push_cycle + limit - LAT, t + LAT);
-            continue;
-          end
-          if (limit == 0 || c.first_req == NEVER || t < c.first_req + limit + LAT) continue;
+          longint due;
+          if (limit == 0 || c.first_shown == NEVER) continue;
+          due = c.first_shown + limit;
+          if (due >= t) continue;
           c.timed_out = 1;
-          n.timeout_nodes.push_back(lowest(c.targets & ~c.answered));
-          n.timeout_seen = 1;
-          event_must(a, EV_TIMEOUT, t - LAT);
-          event_must(a, EV_COMPLETE, t - LAT);
-          if (n.hold_must == NEVER && c.push_cycle + limit > n.gen_write_cycle + 2 * LAT)
-            n.hold_must = t;
-          n.hold_last = t;
-          n.timeout_gen_cycle[c.gen] = t;
-          finish(c, c.push_cycle + limit - LAT, t);
+          n.timeouts++;
+          record(n.timeout_node, due, lowest(c.targets & ~c.answered));
+          event_must(a, EV_TIMEOUT, due);
+          event_must(a, EV_COMPLETE, due);
+          if (due >= n.gen_write_cycle) n.hold_set = due;
+          n.timeout_gen_cycle[int'(c.gen)] = due;
+          finish(c, due);
         end
-        foreach (n.live[k]) if (may_time_out(n.live[k], t)) n.hold_last = t;
       end
     endfunction
 
     // DONE and PENDING bounds
 
-    function void done_bounds(int a, longint t, output longint lo, output longint hi);
+    function void done_bounds(int a, longint t, output longint lo, output longint hi,
+                              output longint pushed);
       lo = 0;
       hi = 0;
+      pushed = 0;
       foreach (node[a].history[k]) begin
         sda_command c = node[a].history[k];
-        if (c.must_done <= t) lo++;
-        if (c.may_done <= t || may_time_out(
-                c, t
-            ) || c.ambiguous || (c.started && c.answered == c.targets && c.sent == c.targets))
-          hi++;
+        if (c.push_cycle < t) pushed++;
+        if (c.show_by <= t) lo++;
+        if (c.finished && c.end_cycle < t) hi++;
       end
     endfunction
 
     // target
 
+    function int held(int a);
+      int k = 0;
+      foreach (node[a].entries[i]) if (!node[a].entries[i].answered) k++;
+      return k;
+    endfunction
+
     function void request_taken(int a, sda_req_t m, longint t);
       sda_node_state n = node[a];
       sda_entry e;
-      int held = 0;
-      foreach (n.entries[k]) if (!n.entries[k].answered) held++;
-      check(held < tq_depth, $sformatf(
-            "node %0d took %s with %0d entries held", n.id, req_str(m), held));
-      check(m.dst == n.id, $sformatf("node %0d took %s addressed elsewhere", n.id, req_str(m)));
+      check(held(a) < tq_depth, $sformatf(
+            "node %0d took %s with %0d entries held", n.id, req_str(m), held(a)));
       e = new();
       e.req = m;
       e.accept = t;
@@ -747,8 +767,11 @@ package vt_sda_ref_pkg;
       n.requests_taken++;
     endfunction
 
-    function bit at_limit(sda_node_state n, sda_entry e, longint t);
-      return n.timeout != 0 && t + 1 >= e.accept + n.timeout;
+    // An entry reaches its limit at accept + TIMEOUT unless drained before
+    function longint limit_cycle(sda_node_state n, sda_entry e);
+      if (n.timeout == 0) return NEVER;
+      if (e.drained >= 0 && e.drained < e.accept + n.timeout) return NEVER;
+      return e.accept + n.timeout;
     endfunction
 
     function void hart_fence_taken(int a, sda_fence_t f);
@@ -756,9 +779,11 @@ package vt_sda_ref_pkg;
       node[a].hart_fences++;
     endfunction
 
-    // A fence enters the TLB: the hart's own or the next of the oldest job
-    function void tlb_fence_taken(int a, sda_fence_t f, longint t);
+    // A fence enters the TLB: the hart's own or the next of the oldest job.
+    // shown is the cycle it was first presented.
+    function void tlb_fence_taken(int a, sda_fence_t f, longint t, longint shown);
       sda_node_state n = node[a];
+      sda_entry prior = null;
       if (n.hart_owed.size() != 0 && fence_equal(n.hart_owed[0], f)) begin
         void'(n.hart_owed.pop_front());
         n.tlb_owner = 1;
@@ -769,8 +794,39 @@ package vt_sda_ref_pkg;
       n.tlb_entry = null;
       foreach (n.entries[k]) begin
         sda_entry e = n.entries[k];
-        if (e.answered || e.bad || e.tlb_sent == e.fences.size()) continue;
-        if (fence_equal(e.fences[e.tlb_sent], f)) begin
+        if (e.answered || e.bad || e.fences.size() == 0) continue;
+        if (e.tlb_sent < e.fences.size() && fence_equal(e.fences[e.tlb_sent], f)) begin
+          check(shown <= limit_cycle(n, e), $sformatf(
+                "node %0d: TLB fence %s of %s presented after its limit",
+                n.id,
+                fence_str(
+                    f
+                ),
+                req_str(
+                    e.req
+                )
+                ));
+          if (e.tlb_sent == 0 && prior != null)
+            check((prior.applied >= 0 && prior.applied < shown) || limit_cycle(n, prior) <= shown,
+                  $sformatf(
+                  "node %0d: first fence of %s presented before %s was applied",
+                  n.id,
+                  req_str(
+                      e.req
+                  ),
+                  req_str(
+                      prior.req
+                  )
+                  ));
+          check(n.flush_due.size() + n.l1_open.size() <= 1 || pending_at_limit(n, shown), $sformatf(
+                "node %0d: TLB fence %s presented with two L1 flushes outstanding (%0d to present, %0d open)",
+                n.id,
+                fence_str(
+                    f
+                ),
+                n.flush_due.size(),
+                n.l1_open.size()
+                ));
           e.tlb_sent++;
           n.tlb_entry = e;
           if (f.addr_valid) n.page_fences++;
@@ -778,7 +834,8 @@ package vt_sda_ref_pkg;
           return;
         end
         // only an entry at its limit may be left unfinished
-        if (!at_limit(n, e, t)) break;
+        if (e.applied < 0 && limit_cycle(n, e) > shown) break;
+        prior = e;
       end
       fail($sformatf(
            "node %0d: TLB fence %s matches no hart fence and no queued job%s",
@@ -790,6 +847,12 @@ package vt_sda_ref_pkg;
                n
            )
            ));
+    endfunction
+
+    function bit pending_at_limit(sda_node_state n, longint t);
+      foreach (n.flush_due[k]) if (limit_cycle(n, n.flush_due[k].entry) <= t) return 1;
+      foreach (n.l1_open[k]) if (limit_cycle(n, n.l1_open[k]) <= t) return 1;
+      return 0;
     endfunction
 
     function string next_job_str(sda_node_state n);
@@ -824,20 +887,35 @@ package vt_sda_ref_pkg;
     endfunction
 
     // An L1 flush is accepted: the oldest acknowledged fence still to flush
-    function void l1_flush_taken(int a, sda_fence_t f, longint t);
+    function void l1_flush_taken(int a, sda_fence_t f, longint t, longint shown);
       sda_node_state n = node[a];
       n.l1_flushes++;
       while (n.flush_due.size() != 0) begin
         sda_flush_due_t d = n.flush_due[0];
         if (fence_equal(d.fence, f)) begin
-          check(t >= d.ack_cycle, $sformatf(
-                "node %0d: L1 flush %s accepted before its TLB acknowledge", n.id, fence_str(f)));
+          check(shown > d.ack_cycle, $sformatf(
+                "node %0d: L1 flush %s presented before the cycle after its TLB acknowledge",
+                n.id,
+                fence_str(
+                    f
+                )
+                ));
+          check(shown <= limit_cycle(n, d.entry), $sformatf(
+                "node %0d: L1 flush %s of %s presented after its limit",
+                n.id,
+                fence_str(
+                    f
+                ),
+                req_str(
+                    d.entry.req
+                )
+                ));
           void'(n.flush_due.pop_front());
           d.entry.l1_sent++;
           n.l1_open.push_back(d.entry);
           return;
         end
-        if (!at_limit(n, d.entry, t)) break;
+        if (limit_cycle(n, d.entry) > shown) break;
         void'(n.flush_due.pop_front());
       end
       fail($sformatf(
@@ -872,15 +950,16 @@ package vt_sda_ref_pkg;
       if (!n.drain_open) return;
       n.drain_open = 0;
       foreach (n.entries[k]) begin
-        if (n.entries[k].applied >= 0 && n.entries[k].applied < n.drain_start)
-          n.entries[k].drained = 1;
+        sda_entry e = n.entries[k];
+        if (e.applied >= 0 && e.applied < n.drain_start && e.drained < 0) e.drained = t;
       end
     endfunction
 
     // A response leaves a target: the oldest unanswered entry, in order
-    function void response_sent(int a, sda_rsp_t m, longint t);
+    function void response_sent(int a, sda_rsp_t m, longint t, longint shown);
       sda_node_state n = node[a];
       sda_entry e = null;
+      longint limit;
       foreach (n.entries[k]) begin
         if (!n.entries[k].answered) begin
           e = n.entries[k];
@@ -895,20 +974,22 @@ package vt_sda_ref_pkg;
             $sformatf(
             "node %0d sent %s, the oldest held request is %s", n.id, rsp_str(m), req_str(e.req)));
       e.answered = 1;
+      limit = limit_cycle(n, e);
       if (m.err) begin
         n.error_answers++;
-        check(e.bad || at_limit(n, e, t), $sformatf(
-              "node %0d answered %s with an error after %0d cycles, limit %0d",
+        // one cycle either side of the limit is left to the design
+        check(e.bad || shown + 1 >= limit, $sformatf(
+              "node %0d answered %s with an error %0d cycles after acceptance, limit %0d",
               n.id,
               req_str(
                   e.req
               ),
-              t - e.accept,
+              shown - e.accept,
               n.timeout
               ));
         if (!e.bad) begin
           n.limit_answers++;
-          event_must(a, EV_TGT_LIMIT, t);
+          event_must(a, EV_TGT_LIMIT, shown);
         end
       end else begin
         check(!e.bad, $sformatf("node %0d answered malformed %s as done", n.id, req_str(e.req)));
@@ -922,8 +1003,15 @@ package vt_sda_ref_pkg;
               e.fences.size(),
               e.l1_acked
               ));
-        check(e.drained, $sformatf(
-              "node %0d answered %s as done before a drain that started after it was applied",
+        check(e.drained >= 0, $sformatf(
+              "node %0d answered %s as done before a drain that rose after it was applied",
+              n.id,
+              req_str(
+                  e.req
+              )
+              ));
+        check(n.timeout == 0 || e.drained <= e.accept + n.timeout, $sformatf(
+              "node %0d answered %s as done though its drain ended after its limit",
               n.id,
               req_str(
                   e.req
@@ -933,16 +1021,9 @@ package vt_sda_ref_pkg;
       while (n.entries.size() != 0 && n.entries[0].answered) void'(n.entries.pop_front());
     endfunction
 
-    // A target entry at its limit must have been answered or be finishing
-    function int oldest_age(int a, longint t);
-      foreach (node[a].entries[k])
-      if (!node[a].entries[k].answered) return int'(t - node[a].entries[k].accept);
-      return 0;
-    endfunction
-
     // register reads
 
-    function void read_check(int a, bit [11:0] addr, bit [31:0] data, bit irq, longint t);
+    function void read_check(int a, bit [11:0] addr, bit [31:0] data, longint t);
       sda_node_state n = node[a];
       bit [31:0] want;
       bit known = 1;
@@ -954,9 +1035,9 @@ package vt_sda_ref_pkg;
         A_CMD_START_HI: want = n.stage_start_hi & 32'hf_ffff;
         A_CMD_COUNT: want = n.stage_count;
         A_CMD_MASK: want = n.stage_mask[0] & mask_word_bits(0);
-        A_CMD_MASK + 4: want = nodes > 32 ? n.stage_mask[1] & mask_word_bits(1) : 0;
+        A_CMD_MASK + 4: want = n.stage_mask[1] & mask_word_bits(1);
         A_IRQ_ENABLE: want = 32'(n.irq_enable);
-        A_GEN: want = 32'(n.gen) & ((1 << gen_w) - 1);
+        A_GEN: want = n.gen & field_mask(gen_w);
         A_TIMEOUT: want = n.timeout;
         A_RANGE_MAX: want = n.range_max;
         A_NODE_ID: want = n.id;
@@ -964,9 +1045,9 @@ package vt_sda_ref_pkg;
         A_NODES: want = nodes;
         A_PUSH: want = 0;
         A_DONE: begin
-          longint lo, hi;
+          longint lo, hi, pushed;
           known = 0;
-          done_bounds(a, t, lo, hi);
+          done_bounds(a, t, lo, hi, pushed);
           check(longint'(data) >= lo && longint'(data) <= hi, $sformatf(
                 "node %0d: DONE reads %0d, the model allows %0d to %0d", n.id, data, lo, hi));
         end
@@ -980,49 +1061,53 @@ package vt_sda_ref_pkg;
           for (int b = 0; b < EVENTS; b++) begin
             check(!need[b] || data[b], $sformatf(
                   "node %0d: EVENT.%s clear, expected set", n.id, event_name(b)));
-            check(!data[b] || may[b] || need[b], $sformatf(
+            check(!data[b] || may[b], $sformatf(
                   "node %0d: EVENT.%s set unexpectedly", n.id, event_name(b)));
           end
         end
         A_STATUS: begin
+          longint lo, hi, pushed;
           known = 0;
-          check(data[ST_GEN_NEEDED] == !n.gen_written || n.gen_write_cycle + LAT > t, $sformatf(
+          done_bounds(a, t, lo, hi, pushed);
+          check(data[31:11] == 0, $sformatf("node %0d: STATUS reads %h", n.id, data));
+          check(data[ST_GEN_NEEDED] == !n.gen_written, $sformatf(
                 "node %0d: STATUS.GEN_NEEDED %0d with GEN %s",
                 n.id,
                 data[ST_GEN_NEEDED],
                 n.gen_written ? "written" : "not written"
                 ));
-          if (n.hold_must + LAT <= t && n.gen_write_cycle < n.hold_must)
+          if (n.hold_set >= 0 && n.hold_set + lat <= t)
             check(data[ST_GEN_HOLD], $sformatf(
                   "node %0d: STATUS.GEN_HOLD clear after a time-out", n.id));
-          if (n.hold_last + LAT < n.gen_write_cycle && n.gen_write_cycle + LAT <= t)
+          if (n.hold_set < 0 && !any_time_out_near(a, t))
             check(!data[ST_GEN_HOLD], $sformatf(
                   "node %0d: STATUS.GEN_HOLD set with no time-out", n.id));
-          check(data[7:0] <= longint'(n.queued.size() + n.live.size()) || pending_recent(a, t),
-                $sformatf(
-                "node %0d: STATUS.PENDING %0d, the model holds %0d queued and %0d live",
+          check(longint'(data[7:0]) >= pushed - hi && longint'(data[7:0]) <= pushed - lo, $sformatf(
+                "node %0d: STATUS.PENDING %0d, the model allows %0d to %0d",
                 n.id,
                 data[7:0],
-                n.queued.size(),
-                n.live.size()
+                pushed - hi,
+                pushed - lo
                 ));
-          check(data[7:0] != 0 || n.queued.size() + n.live.size() == 0 || pending_recent(a, t
-                ) || all_live_may_end(a, t), $sformatf(
-                "node %0d: STATUS.PENDING 0 with %0d queued and %0d live",
-                n.id,
-                n.queued.size(),
-                n.live.size()
-                ));
+          if (n.queued.size() < cq_depth)
+            check(!data[ST_CQ_FULL], $sformatf(
+                  "node %0d: STATUS.CQ_FULL with %0d commands waiting", n.id, n.queued.size()));
         end
         A_TIMEOUT_NODE: begin
           known = 0;
-          check((data == 0 && !n.timeout_seen) || in_list(n.timeout_nodes, data), $sformatf(
-                "node %0d: TIMEOUT_NODE reads %0d", n.id, data));
+          check(record_allowed(n.timeout_node, t, data), $sformatf(
+                "node %0d: TIMEOUT_NODE reads %0d, last recorded %0d",
+                n.id,
+                data,
+                n.timeout_node[$].value
+                ));
         end
         A_ERROR_NODE: begin
           known = 0;
-          check((data == 0 && n.error_nodes.size() == 0) || in_list(n.error_nodes, data), $sformatf(
-                "node %0d: ERROR_NODE reads %0d", n.id, data));
+          check(
+              record_allowed(n.error_node, t, data), $sformatf(
+              "node %0d: ERROR_NODE reads %0d, last recorded %0d", n.id, data, n.error_node[$].value
+              ));
         end
         default: want = 0;
       endcase
@@ -1031,36 +1116,19 @@ package vt_sda_ref_pkg;
               "node %0d: register %03h reads %h, expected %h", n.id, addr, data, want));
     endfunction
 
+    // a time-out since the last GEN write may not yet be known to the model
+    // while a request of the operation waits for the fabric
+    function bit any_time_out_near(int a, longint t);
+      sda_node_state n = node[a];
+      if (n.timeout == 0) return 0;
+      foreach (n.queued[k]) if (n.queued[k].push_cycle + n.timeout <= t) return 1;
+      return 0;
+    endfunction
+
     function bit [31:0] mask_word_bits(int w);
       if (nodes >= 32 * (w + 1)) return 32'hffff_ffff;
       if (nodes <= 32 * w) return 0;
       return (32'h1 << (nodes - 32 * w)) - 1;
-    endfunction
-
-    function bit in_list(int list[$], bit [31:0] v);
-      foreach (list[k]) if (list[k] == v) return 1;
-      return 0;
-    endfunction
-
-    function bit pending_recent(int a, longint t);
-      foreach (node[a].history[k]) begin
-        sda_command c = node[a].history[k];
-        if (c.push_cycle + LAT > t) return 1;
-        if (c.finished && c.must_done + LAT > t) return 1;
-      end
-      return 0;
-    endfunction
-
-    function bit all_live_may_end(int a, longint t);
-      if (node[a].queued.size() != 0) return 0;
-      foreach (node[a].live[k]) begin
-        sda_command c = node[a].live[k];
-        if (!(may_time_out(
-                c, t
-            ) || c.ambiguous || (c.sent == c.targets && c.answered == c.targets)))
-          return 0;
-      end
-      return 1;
     endfunction
 
     // register writes, byte by byte
@@ -1083,7 +1151,7 @@ package vt_sda_ref_pkg;
         A_CMD_START_HI: n.stage_start_hi = merge(n.stage_start_hi, data, strb);
         A_CMD_COUNT: n.stage_count = merge(n.stage_count, data, strb);
         A_CMD_MASK: n.stage_mask[0] = merge(n.stage_mask[0], data, strb);
-        A_CMD_MASK + 4: if (nodes > 32) n.stage_mask[1] = merge(n.stage_mask[1], data, strb);
+        A_CMD_MASK + 4: n.stage_mask[1] = merge(n.stage_mask[1], data, strb);
         A_PUSH: push(a, slverr, t);
         A_EVENT: if (strb[0]) event_clear(a, data[7:0], t);
         A_IRQ_ENABLE:
@@ -1092,16 +1160,15 @@ package vt_sda_ref_pkg;
           n.irq_change = t;
         end
         A_GEN: begin
-          if (strb[0]) begin
-            n.gen = data[7:0] & 8'((1 << gen_w) - 1);
-            n.gen_written = 1;
-            n.gen_write_cycle = t;
-            n.hold_must = NEVER;
-            n.gens_used.push_back(int'(n.gen));
-            n.timeout_gen_cycle.delete(n.gen);
-          end
+          // every write counts as a GEN write, whatever its strobes
+          n.gen = merge(n.gen, data, strb) & field_mask(gen_w);
+          n.gen_written = 1;
+          n.gen_write_cycle = t;
+          if (n.hold_set < t) n.hold_set = -1;
+          n.gens_used.push_back(int'(n.gen));
+          n.timeout_gen_cycle.delete(int'(n.gen));
         end
-        A_TIMEOUT: n.timeout = merge(n.timeout, data, strb) & 32'h00ff_ffff;
+        A_TIMEOUT: n.timeout = merge(n.timeout, data, strb) & field_mask(timeout_w);
         A_RANGE_MAX: begin
           n.range_max = merge(n.range_max, data, strb);
           if (n.range_max > range_limit()) n.range_max = range_limit();
@@ -1110,11 +1177,22 @@ package vt_sda_ref_pkg;
       endcase
     endfunction
 
-    // irq follows EVENT and IRQ_ENABLE
+    // irq in cycle c+1 follows EVENT and IRQ_ENABLE of cycle c exactly
+    function void irq_after_read(int a, bit [7:0] event_value, bit irq_next);
+      bit want = |(event_value & node[a].irq_enable);
+      check(irq_next == want, $sformatf(
+            "node %0d: irq %0d in the cycle after EVENT read %b with IRQ_ENABLE %b",
+            node[a].id,
+            irq_next,
+            event_value,
+            node[a].irq_enable
+            ));
+    endfunction
+
     function void irq_check(int a, bit irq, longint t);
       bit [7:0] need = events_required(a, t) & node[a].irq_enable;
       bit [7:0] may = events_allowed(a, t) & node[a].irq_enable;
-      if (t < node[a].irq_change + LAT) return;
+      if (t < node[a].irq_change + lat) return;
       if (need != 0)
         check(irq, $sformatf("node %0d: irq low with enabled events %b pending", node[a].id, need));
       if (may == 0 && irq)
@@ -1125,10 +1203,10 @@ package vt_sda_ref_pkg;
       foreach (node[a]) begin
         sda_node_state n = node[a];
         $display(
-            "  node %0d: %0d pushes, %0d completed, %0d requests sent, %0d taken, %0d page and %0d whole fences, %0d hart fences, %0d L1 flushes, %0d drains, %0d limit and %0d error answers, %0d stray",
-            n.id, n.pushes, n.completed, n.requests_sent, n.requests_taken, n.page_fences,
-            n.whole_fences, n.hart_fences, n.l1_flushes, n.drain_count, n.limit_answers,
-            n.error_answers, n.stray_seen);
+            "  node %0d: %0d pushes, %0d completed, %0d timed out, %0d requests sent, %0d taken, %0d page and %0d whole fences, %0d hart fences, %0d L1 flushes, %0d drains, %0d limit and %0d error answers, %0d stray",
+            n.id, n.pushes, n.completed, n.timeouts, n.requests_sent, n.requests_taken,
+            n.page_fences, n.whole_fences, n.hart_fences, n.l1_flushes, n.drain_count,
+            n.limit_answers, n.error_answers, n.stray_seen);
       end
     endfunction
 

@@ -227,6 +227,7 @@ package vt_sda_tb_pkg;
     longint presented = -1;
     longint ack_at;
     longint blocked_until;
+    longint taken_shown;
     sda_fence_t shown;
     int errors;
     int fences;
@@ -244,7 +245,7 @@ package vt_sda_tb_pkg;
     function void reset(longint t);
       busy = 0;
       presented = -1;
-      blocked_until = t + pick(0, init_max);
+      blocked_until = t + 3 + pick(0, init_max);
     endfunction
 
     // returns 1 when a fence is accepted in this cycle
@@ -257,7 +258,7 @@ package vt_sda_tb_pkg;
         return 0;
       end
       if (o.tlb_valid) begin
-        if (busy && !(c.tlb_ack))
+        if (busy)
           fail($sformatf("fence %s presented while another is in progress", fence_str(o.tlb)));
         if (presented < 0) begin
           presented = t;
@@ -269,7 +270,6 @@ package vt_sda_tb_pkg;
       end else if (presented >= 0 && !busy)
         fail($sformatf("fence %s withdrawn before acceptance", fence_str(shown)));
 
-      if (c.tlb_ack) busy = 0;
       if (o.tlb_valid && c.tlb_ready) begin
         took = 1;
         busy = 1;
@@ -278,8 +278,10 @@ package vt_sda_tb_pkg;
         if (ack_at > presented + 16) ack_at = presented + 16;
         if (ack_at <= t) ack_at = t + 1;
         if (ack_at - presented > max_ack) max_ack = int'(ack_at - presented);
-        presented = -1;
+        taken_shown = presented;
+        presented   = -1;
       end
+      if (c.tlb_ack) busy = 0;
       n.tlb_ack   = busy && ack_at == t + 1;
       n.tlb_ready = !busy && t + 1 >= blocked_until && !chance(ready_gap_pct);
       return took;
@@ -295,27 +297,50 @@ package vt_sda_tb_pkg;
     bit never;
     bit busy;
     longint ack_at;
+    longint presented = -1;
+    longint taken_shown;
+    sda_fence_t shown;
+    int errors;
     int flushes;
 
     function new(int agent_index);
       index = agent_index;
     endfunction
 
+    function void fail(string text);
+      errors++;
+      if (errors <= 10) $display("ERROR l1 %0d: %s", index, text);
+    endfunction
+
     function bit step(longint t, sda_out_t o, sda_in_t c, ref sda_in_t n);
       bit took = 0;
       if (!c.rst_n) begin
         busy = 0;
+        presented = -1;
         n.l1_ready = 0;
         n.l1_ack = 0;
         return 0;
       end
-      if (c.l1_ack) busy = 0;
+      if (o.l1_valid) begin
+        if (busy)
+          fail($sformatf("flush %s presented while another is outstanding", fence_str(o.l1)));
+        if (presented < 0) begin
+          presented = t;
+          shown = o.l1;
+        end else if (!fence_equal(shown, o.l1))
+          fail($sformatf(
+               "flush changed from %s to %s before acceptance", fence_str(shown), fence_str(o.l1)));
+      end else if (presented >= 0)
+        fail($sformatf("flush %s withdrawn before acceptance", fence_str(shown)));
       if (o.l1_valid && c.l1_ready) begin
         took = 1;
         busy = 1;
         flushes++;
+        taken_shown = presented;
+        presented = -1;
         ack_at = never ? NEVER : t + pick(ack_min, ack_max);
       end
+      if (c.l1_ack) busy = 0;
       n.l1_ack   = busy && ack_at == t + 1;
       n.l1_ready = !busy && !chance(ready_gap_pct);
       return took;
@@ -330,6 +355,7 @@ package vt_sda_tb_pkg;
     int ack_max = 30;
     bit never;
     bit open;
+    bit acked_last;
     longint start;
     longint ack_at;
     int errors;
@@ -345,9 +371,15 @@ package vt_sda_tb_pkg;
       int what = 0;
       if (!c.rst_n) begin
         open = 0;
+        acked_last = 0;
         n.drain_ack = 0;
         return 0;
       end
+      if (acked_last && o.drain_req) begin
+        errors++;
+        $display("ERROR drain %0d: drain_req high in the cycle after drain_ack", index);
+      end
+      acked_last = c.drain_ack;
       if (c.drain_ack) begin
         open = 0;
         what = 2;
@@ -356,7 +388,7 @@ package vt_sda_tb_pkg;
         $display("ERROR drain %0d: drain_req fell before drain_ack", index);
         open = 0;
       end
-      if (!open && !c.drain_ack && o.drain_req) begin
+      if (!open && !c.drain_ack && !acked_last && o.drain_req) begin
         open  = 1;
         start = t;
         drains++;
@@ -374,8 +406,7 @@ package vt_sda_tb_pkg;
     int index;
     int issue_pct = 0;
     int bound = 34;
-    bit step_exempt;
-    int exempt_fences;
+    longint ready_from;
     sda_fence_t want[$];
     bit presenting;
     bit waiting;
@@ -428,14 +459,10 @@ package vt_sda_tb_pkg;
       if (o.core_ack) begin
         if (!waiting) fail("core_fence_ack with no hart fence in progress");
         else begin
-          int lat = int'(t - presented);
+          int lat = int'(t - (presented > ready_from ? presented : ready_from));
           waiting = 0;
           fences++;
-          if (step_exempt) begin
-            // presented while the agent was still in reset, timed only for the report
-            step_exempt = 0;
-            exempt_fences++;
-          end else begin
+          begin
             if (!latency_hist.exists(lat)) latency_hist[lat] = 0;
             latency_hist[lat]++;
             if (lat > max_latency) begin

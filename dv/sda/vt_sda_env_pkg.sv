@@ -43,6 +43,8 @@ package vt_sda_env_pkg;
     bit [7:0] irq_event[$];
 
     // measurements
+    longint req_log[$];
+    int req_log_agent = -1;
     longint fanout_first[];
     longint fanout_last[];
     int fanout_count[];
@@ -159,6 +161,7 @@ package vt_sda_env_pkg;
         track_outputs(a, t);
         if (outs[a].req_tx_valid && cur[a].req_tx_ready) begin
           model.request_sent(a, outs[a].req_tx, t, req_shown[a]);
+          if (a == req_log_agent) req_log.push_back(t);
           if (fanout_count[a] == 0) fanout_first[a] = t;
           fanout_last[a] = t;
           fanout_count[a]++;
@@ -297,6 +300,7 @@ package vt_sda_env_pkg;
     int a;
     int id;
     int unsigned gen_memory;
+    longint last_cycle;
 
     function new(sda_env environment, int agent_index);
       env = environment;
@@ -314,8 +318,9 @@ package vt_sda_env_pkg;
       op.strb  = strb;
       env.apb[a].q.push_back(op);
       while (!op.done) #10;
-      slverr  = op.slverr;
-      rdata   = op.rdata;
+      last_cycle = op.cycle;
+      slverr = op.slverr;
+      rdata = op.rdata;
       aborted = op.aborted;
     endtask
 

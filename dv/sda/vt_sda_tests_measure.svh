@@ -1,9 +1,11 @@
 // Measurements, included in vt_sda_test
 
-// requests per cycle while one command fans out to every other node
+// requests per cycle while one command fans out to every other node,
+// and the gap between the fan-outs of queued commands
 task test_measure_fanout();
   int a = 0;
   int n = agents - 1;
+  int gap = 0;
   boot_all();
   set_delays(4, 4, 0, 0);
   env.fabric.req_room = 64;
@@ -18,9 +20,29 @@ task test_measure_fanout();
   check(env.fanout_count[a] == n, "fan-out count");
   check(env.fanout_last[a] - env.fanout_first[a] + 1 == n,
         "fan-out slower than one request a cycle");
+
+  // three commands queued together
+  env.req_log.delete();
+  env.req_log_agent = a;
+  fw[a].stage(page_cmd(52'h9100, 1, all_but(a)));
+  for (int k = 0; k < 3; k++) fw[a].wr(A_PUSH, 1);
+  fw[a].wait_idle();
+  env.req_log_agent = -1;
+  check(env.req_log.size() == 3 * n, $sformatf("%0d requests for three commands", env.req_log.size()
+        ));
+  for (int k = 1; k < env.req_log.size(); k++)
+    if (env.req_log[k] - env.req_log[k-1] - 1 > gap)
+      gap = int'(env.req_log[k] - env.req_log[k-1] - 1);
+  measure("fanout_gap", $sformatf(
+          "%0d requests of three queued commands, at most %0d cycles without a request, bound 2",
+          env.req_log.size(),
+          gap
+          ));
+  check(gap <= 2, "more than two cycles without a request between queued commands");
 endtask
 
-// push to irq for one page on 1, 4 and all other nodes, fixed delays
+// push to irq for one page on 1, 4 and 8 (or all other) nodes, fixed
+// delays, with the bounds on the first request and on irq
 task test_measure_latency();
   int counts[$];
   int fabric_delay = 10;
@@ -35,20 +57,27 @@ task test_measure_latency();
   foreach (counts[i]) begin
     bit [63:0] m = '0;
     longint pushed;
-    longint took;
+    sda_command c;
     for (int k = 1; k <= counts[i]; k++) m |= node_bit(k);
     fw[0].clear_events();
     fw[0].stage(page_cmd(52'ha000, 1, m));
+    wait_cycles(8);
     fw[0].wr(A_PUSH, 1);
-    pushed = env.apb[0].accesses;
-    took   = env.cycle;
+    pushed = fw[0].last_cycle;
     while (!env.outs[0].irq) #10;
+    c = model.node[0].history[$];
     measure($sformatf("push_to_done_%0d", counts[i]), $sformatf(
             "%0d cycles from the PUSH access to irq, %0d targets, fabric delay %0d cycles each way, TLB acknowledge 4, L1 acknowledge 2, drain 8",
-            env.cycle - took,
+            env.cycle - pushed,
             counts[i],
             fabric_delay
             ));
+    measure($sformatf("push_to_first_request_%0d", counts[i]), $sformatf(
+            "%0d cycles, bound 3", c.first_shown - pushed));
+    measure($sformatf("last_answer_to_irq_%0d", counts[i]), $sformatf(
+            "%0d cycles, bound 5", env.cycle - c.end_cycle));
+    check(c.first_shown - pushed <= 3, "first request later than A+3");
+    check(env.cycle - c.end_cycle <= 5, "irq later than five cycles after the last answer");
     fw[0].wait_idle();
   end
 endtask

@@ -347,7 +347,7 @@ package vt_sda_tb_pkg;
     endfunction
   endclass
 
-  // Hart drain: drain_req held stop_at drain_ack, acknowledged after a random
+  // Hart drain: drain_req held until drain_ack, acknowledged after a random
   // delay or never
   class sda_drain_dev;
     int index;
@@ -514,7 +514,7 @@ package vt_sda_tb_pkg;
     bit irq;
   endclass
 
-  // APB4 master: setup, then access stop_at PREADY
+  // APB4 master: setup, then access until PREADY
   class sda_apb_dev;
     int index;
     sda_apb_op q[$];

@@ -97,10 +97,20 @@ task push_ok(int a, sda_cmd_t c);
   check(!slverr, $sformatf("node %0d: PUSH refused", env.ids[a]));
 endtask
 
-// push and poll stop_at nothing is pending
+// push and poll until nothing is pending; the command must complete
+// without an error unless the test expects one
+bit errors_expected;
+
 task run_cmd(int a, sda_cmd_t c);
+  bit [7:0] e;
+  if (!errors_expected) fw[a].clear_events();
   push_ok(a, c);
   fw[a].wait_idle();
+  if (errors_expected) return;
+  fw[a].events(e);
+  check((e & ((8'h1 << EV_TIMEOUT) | (8'h1 << EV_ERR_ANSWER) | (8'h1 << EV_STRAY))) == 0, $sformatf(
+        "node %0d: command ended with EVENT %b", env.ids[a], e));
+  check(e[EV_COMPLETE], $sformatf("node %0d: EVENT.COMPLETE clear after a command", env.ids[a]));
 endtask
 
 task expect_events(int a, bit [7:0] want, string what);

@@ -15,7 +15,7 @@ task test_timeout_ini();
   fw[0].read(A_TIMEOUT_NODE, v);
   check(v == env.ids[y], $sformatf("TIMEOUT_NODE %0d, expected %0d", v, env.ids[y]));
 
-  // nothing starts stop_at GEN is written
+  // nothing starts until GEN is written
   push_ok(0, page_cmd(52'h20, 1, node_bit(1)));
   wait_cycles(200);
   check(model.node[0].live.size() == 0, "an operation started in GEN_HOLD");

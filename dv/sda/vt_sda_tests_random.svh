@@ -36,4 +36,13 @@ task test_random(int mode);
   wait fork;
   for (int a = 0; a < agents; a++) env.hart[a].issue_pct = 0;
   drain_all();
+  if (mode == 0) begin
+    for (int a = 0; a < agents; a++)
+    check(model.node[a].timeouts == 0 && model.node[a].limit_answers == 0, $sformatf(
+          "node %0d: %0d time-outs and %0d limit answers with no error injected",
+          env.ids[a],
+          model.node[a].timeouts,
+          model.node[a].limit_answers
+          ));
+  end
 endtask

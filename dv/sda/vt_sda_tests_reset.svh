@@ -11,7 +11,7 @@ task keep_booted(int a);
   end
 endtask
 
-// firmware that pushes commands stop_at a cycle, following the firmware rules
+// firmware that pushes commands until a cycle, following the firmware rules
 task traffic(int a, longint stop_at, int max_count, int gap, bit [63:0] only = '1);
   bit slverr;
   while (env.cycle < stop_at) begin
@@ -26,7 +26,7 @@ task traffic(int a, longint stop_at, int max_count, int gap, bit [63:0] only = '
   end
 endtask
 
-// wait stop_at every node is idle, writing GEN after time-outs
+// wait until every node is idle, writing GEN after time-outs
 task drain_all(int unsigned limit = 400000);
   longint stop_at = env.cycle + limit;
   for (int a = 0; a < agents; a++) begin

@@ -29,7 +29,7 @@ task test_s1_late_answer();
   push_ok(x, page_cmd(52'h2000, 1, node_bit(y)));
 
   // the late answer to C1 arrives about 1500 cycles after C1 reached Y;
-  // C2 must stay pending stop_at Y answers C2 after its own drain
+  // C2 must stay pending until Y answers C2 after its own drain
   while (model.node[x].stray_seen == 0 && env.cycle < 10000) begin
     fw[x].done_count(d);
     check(d == d0, "C2 completed before Y answered it");
@@ -45,7 +45,7 @@ task test_s1_late_answer();
   check(d == d0 + 1, "C2 did not complete");
 endtask
 
-// The same without a reset: after a time-out no operation starts stop_at
+// The same without a reset: after a time-out no operation starts until
 // GEN is written, and answers of the old generation are stray.
 task test_s1_wrap();
   int unsigned d0;

@@ -160,7 +160,7 @@ package vt_sda_env_pkg;
                 "node %0d: request input not ready with %0d entries held", ids[a], model.held(a)));
         track_outputs(a, t);
         if (outs[a].req_tx_valid && cur[a].req_tx_ready) begin
-          model.request_sent(a, outs[a].req_tx, t, req_shown[a]);
+          model.request_sent(a, outs[a].req_tx, t);
           if (a == req_log_agent) req_log.push_back(t);
           if (fanout_count[a] == 0) fanout_first[a] = t;
           fanout_last[a] = t;
@@ -230,7 +230,10 @@ package vt_sda_env_pkg;
                   req_last[a]
               )
               ));
-      end else if (outs[a].req_tx_valid) req_shown[a] = t;
+      end else if (outs[a].req_tx_valid) begin
+        req_shown[a] = t;
+        model.request_shown(a, outs[a].req_tx, t);
+      end
       req_open[a] = outs[a].req_tx_valid && !cur[a].req_tx_ready;
       req_last[a] = outs[a].req_tx;
       if (rsp_open[a]) begin

@@ -227,6 +227,7 @@ package vt_sda_ref_pkg;
     bit started;
     bit [7:0] gen;
     int op;
+    mask_t shown;
     mask_t sent;
     mask_t answered;
     longint first_shown = NEVER;
@@ -606,30 +607,16 @@ package vt_sda_ref_pkg;
       n.history.push_back(r);
     endfunction
 
-    // A request leaves an initiator; shown is the cycle it was first presented
-    function void request_sent(int a, sda_req_t m, longint t, longint shown);
+    // An initiator presents a new request: the next target of a live
+    // operation, or the first of the next command
+    function void request_shown(int a, sda_req_t m, longint t);
       sda_node_state n = node[a];
       sda_command c;
       int expect_dst;
-      n.requests_sent++;
-      check(m.src == n.id, $sformatf("node %0d sent %s with a wrong source", n.id, req_str(m)));
-      check(n.last_req_cycle != t, $sformatf("node %0d sent two requests in one cycle", n.id));
-      n.last_req_cycle = t;
+      check(m.src == n.id, $sformatf("node %0d presents %s with a wrong source", n.id, req_str(m)));
       c = find_live(a, m.gen, m.op);
 
-      // a request presented before its operation timed out still leaves
-      if (c == null) begin
-        foreach (n.ended[k]) begin
-          sda_command e = n.ended[k];
-          if (e.timed_out && e.gen == m.gen && e.op == m.op && shown <= e.end_cycle &&
-              e.targets[m.dst] && !e.sent[m.dst]) begin
-            e.sent[m.dst] = 1'b1;
-            return;
-          end
-        end
-      end
-
-      if (c != null && c.sent == c.targets) begin
+      if (c != null && c.shown == c.targets) begin
         fail($sformatf(
              "node %0d: operation %0d of generation %0d reused before every answer arrived (%s)",
              n.id,
@@ -645,14 +632,14 @@ package vt_sda_ref_pkg;
 
       if (c == null) begin
         if (n.queued.size() == 0) begin
-          fail($sformatf("node %0d sent %s with no command waiting", n.id, req_str(m)));
+          fail($sformatf("node %0d presents %s with no command waiting", n.id, req_str(m)));
           return;
         end
         c = n.queued.pop_front();
         c.started = 1;
         c.gen = m.gen;
         c.op = m.op;
-        c.first_shown = shown;
+        c.first_shown = t;
         check(m.op < ops, $sformatf("node %0d: operation index %0d out of range", n.id, m.op));
         foreach (n.live[k])
         check(n.live[k].sent == n.live[k].targets, $sformatf(
@@ -670,14 +657,44 @@ package vt_sda_ref_pkg;
         n.live.push_back(c);
       end
 
-      expect_dst = lowest(c.targets & ~c.sent);
+      expect_dst = lowest(c.targets & ~c.shown);
       check(m.dst == expect_dst, $sformatf(
-            "node %0d: %s, expected the lowest unsent target %0d", n.id, req_str(m), expect_dst));
+            "node %0d: %s, expected the lowest target not yet sent to, %0d",
+            n.id,
+            req_str(
+                m
+            ),
+            expect_dst
+            ));
       if (m.dst < 0 || m.dst >= MAX_NODES || !c.targets[m.dst]) return;
       check(
           body_equal(m, c.body, pages_w), $sformatf(
           "node %0d: %s does not carry the converted command %s", n.id, req_str(m), req_str(c.body)
           ));
+      c.shown[m.dst] = 1'b1;
+    endfunction
+
+    // The fabric takes a presented request
+    function void request_sent(int a, sda_req_t m, longint t);
+      sda_node_state n = node[a];
+      sda_command c;
+      n.requests_sent++;
+      check(n.last_req_cycle != t, $sformatf("node %0d sent two requests in one cycle", n.id));
+      n.last_req_cycle = t;
+      c = find_live(a, m.gen, m.op);
+      if (c == null) begin
+        // a request presented before its operation timed out still leaves
+        foreach (n.ended[k])
+        if (n.ended[k].gen == m.gen && n.ended[k].op == m.op && m.dst >= 0 &&
+            m.dst < MAX_NODES && n.ended[k].shown[m.dst] && !n.ended[k].sent[m.dst])
+          c = n.ended[k];
+      end
+      if (c == null || m.dst < 0 || m.dst >= MAX_NODES || !c.shown[m.dst] || c.sent[m.dst]) begin
+        fail($sformatf(
+             "node %0d: %s taken by the fabric but not presented as a new request", n.id, req_str(m)
+             ));
+        return;
+      end
       c.sent[m.dst] = 1'b1;
       c.last_req = t;
     endfunction

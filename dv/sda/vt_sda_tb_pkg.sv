@@ -77,6 +77,7 @@ package vt_sda_tb_pkg;
     int tx_stall_pct = 10;
     int rx_gap_pct = 10;
     int req_room = 4;
+    int tx_allow[];
     sda_flight req_fly[$];
     sda_flight rsp_fly[$];
     sda_flight req_show[];
@@ -93,6 +94,8 @@ package vt_sda_tb_pkg;
       for (int a = 0; a < agents; a++) agent_of[node_ids[a]] = a;
       req_show = new[agents];
       rsp_show = new[agents];
+      tx_allow = new[agents];
+      foreach (tx_allow[a]) tx_allow[a] = -1;
     endfunction
 
     function void fail(string text);
@@ -172,7 +175,10 @@ package vt_sda_tb_pkg;
       // handshakes of this cycle
       for (int a = 0; a < agents; a++) begin
         if (!cur[a].rst_n) continue;
-        if (outs[a].req_tx_valid && cur[a].req_tx_ready) take_req(outs[a].req_tx, t);
+        if (outs[a].req_tx_valid && cur[a].req_tx_ready) begin
+          take_req(outs[a].req_tx, t);
+          if (tx_allow[a] > 0) tx_allow[a]--;
+        end
         if (outs[a].rsp_tx_valid && cur[a].rsp_tx_ready) take_rsp(outs[a].rsp_tx, t);
         if (cur[a].req_rx_valid && outs[a].req_rx_ready) req_show[a] = null;
         if (cur[a].rsp_rx_valid && outs[a].rsp_rx_ready) rsp_show[a] = null;
@@ -188,6 +194,7 @@ package vt_sda_tb_pkg;
           int d = route(outs[a].req_tx.dst);
           if (d >= 0 && in_flight_to(d) >= req_room) next[a].req_tx_ready = 0;
         end
+        if (tx_allow[a] == 0) next[a].req_tx_ready = 0;
         next[a].rsp_tx_ready = !chance(tx_stall_pct);
 
         // deliveries, in any order among the arrived
@@ -223,6 +230,7 @@ package vt_sda_tb_pkg;
     int ack_max = 16;
     int init_max = 20;
     int ready_gap_pct = 0;
+    int ack_plan[$];
     bit busy;
     longint presented = -1;
     longint ack_at;
@@ -274,7 +282,7 @@ package vt_sda_tb_pkg;
         took = 1;
         busy = 1;
         fences++;
-        ack_at = t + pick(ack_min, ack_max);
+        ack_at = t + (ack_plan.size() != 0 ? ack_plan.pop_front() : pick(ack_min, ack_max));
         if (ack_at > presented + 16) ack_at = presented + 16;
         if (ack_at <= t) ack_at = t + 1;
         if (ack_at - presented > max_ack) max_ack = int'(ack_at - presented);
@@ -295,6 +303,7 @@ package vt_sda_tb_pkg;
     int ack_max = 6;
     int ready_gap_pct = 20;
     bit never;
+    int ack_plan[$];
     bit busy;
     longint ack_at;
     longint presented = -1;
@@ -338,7 +347,8 @@ package vt_sda_tb_pkg;
         flushes++;
         taken_shown = presented;
         presented = -1;
-        ack_at = never ? NEVER : t + pick(ack_min, ack_max);
+        ack_at = never ? NEVER :
+            t + (ack_plan.size() != 0 ? ack_plan.pop_front() : pick(ack_min, ack_max));
       end
       if (c.l1_ack) busy = 0;
       n.l1_ack   = busy && ack_at == t + 1;
@@ -354,6 +364,7 @@ package vt_sda_tb_pkg;
     int ack_min = 1;
     int ack_max = 30;
     bit never;
+    bit hold;
     bit open;
     bit acked_last;
     longint start;
@@ -392,9 +403,10 @@ package vt_sda_tb_pkg;
         open  = 1;
         start = t;
         drains++;
-        ack_at = never ? NEVER : t + pick(ack_min, ack_max);
+        ack_at = never || hold ? NEVER : t + pick(ack_min, ack_max);
         what   = 1;
       end
+      if (open && ack_at == NEVER && !hold && !never) ack_at = t + pick(ack_min, ack_max);
       n.drain_ack = open && ack_at == t + 1;
       if (n.drain_ack && t + 1 - start > longest) longest = int'(t + 1 - start);
       return what;

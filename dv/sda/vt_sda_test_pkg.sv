@@ -44,6 +44,7 @@ package vt_sda_test_pkg;
     `include "vt_sda_tests_reset.svh"
     `include "vt_sda_tests_random.svh"
     `include "vt_sda_tests_measure.svh"
+    `include "vt_sda_tests_model.svh"
 
     task run();
       wait_out_of_reset();
@@ -80,6 +81,17 @@ package vt_sda_test_pkg;
         "measure_fanout": test_measure_fanout();
         "measure_latency": test_measure_latency();
         "measure_hart": test_measure_hart();
+        "ce1_gen_match": test_ce1_gen_match();
+        "ce2_gen_after_timeout": test_ce2_gen_after_timeout();
+        "ce3_gen_after_reset": test_ce3_gen_after_reset();
+        "ce4_limit_tlb_inflight": test_ce4_limit_tlb_inflight();
+        "ce5_limit_l1_inflight": test_ce5_limit_l1_inflight();
+        "ce6_apply_after_l1": test_ce6_apply_after_l1();
+        "ce7_reset_with_drain": test_ce7_reset_with_drain();
+        "ce8_hung_drain": test_s4_hung_drain();
+        "ce9_drain_batch": test_ce9_drain_batch();
+        "ce10_drain_clamp": test_ce10_drain_clamp();
+        "ce11_op_keeps_gen": test_ce11_op_keeps_gen();
         default: begin
           fail($sformatf("unknown test %s", test_name));
           return;

@@ -261,14 +261,14 @@ task test_tq_full();
   set_drain(1, 4);
   env.drain[0].ack_min = 200;
   env.drain[0].ack_max = 300;
-  fork
+  begin
     for (int a = 1; a < agents; a++) begin
       fork
         automatic int k = a;
         for (int j = 0; j < 4; j++) push_ok(k, page_cmd(52'h1000 * k + 52'(j), 2, node_bit(0)));
       join_none
     end
-  join
+  end
   wait fork;
   for (int a = 1; a < agents; a++) fw[a].wait_idle();
 endtask

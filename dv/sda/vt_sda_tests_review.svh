@@ -108,31 +108,48 @@ endtask
 // S4: one hart never finishes its drain while the others keep issuing
 task test_s4_hung_drain();
   int hung = 2;
-  longint start;
   boot_all();
-  set_timeout_all(3000);
+  set_timeout_all(5000);
   fw[hung].wr(A_TIMEOUT, 300);
   env.drain[hung].never = 1;
-  start = env.cycle;
-  fork
+  begin
     for (int a = 0; a < agents; a++) begin
+      if (a == hung) continue;
       fork
         automatic int k = a;
         for (int j = 0; j < 12; j++) begin
           sda_cmd_t c = random_cmd(k, 4);
+          c.mask &= ~node_bit(hung);
           if (j % 3 == 0) c.mask |= node_bit(hung);
+          if ((c.mask & all_but(k)) == 0)
+            c.mask |= node_bit((k + 1) % agents == hung ? (k + 2) % agents : (k + 1) % agents);
           fw[k].push_retry(c);
           heal_after_timeout(k);
         end
       join_none
     end
-  join
+  end
   wait fork;
   for (int a = 0; a < agents; a++) begin
+    if (a == hung) continue;
     fw[a].wait_idle(200000);
     heal_after_timeout(a);
   end
   check(model.node[hung].limit_answers != 0, "the hung target never answered at its limit");
+
+  // every command that did not name the hung node ended without error
+  for (int a = 0; a < agents; a++) begin
+    foreach (model.node[a].history[k]) begin
+      sda_command c = model.node[a].history[k];
+      if (!c.started || c.targets[env.ids[hung]]) continue;
+      check(c.finished && !c.timed_out && !c.error_answer, $sformatf(
+            "node %0d: command to %h ended %s",
+            env.ids[a],
+            c.targets,
+            c.timed_out ? "with a time-out" : c.error_answer ? "with an error answer" : "never"
+            ));
+    end
+  end
   env.drain[hung].never = 0;
   env.reset_node(hung, 4);
   wait_cycles(10);

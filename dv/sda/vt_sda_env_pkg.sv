@@ -133,7 +133,11 @@ package vt_sda_env_pkg;
           next[a].rst_n = 0;
           reset_left[a]--;
         end else next[a].rst_n = 1;
-        if (!next[a].rst_n && cur[a].rst_n) resets[a]++;
+        if (!next[a].rst_n && cur[a].rst_n) begin
+          resets[a]++;
+          model.hit(
+              reset_left[(a+1)%agents] != 0 || agents == 1 ? "reset_with_others" : "reset_lone_node");
+        end
         if (next[a].rst_n && !cur[a].rst_n) release_at[a] = t + 1;
       end
 
@@ -159,6 +163,14 @@ package vt_sda_env_pkg;
           check(outs[a].req_rx_ready, $sformatf(
                 "node %0d: request input not ready with %0d entries held", ids[a], model.held(a)));
         track_outputs(a, t);
+        if (cur[a].req_rx_valid && !outs[a].req_rx_ready)
+          model.hit("target_queue_full_request_waiting");
+        if (outs[a].req_tx_valid && !cur[a].req_tx_ready) model.hit("request_held_by_fabric");
+        if (cur[a].core_valid && !outs[a].core_ready && model.node[a].tlb_owner == 2)
+          model.hit("hart_fence_behind_sequencer_fence");
+        if (outs[a].tlb_valid && model.node[a].tlb_owner == 1)
+          model.hit("fence_waits_behind_hart_fence");
+        if (outs[a].drain_req && outs[a].tlb_valid) model.hit("fence_during_drain");
         if (outs[a].req_tx_valid && cur[a].req_tx_ready) begin
           model.request_sent(a, outs[a].req_tx, t);
           if (a == req_log_agent) req_log.push_back(t);
@@ -208,7 +220,10 @@ package vt_sda_env_pkg;
               irq_event.push_back(op.rdata[7:0]);
             end
           end
-          if (t < release_at[a] + RELEASE_CYCLES + 4) first_cycle_accesses++;
+          if (t < release_at[a] + RELEASE_CYCLES + 4) begin
+            first_cycle_accesses++;
+            model.hit("apb_access_first_cycle_out_of_reset");
+          end
           op.done = 1;
         end
         if (cur[a].rst_n && t >= release_at[a] + RELEASE_CYCLES) model.irq_check(a, outs[a].irq, t);
@@ -293,6 +308,7 @@ package vt_sda_env_pkg;
           "  resets: %0d probes in the first cycle after a reset, %0d APB accesses completed there",
           probes, first_cycle_accesses);
       model.report();
+      model.report_cover();
       $display("  errors: tb %0d model %0d fabric %0d", errors, model.errors, fabric.errors);
     endfunction
   endclass

@@ -350,6 +350,7 @@ package vt_sda_ref_pkg;
     int lat;
     sda_node_state node[];
     int errors;
+    int points[string];
     int next_id;
     longint cycle;
 
@@ -377,6 +378,11 @@ package vt_sda_ref_pkg;
     function void fail(string text);
       errors++;
       if (errors <= 30) $display("ERROR model cycle %0d: %s", cycle, text);
+    endfunction
+
+    function void hit(string point);
+      if (!points.exists(point)) points[point] = 0;
+      points[point]++;
     endfunction
 
     function void check(bit condition, string text);
@@ -554,6 +560,7 @@ package vt_sda_ref_pkg;
       if (!n.gen_written) begin
         check(slverr, $sformatf("node %0d: PUSH before GEN was written not refused", n.id));
         event_must(a, EV_NO_GEN, t);
+        hit("push_refused_no_gen");
         return;
       end
       if (malformed(c.kind, c.vmid_valid)) begin
@@ -564,6 +571,7 @@ package vt_sda_ref_pkg;
               c.vmid_valid
               ));
         event_must(a, EV_MALFORMED, t);
+        hit("push_refused_malformed");
         return;
       end
       if ((c.addr_valid && c.count == 0) || targets == 0) begin
@@ -575,6 +583,7 @@ package vt_sda_ref_pkg;
         r.push_cycle = t;
         n.history.push_back(r);
         finish(r, t - SHOW + 1);
+        hit("push_completed_empty");
         event_must(a, EV_COMPLETE, t);
         return;
       end
@@ -591,6 +600,7 @@ package vt_sda_ref_pkg;
               ));
       if (slverr) begin
         event_must(a, EV_CQ_FULL, t);
+        hit("push_refused_queue_full");
         return;
       end
 
@@ -707,13 +717,16 @@ package vt_sda_ref_pkg;
       c = find_live(a, m.gen, m.op);
       if (c == null || m.src < 0 || m.src >= MAX_NODES || !c.sent[m.src] || c.answered[m.src]) begin
         n.stray_seen++;
+        hit("stray_response");
         event_must(a, EV_STRAY, t);
         return;
       end
+      if (n.timeout != 0 && c.first_shown + n.timeout == t) hit("answer_in_time_out_cycle");
       c.answered[m.src] = 1'b1;
       if (m.err) begin
         c.error_answer = 1;
         event_must(a, EV_ERR_ANSWER, t);
+        hit("error_answer_counted");
         record(n.error_node, t, m.src);
       end
       if (c.answered == c.targets) begin
@@ -736,6 +749,8 @@ package vt_sda_ref_pkg;
           if (due >= t) continue;
           c.timed_out = 1;
           n.timeouts++;
+          hit("initiator_time_out");
+          if (c.sent != c.targets) hit("time_out_during_fan_out");
           record(n.timeout_node, due, lowest(c.targets & ~c.answered));
           event_must(a, EV_TIMEOUT, due);
           event_must(a, EV_COMPLETE, due);
@@ -782,6 +797,9 @@ package vt_sda_ref_pkg;
       if (!e.bad && e.fences.size() == 0) e.applied = t;
       n.entries.push_back(e);
       n.requests_taken++;
+      if (m.addr_valid && m.count == range_limit()) hit("range_count_at_limit");
+      if (m.addr_valid && m.count == 0) hit("range_count_zero_at_target");
+      if (e.bad) hit("malformed_request_at_target");
     endfunction
 
     // An entry reaches its limit at accept + TIMEOUT unless drained before
@@ -848,6 +866,8 @@ package vt_sda_ref_pkg;
           n.tlb_entry = e;
           if (f.addr_valid) n.page_fences++;
           else n.whole_fences++;
+          if (f.addr_valid) hit($sformatf("target_fence_type%0d_page", f.kind));
+          else hit($sformatf("target_fence_type%0d_whole", f.kind));
           return;
         end
         // only an entry at its limit may be left unfinished
@@ -964,12 +984,16 @@ package vt_sda_ref_pkg;
 
     function void drain_acked(int a, longint t);
       sda_node_state n = node[a];
+      int batch = 0;
       if (!n.drain_open) return;
       n.drain_open = 0;
       foreach (n.entries[k]) begin
         sda_entry e = n.entries[k];
         if (e.applied >= 0 && e.applied < n.drain_start && e.drained < 0) e.drained = t;
+        if (e.applied >= 0 && e.applied < n.drain_start && e.drained == t) batch++;
       end
+      if (batch >= 2) hit("drain_batch_of_two_or_more");
+      if (batch == 0) hit("drain_with_every_entry_gone");
     endfunction
 
     // A response leaves a target: the oldest unanswered entry, in order
@@ -1006,6 +1030,9 @@ package vt_sda_ref_pkg;
               ));
         if (!e.bad) begin
           n.limit_answers++;
+          hit("limit_answer");
+          if (e.l1_sent > e.l1_acked) hit("limit_with_l1_flush_open");
+          if (e.tlb_acked > 0 && e.tlb_acked < e.fences.size()) hit("limit_in_mid_range");
           event_must(a, EV_TGT_LIMIT, shown);
         end
       end else begin
@@ -1180,6 +1207,7 @@ package vt_sda_ref_pkg;
           // every write counts as a GEN write, whatever its strobes
           n.gen = merge(n.gen, data, strb) & field_mask(gen_w);
           n.gen_written = 1;
+          if (n.live.size() != 0) hit("gen_write_with_operations_live");
           n.gen_write_cycle = t;
           if (n.hold_set < t) n.hold_set = -1;
           n.gens_used.push_back(int'(n.gen));
@@ -1214,6 +1242,12 @@ package vt_sda_ref_pkg;
         check(irq, $sformatf("node %0d: irq low with enabled events %b pending", node[a].id, need));
       if (may == 0 && irq)
         fail($sformatf("node %0d: irq high with no enabled event possible", node[a].id));
+    endfunction
+
+    function void report_cover();
+      string line = "  cover:";
+      foreach (points[k]) line = {line, $sformatf(" %s=%0d", k, points[k])};
+      $display("%s", line);
     endfunction
 
     function void report();

@@ -29,6 +29,16 @@ package vt_sda_env_pkg;
     longint cycle;
     int errors;
     bit probe_after_reset = 1;
+
+    // port events of one node, for the timing tests
+    int trace_agent = -1;
+    longint trace_t[$];
+    string trace_what[$];
+    bit trace_tlb_q;
+    bit trace_l1_q;
+    bit trace_drain_q;
+    bit trace_rsp_q;
+    bit trace_core_q;
     int probes;
     int first_cycle_accesses;
 
@@ -163,6 +173,7 @@ package vt_sda_env_pkg;
           check(outs[a].req_rx_ready, $sformatf(
                 "node %0d: request input not ready with %0d entries held", ids[a], model.held(a)));
         track_outputs(a, t);
+        trace(a, t);
         if (cur[a].req_rx_valid && !outs[a].req_rx_ready)
           model.hit("target_queue_full_request_waiting");
         if (outs[a].req_tx_valid && !cur[a].req_tx_ready) model.hit("request_held_by_fabric");
@@ -236,6 +247,38 @@ package vt_sda_env_pkg;
     endfunction
 
     // A message once presented stays presented, unchanged, until taken
+    function void note(string what, longint t);
+      trace_t.push_back(t);
+      trace_what.push_back(what);
+    endfunction
+
+    function void trace(int a, longint t);
+      sda_out_t o = outs[a];
+      if (a != trace_agent) return;
+      if (cur[a].req_rx_valid && o.req_rx_ready) note("rx", t);
+      if (o.tlb_valid && !trace_tlb_q) note("tlb_shown", t);
+      if (cur[a].tlb_ack) note("tlb_ack", t);
+      if (o.l1_valid && !trace_l1_q) note("l1_shown", t);
+      if (cur[a].l1_ack) note("l1_ack", t);
+      if (o.drain_req && !trace_drain_q) note("drain_rise", t);
+      if (!o.drain_req && trace_drain_q) note("drain_low", t);
+      if (cur[a].drain_ack) note("drain_ack", t);
+      if (o.rsp_tx_valid && !trace_rsp_q) note("rsp_shown", t);
+      if (o.rsp_tx_valid && cur[a].rsp_tx_ready) note("rsp_taken", t);
+      if (cur[a].core_valid && !trace_core_q) note("core_shown", t);
+      trace_tlb_q = o.tlb_valid && !cur[a].tlb_ready;
+      trace_l1_q = o.l1_valid && !cur[a].l1_ready;
+      trace_drain_q = o.drain_req;
+      trace_rsp_q = o.rsp_tx_valid && !cur[a].rsp_tx_ready;
+      trace_core_q = cur[a].core_valid && !o.core_ready;
+    endfunction
+
+    // first traced event of a kind at or after a cycle
+    function longint first(string what, longint from);
+      foreach (trace_t[k]) if (trace_t[k] >= from && trace_what[k] == what) return trace_t[k];
+      return -1;
+    endfunction
+
     function void track_outputs(int a, longint t);
       if (req_open[a]) begin
         check(outs[a].req_tx_valid && req_same(outs[a].req_tx, req_last[a]), $sformatf(

@@ -250,6 +250,7 @@ package vt_sda_ref_pkg;
     int l1_acked;
     longint applied = -1;
     longint drained = -1;
+    longint limit_at = NEVER;
     bit bad;
     bit answered;
   endclass
@@ -278,6 +279,8 @@ package vt_sda_ref_pkg;
     bit [31:0] gen;
     int gens_used[$];
     bit [31:0] timeout;
+    bit [31:0] timeout_old;
+    longint timeout_write = -1;
     bit [31:0] range_max;
     bit [7:0] irq_enable;
     longint irq_change;
@@ -421,6 +424,8 @@ package vt_sda_ref_pkg;
       n.gen_write_cycle = now;
       n.gen = '0;
       n.timeout = timeout_reset;
+      n.timeout_old = timeout_reset;
+      n.timeout_write = -1;
       n.range_max = range_max_reset;
       n.irq_enable = '0;
       n.irq_change = now;
@@ -740,13 +745,11 @@ package vt_sda_ref_pkg;
       cycle = t;
       for (int a = 0; a < agents; a++) begin
         sda_node_state n = node[a];
-        longint limit = n.timeout;
+        longint limit = timeout_in(n, t - 1);
         for (int k = n.live.size() - 1; k >= 0; k--) begin
           sda_command c = n.live[k];
-          longint due;
-          if (limit == 0 || c.first_shown == NEVER) continue;
-          due = c.first_shown + limit;
-          if (due >= t) continue;
+          longint due = t - 1;
+          if (limit == 0 || c.first_shown == NEVER || due - c.first_shown < limit) continue;
           c.timed_out = 1;
           n.timeouts++;
           hit("initiator_time_out");
@@ -757,6 +760,14 @@ package vt_sda_ref_pkg;
           if (due >= n.gen_write_cycle) n.hold_set = due;
           n.timeout_gen_cycle[int'(c.gen)] = due;
           finish(c, due);
+        end
+
+        // target entries reach their limit unless drained first
+        limit = timeout_in(n, t);
+        foreach (n.entries[k]) begin
+          sda_entry e = n.entries[k];
+          if (e.answered || e.limit_at != NEVER || limit == 0 || e.drained >= 0) continue;
+          if (t - e.accept >= limit) e.limit_at = t;
         end
       end
     endfunction
@@ -804,9 +815,12 @@ package vt_sda_ref_pkg;
 
     // An entry reaches its limit at accept + TIMEOUT unless drained before
     function longint limit_cycle(sda_node_state n, sda_entry e);
-      if (n.timeout == 0) return NEVER;
-      if (e.drained >= 0 && e.drained < e.accept + n.timeout) return NEVER;
-      return e.accept + n.timeout;
+      return e.limit_at;
+    endfunction
+
+    // TIMEOUT as it was in cycle c; a write changes it from the next cycle
+    function longint timeout_in(sda_node_state n, longint c);
+      return c > n.timeout_write ? longint'(n.timeout) : longint'(n.timeout_old);
     endfunction
 
     function void hart_fence_taken(int a, sda_fence_t f);
@@ -1054,7 +1068,7 @@ package vt_sda_ref_pkg;
                   e.req
               )
               ));
-        check(n.timeout == 0 || e.drained <= e.accept + n.timeout, $sformatf(
+        check(e.limit_at == NEVER || (e.drained >= 0 && e.drained <= e.limit_at), $sformatf(
               "node %0d answered %s as done though its drain ended after its limit",
               n.id,
               req_str(
@@ -1213,7 +1227,11 @@ package vt_sda_ref_pkg;
           n.gens_used.push_back(int'(n.gen));
           n.timeout_gen_cycle.delete(int'(n.gen));
         end
-        A_TIMEOUT: n.timeout = merge(n.timeout, data, strb) & field_mask(timeout_w);
+        A_TIMEOUT: begin
+          n.timeout_old = timeout_in(n, t);
+          n.timeout_write = t;
+          n.timeout = merge(n.timeout, data, strb) & field_mask(timeout_w);
+        end
         A_RANGE_MAX: begin
           n.range_max = merge(n.range_max, data, strb);
           if (n.range_max > range_limit()) n.range_max = range_limit();

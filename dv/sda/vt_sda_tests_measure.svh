@@ -104,3 +104,71 @@ task test_measure_hart();
             env.hart[a].bound
             ));
 endtask
+
+// the target's cycle bounds, with every device answering at once
+task test_measure_target();
+  int y = 1;
+  longint r, k, l, d, e;
+  longint v;
+  boot_all();
+  set_delays(1, 1, 0, 0);
+  set_tlb_ack(2, 2);
+  set_l1_ack(1, 1, 0);
+  set_drain(1, 1);
+  for (int a = 0; a < agents; a++) env.tlb[a].ready_gap_pct = 0;
+  env.trace_agent = y;
+
+  // two pages to one target
+  env.trace_t.delete();
+  env.trace_what.delete();
+  run_cmd(0, page_cmd(52'hb000, 2, node_bit(y)));
+  r = env.first("rx", 0);
+  v = env.first("tlb_shown", r);
+  bound("request_to_first_fence", v - r, 3);
+  k = env.first("tlb_ack", r);
+  bound("fence_ack_to_l1_flush", env.first("l1_shown", k) - k, 2);
+  bound("fence_ack_to_next_fence", env.first("tlb_shown", k + 1) - k, 2);
+  l = env.first("l1_ack", env.first("tlb_ack", k + 1));
+  bound("l1_ack_to_drain_req", env.first("drain_rise", l) - l, 3);
+  d = env.first("drain_ack", l);
+  check(env.first("drain_low", d) == d + 1, "drain_req not low in the cycle after drain_ack");
+  bound("drain_ack_to_answer", env.first("rsp_shown", d) - d, 2);
+
+  // two requests in one drain batch, answered back to back
+  env.drain[y].hold = 1;
+  fork
+    run_cmd(3, page_cmd(52'hb000, 1, node_bit(y)));
+    begin
+      while (!env.drain[y].open) #10;
+      fork
+        push_ok(0, page_cmd(52'hb100, 1, node_bit(y)));
+        push_ok(2, page_cmd(52'hb200, 1, node_bit(y)));
+      join
+      while (model.node[y].entries.size() < 3 || model.node[y].entries[$].applied < 0 ||
+             model.node[y].entries[$-1].applied < 0)
+      #10;
+      env.trace_t.delete();
+      env.trace_what.delete();
+      env.drain[y].hold = 0;
+      fw[0].wait_idle();
+      fw[2].wait_idle();
+    end
+  join
+  e = env.first("rsp_taken", env.first("drain_ack", env.first("drain_rise", 0) + 1));
+  bound("answer_to_next_answer", env.first("rsp_shown", e + 1) - e, 1);
+
+  // the hart's fence on a free port
+  env.trace_t.delete();
+  env.trace_what.delete();
+  env.hart[y].want.push_back(env.hart[y].random_fence());
+  while (env.hart[y].busy()) #10;
+  v = env.first("core_shown", 0);
+  bound("hart_fence_to_tlb_port", env.first("tlb_shown", v) - v, 1);
+  env.trace_agent = -1;
+endtask
+
+function void bound(string what, longint value, int limit);
+  measure(what, $sformatf("%0d cycles, bound %0d", value, limit));
+  check(value >= 0 && value <= limit, $sformatf("%s took %0d cycles, bound %0d", what, value, limit
+        ));
+endfunction

@@ -1,6 +1,7 @@
 // Random tests on fixed seeds, included in vt_sda_test
 
-// mode 0 traffic only, 1 with hung harts and L1s, 2 with resets
+// mode 0 traffic only, 1 with hung harts and L1s, 2 with resets, 3 with
+// short time-outs
 task test_random(int mode);
   longint stop_at;
   boot_all();
@@ -27,6 +28,13 @@ task test_random(int mode);
       env.drain[a].never = 0;
       env.l1[a].never = 0;
       env.reset_node(a, 1 + $urandom_range(6, 0));
+    end else if (mode == 3) begin
+      // short and changing limits, and GEN writes while operations are in flight
+      for (int a = 0; a < agents; a++) begin
+        if (env.in_reset(a)) continue;
+        fw[a].wr(A_TIMEOUT, 40 + $urandom_range(300, 0));
+        if ($urandom_range(2, 0) == 0) fw[a].new_gen();
+      end
     end else if (mode == 2) begin
       if ($urandom_range(5, 0) == 0) env.reset_all(1 + $urandom_range(4, 0));
       else env.reset_node($urandom_range(agents - 1, 0), 1 + $urandom_range(8, 0));

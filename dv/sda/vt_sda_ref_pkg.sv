@@ -845,15 +845,23 @@ package vt_sda_ref_pkg;
         sda_entry e = n.entries[k];
         if (e.answered || e.bad || e.fences.size() == 0) continue;
         if (e.tlb_sent < e.fences.size() && fence_equal(e.fences[e.tlb_sent], f)) begin
+          // an equal fence of a later entry, when this one is past its limit
+          if (shown > e.limit_at && later_fence_match(n, k, f)) continue;
           check(shown <= limit_cycle(n, e), $sformatf(
-                "node %0d: TLB fence %s of %s presented after its limit",
+                "node %0d: TLB fence %s of %s presented in cycle %0d, after its limit in cycle %0d (accepted %0d, TIMEOUT %0d, written in %0d from %0d)",
                 n.id,
                 fence_str(
                     f
                 ),
                 req_str(
                     e.req
-                )
+                ),
+                shown,
+                e.limit_at,
+                e.accept,
+                n.timeout,
+                n.timeout_write,
+                n.timeout_old
                 ));
           if (e.tlb_sent == 0 && prior != null)
             check((prior.applied >= 0 && prior.applied < shown) || limit_cycle(n, prior) <= shown,
@@ -900,6 +908,15 @@ package vt_sda_ref_pkg;
            ));
     endfunction
 
+    function bit later_fence_match(sda_node_state n, int from, sda_fence_t f);
+      for (int k = from + 1; k < n.entries.size(); k++) begin
+        sda_entry e = n.entries[k];
+        if (e.answered || e.bad || e.tlb_sent >= e.fences.size()) continue;
+        if (fence_equal(e.fences[e.tlb_sent], f)) return 1;
+      end
+      return 0;
+    endfunction
+
     function bit pending_at_limit(sda_node_state n, longint t);
       foreach (n.flush_due[k]) if (limit_cycle(n, n.flush_due[k].entry) <= t) return 1;
       foreach (n.l1_open[k]) if (limit_cycle(n, n.l1_open[k]) <= t) return 1;
@@ -940,45 +957,61 @@ package vt_sda_ref_pkg;
     // An L1 flush is accepted: the oldest acknowledged fence still to flush
     function void l1_flush_taken(int a, sda_fence_t f, longint t, longint shown);
       sda_node_state n = node[a];
+      int pick = -1;
       n.l1_flushes++;
-      while (n.flush_due.size() != 0) begin
-        sda_flush_due_t d = n.flush_due[0];
-        if (fence_equal(d.fence, f)) begin
-          check(shown > d.ack_cycle, $sformatf(
-                "node %0d: L1 flush %s presented before the cycle after its TLB acknowledge",
-                n.id,
-                fence_str(
-                    f
-                )
-                ));
-          check(shown <= limit_cycle(n, d.entry), $sformatf(
-                "node %0d: L1 flush %s of %s presented after its limit",
-                n.id,
-                fence_str(
-                    f
-                ),
-                req_str(
-                    d.entry.req
-                )
-                ));
-          void'(n.flush_due.pop_front());
-          d.entry.l1_sent++;
-          n.l1_open.push_back(d.entry);
-          return;
+
+      // the oldest due flush, skipping only entries past their limit
+      foreach (n.flush_due[k]) begin
+        sda_flush_due_t d = n.flush_due[k];
+        if (fence_equal(d.fence, f) && (shown <= d.entry.limit_at || pick < 0)) begin
+          pick = k;
+          if (shown <= d.entry.limit_at) break;
         end
-        if (limit_cycle(n, d.entry) > shown) break;
-        void'(n.flush_due.pop_front());
+        if (d.entry.limit_at > shown) break;
       end
-      fail($sformatf(
-           "node %0d: L1 flush %s does not follow an acknowledged TLB fence%s",
-           n.id,
-           fence_str(
-               f
-           ),
-           n.flush_due.size() != 0 ? $sformatf(
-               " (next due %s)", fence_str(n.flush_due[0].fence)
-           ) : ""
-           ));
+      if (pick < 0) begin
+        fail($sformatf(
+             "node %0d: L1 flush %s does not follow an acknowledged TLB fence%s",
+             n.id,
+             fence_str(
+                 f
+             ),
+             n.flush_due.size() != 0 ? $sformatf(
+                 " (next due %s)", fence_str(n.flush_due[0].fence)
+             ) : ""
+             ));
+        return;
+      end
+      begin
+        sda_flush_due_t d = n.flush_due[pick];
+        check(shown > d.ack_cycle, $sformatf(
+              "node %0d: L1 flush %s presented before the cycle after its TLB acknowledge",
+              n.id,
+              fence_str(
+                  f
+              )
+              ));
+        check(shown <= d.entry.limit_at, $sformatf(
+              "node %0d: L1 flush %s of %s presented in cycle %0d, after its limit in cycle %0d (accepted %0d, TIMEOUT %0d, written in %0d from %0d)",
+              n.id,
+              fence_str(
+                  f
+              ),
+              req_str(
+                  d.entry.req
+              ),
+              shown,
+              d.entry.limit_at,
+              d.entry.accept,
+              n.timeout,
+              n.timeout_write,
+              n.timeout_old
+              ));
+        for (int k = 0; k < pick; k++) void'(n.flush_due.pop_front());
+        void'(n.flush_due.pop_front());
+        d.entry.l1_sent++;
+        n.l1_open.push_back(d.entry);
+      end
     endfunction
 
     function void l1_flush_acked(int a, longint t);

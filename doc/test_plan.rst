@@ -984,3 +984,271 @@ builds on the same seed and passes when the default build walks at least
 Every run uses ``+verilator+rand+reset+2`` with the test's seed, so the block
 starts from random state, and the build uses ``--x-initial unique`` and
 ``--x-assign unique``.
+
+Shootdown agent testbench
+-------------------------
+
+The shootdown agent, ``vt_sda``, has its own top-level testbench in
+``dv/sda``. It runs eight agents (or nine, spread over the node numbers of
+the ``NODES`` 64 build) on a fabric model, each with models of its hart, its
+TLB fence port, its L1 TLBs, its drain and its firmware, and checks every
+port of every agent against the transaction-level reference model of the
+agent. The model and the tests were written from the shootdown agent part of
+the interface specification, without reading the RTL of the units. How the
+model and the device models work is described in ``dv/sda/README.rst``.
+
+Checks in every agent test
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These run in every test, whatever it drives:
+
+- every request an initiator presents: its target (lowest first), its
+  converted fields, its generation, one a cycle, and no operation started
+  during another's fan-out or after a time-out before ``GEN`` is written;
+- every fence at each TLB port: the hart's own, or exactly the next page
+  fence (or the one fence without address) of the oldest unfinished request,
+  one fence at a time, held until accepted, never after its entry's limit,
+  and a next request only after the previous one is applied;
+- every L1 flush: the same fence, presented after its TLB acknowledge, one
+  outstanding at a time;
+- every drain: ``drain_req`` held to ``drain_ack`` and low in the cycle
+  after, covering the entries applied before it rose;
+- every answer: in queue order, done only after all fences and flushes of the
+  request were acknowledged and a drain that rose after them was
+  acknowledged before the entry's limit, error only for a malformed request
+  or an entry at its limit;
+- every response taken by an initiator: counted or stray exactly as the
+  specification says, time-outs to the cycle, and ``DONE``, ``STATUS``,
+  ``EVENT``, ``TIMEOUT_NODE``, ``ERROR_NODE`` and every other register read
+  against the model, ``irq`` exactly one cycle after each ``EVENT`` read;
+- ``core_fence_ack`` in the cycle of the TLB's acknowledge of a hart fence,
+  never otherwise, and at most 34 cycles after the hart presented it;
+- ``PSLVERR`` only on a refused ``PUSH``, ``PREADY`` in every access phase
+  out of reset, the response input always ready, the request input ready
+  whenever the target queue has room;
+- in reset and until the first cycle out of reset, no ready, valid,
+  acknowledge or ``irq`` output high, and no unknown control output ever;
+- an APB read and a hart fence in the first cycle after every reset.
+
+A command completes without error only when every target answered done, so
+these checks together are the guarantee of the specification: no command
+completes without error before every target in its mask has fenced, flushed
+and drained its request.
+
+Agent tests
+~~~~~~~~~~~
+
+The list is ``dv/sda/sda.list``. Tests marked ``n64`` also run in the
+``NODES`` 64 build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - test
+     - stimulus and expected outcome
+   * - ``smoke`` (n8, n64)
+     - One page from node 0 to node 1. ``DONE`` is 1 and the target saw its
+       fence.
+   * - ``regs`` (n8, n64)
+     - Every register read before any write, then all ones, a pattern, each
+       byte strobe alone and zero, read back after each. Writes to read-only
+       and unmapped offsets and to mask words above ``NODES``. ``GEN_NEEDED``,
+       ``PUSH`` before ``GEN``, ``irq`` with each enable, ``EVENT`` cleared by
+       writing ones.
+   * - ``fence_types``
+     - Every type with every combination of ASID, VMID and address valid.
+       The malformed ones (hfence.vvma without VMID) are refused.
+   * - ``malformed``
+     - Type 3 and hfence.vvma without VMID refused with ``PSLVERR`` and
+       ``EVENT``.MALFORMED, also when the range is empty.
+   * - ``range_empty``, ``range_limits``, ``range_max_clamp``, ``gvma_range``
+     - Design review S3 and S5. An empty range and a mask with only the own
+       node complete at push with no message. A count of 2^``PAGES_W``-1
+       reaches the target as that many page fences, one more as one fence
+       without address, and so do 32-bit counts above it. ``RANGE_MAX``
+       written above its limit reads back as the limit, ``RANGE_MAX`` 0 sends
+       every range without address, and a range wraps at 2^52. hfence.gvma
+       over 40 pages reaches the TLB as one fence. ``s3_range`` and
+       ``s5_gvma`` are the same tests under the review's names.
+   * - ``push_no_gen``
+     - ``PUSH`` before ``GEN``: refused, ``EVENT``.NO_GEN, then accepted.
+   * - ``cq_full``, ``tq_full``
+     - The command queue fills while every target drains slowly (some pushes
+       refused with CQ_FULL), and seven initiators fill one slow target's
+       queue. Everything completes.
+   * - ``cross_initiators``
+     - Nodes 0 and 1 name each other in the same cycles, twenty times, with
+       hart fences on every node. Both commands complete every time.
+   * - ``inject``
+     - Requests no firmware could send, put straight into the fabric: an
+       unknown operation, type 3, hfence.vvma without VMID, and a count of 0
+       with an address. The target answers (error for the malformed ones,
+       done for the empty range) and the initiator counts them as stray.
+   * - ``timeout_ini``, ``timeout_tgt``, ``timeout_race``
+     - An initiator times out on a target whose drain never ends
+       (``TIMEOUT_NODE``, ``GEN_HOLD``, nothing starts until ``GEN``). A
+       target answers at its limit with an L1 that never acknowledges (the
+       next entry also ends at its limit) and with a drain that never ends
+       (``ERR_ANSWER``, ``ERROR_NODE``, ``TGT_LIMIT``). Answers arrive at
+       every offset around the initiator's time-out.
+   * - ``s1_late_answer``, ``s1_wrap``
+     - Design review S1: X times out on a slow Y, is reset alone, pushes C2 to
+       Y. Y's late answer to C1 is stray and ``DONE`` does not move until Y
+       answers C2. The same with ``OPS`` time-outs and no reset.
+   * - ``s2_hart_sweep``
+     - Design review S2: a six-page range at a target whose TLB takes the
+       full 16 cycles, with the hart's fence presented in each cycle of the
+       range in turn. Every acknowledge within 34 cycles, the worst printed.
+   * - ``s4_hung_drain`` (``ce8_hung_drain``)
+     - Design review S4: one hart never acknowledges its drain while all
+       others keep issuing, a third of their commands naming it. Every command
+       that names it ends with an error, the hung node answers at its limit,
+       and every command that does not name it completes without error.
+   * - ``ce1_gen_match`` to ``ce11_op_keeps_gen``
+     - The counterexamples of the protocol model, one test each as the model
+       describes them: C1's request held in X's output register past its
+       time-out (CE1), a push held in ``GEN_HOLD`` (CE2), pushes after a lone
+       reset (CE3), an entry's limit with its TLB fence in flight (CE4) or its
+       L1 flush outstanding (CE5), an instant drain behind a slow L1 (CE6), a
+       reset during a drain (CE7), two requests applied apart (CE9), a drain
+       outliving one to eight limit answers (CE10), and a ``GEN`` write with
+       an operation whose target was reset (CE11).
+   * - ``reset_ini``, ``reset_tgt``, ``reset_system``, ``reset_first_cycle``
+     - Lone resets of an initiator and of a target in mid-traffic, whole
+       system resets in mid-traffic, and every node reset alone while
+       messages are in flight toward it. Firmware reboots with a new
+       generation. Every operation ends, and answers from before a reset are
+       stray.
+   * - ``random``, ``random_errors``, ``random_resets``, ``random_timeouts``
+     - Every node pushes random commands for 30,000 cycles, with hart fences,
+       random fabric delays and backpressure, TLB ready gaps, random L1 and
+       drain delays. ``random`` (n8, n64) must see no time-out and no limit
+       answer. ``random_errors`` hangs a drain or an L1 for a while and then
+       resets the node. ``random_resets`` resets single nodes and the whole
+       system. ``random_timeouts`` sets ``TIMEOUT`` between 40 and 340
+       cycles, changing it and ``GEN`` while operations are in flight.
+   * - ``measure_fanout``, ``measure_latency``, ``measure_target``,
+       ``measure_hart``
+     - The measurements below, each checked against its bound.
+
+Agent cover points
+~~~~~~~~~~~~~~~~~~
+
+Every run prints the cover points it reached on its ``cover:`` line. The
+table gives each point and the tests that reach it on their seeds. These
+points are counted by the testbench from the port traffic; the coverage of
+the agent's RTL in ``make coverage`` is not part of this testbench.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - point
+     - reached by
+   * - ``target_fence_type0_page``, ``..._whole``, ``target_fence_type1_page``,
+       ``..._whole``, ``target_fence_type2_whole``
+     - ``fence_types``, ``random``
+   * - ``range_count_at_limit``, ``range_count_zero_at_target``
+     - ``range_limits``, ``inject``
+   * - ``push_completed_empty``, ``push_refused_no_gen``,
+       ``push_refused_malformed``, ``push_refused_queue_full``
+     - ``range_empty``, ``push_no_gen``, ``malformed``, ``cq_full``
+   * - ``initiator_time_out``
+     - ``timeout_ini``, ``timeout_race``, ``s1_*``, ``ce1``, ``ce2``, ``ce11``,
+       ``reset_*``, ``random_timeouts``
+   * - ``time_out_during_fan_out``
+     - ``ce1_gen_match``, ``reset_tgt``, ``random_timeouts``
+   * - ``answer_in_time_out_cycle``
+     - ``timeout_race``, ``random_timeouts``
+   * - ``error_answer_counted``, ``limit_answer``
+     - ``timeout_tgt``, ``s4_hung_drain``, ``ce4``, ``ce5``, ``ce10``,
+       ``random_timeouts``
+   * - ``limit_in_mid_range``, ``limit_with_l1_flush_open``
+     - ``timeout_tgt``, ``ce5_limit_l1_inflight``, ``random_timeouts``
+   * - ``malformed_request_at_target``
+     - ``inject``
+   * - ``stray_response``
+     - ``s1_*``, ``ce1`` to ``ce3``, ``inject``, ``timeout_race``, ``reset_*``,
+       ``random_errors``, ``random_resets``, ``random_timeouts``
+   * - ``drain_batch_of_two_or_more``
+     - ``tq_full``, ``measure_target``, ``random``
+   * - ``drain_with_every_entry_gone``
+     - ``ce4``, ``ce5``, ``ce10_drain_clamp``, ``random_timeouts``
+   * - ``target_queue_full_request_waiting``, ``request_held_by_fabric``
+     - ``tq_full``, ``s4_hung_drain``, ``random``
+   * - ``hart_fence_behind_sequencer_fence``,
+       ``sequencer_fence_right_after_hart_fence``, ``fence_during_drain``
+     - ``s2_hart_sweep``, ``measure_hart``, ``random``
+   * - ``gen_write_with_operations_live``
+     - ``ce11_op_keeps_gen``, ``reset_*``, ``random_errors``,
+       ``random_timeouts``
+   * - ``reset_lone_node``
+     - ``s1_late_answer``, ``ce3``, ``ce7``, ``ce11``, ``timeout_*``,
+       ``reset_*``, ``random_errors``, ``random_resets``
+   * - ``reset_with_others``
+     - ``reset_system``, ``random_resets``
+   * - ``apb_access_first_cycle_out_of_reset``
+     - every test, after the power-on reset and after each later reset
+
+Agent measurements
+~~~~~~~~~~~~~~~~~~
+
+Each figure is printed on a ``MEASURE`` line of the test that measured it,
+by ``make test-sda``, and the test fails when it exceeds its bound. The
+values below were measured on the unit RTL as it stood when this testbench
+was brought up, before the units were merged into one branch, and are to be
+taken again on the merged design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 14 14 32
+
+   * - figure
+     - bound
+     - measured
+     - test
+   * - hart fence acknowledge through the agent, worst case
+     - 34 cycles
+     - 33 cycles
+     - ``measure_hart`` (random traffic, about 1,000 fences a node),
+       ``s2_hart_sweep`` (32)
+   * - requests per cycle in a fan-out, fabric always ready
+     - 1
+     - 1.00 (7 in 7 cycles, 8 in 8)
+     - ``measure_fanout``
+   * - cycles without a request between queued commands
+     - 2
+     - 0
+     - ``measure_fanout``
+   * - ``PUSH`` access to first request
+     - 3 cycles
+     - 2 cycles
+     - ``measure_latency``
+   * - last answer to ``irq``
+     - 5 cycles
+     - 4 cycles
+     - ``measure_latency``
+   * - ``PUSH`` to ``irq``, one page, 1, 4, 7 and 8 targets
+     - none
+     - 47, 50, 53, 54 cycles
+     - ``measure_latency``, with a fabric delay of 10 cycles each way, TLB
+       acknowledge 4, L1 acknowledge 2 and drain 8 cycles (8 targets in the
+       ``n64`` build)
+   * - request to first TLB fence, TLB acknowledge to L1 flush and to the
+       next fence, L1 acknowledge to ``drain_req``, ``drain_ack`` to answer,
+       answer to next answer, hart fence to TLB port
+     - 3, 2, 2, 3, 2, 1, 1
+     - 2, 1, 1, 1, 1, 1, 0
+     - ``measure_target``
+
+Running the agent tests
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``make test-sda`` builds ``n8`` and ``n64`` under ``$(BUILD)/sda``, two
+build jobs each, and runs the list two runs at a time (``SDA_JOBS``).
+``SDA_TESTS="name ..."`` selects tests. The run prints one line per test and
+seed and closes with ``N passed, N failed``. Runs listed in
+``dv/sda/known_failures.txt`` (none at present) are reported but do not fail
+the target. With three runs at a time the whole list of 63 runs took about
+four minutes after the two builds, which take about two minutes each.

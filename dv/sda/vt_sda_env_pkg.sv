@@ -179,8 +179,6 @@ package vt_sda_env_pkg;
         if (outs[a].req_tx_valid && !cur[a].req_tx_ready) model.hit("request_held_by_fabric");
         if (cur[a].core_valid && !outs[a].core_ready && model.node[a].tlb_owner == 2)
           model.hit("hart_fence_behind_sequencer_fence");
-        if (outs[a].tlb_valid && model.node[a].tlb_owner == 1)
-          model.hit("fence_waits_behind_hart_fence");
         if (outs[a].drain_req && outs[a].tlb_valid) model.hit("fence_during_drain");
         if (outs[a].req_tx_valid && cur[a].req_tx_ready) begin
           model.request_sent(a, outs[a].req_tx, t);

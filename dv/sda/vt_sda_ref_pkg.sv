@@ -317,6 +317,7 @@ package vt_sda_ref_pkg;
     sda_fence_t hart_owed[$];
     int tlb_owner;
     sda_entry tlb_entry;
+    longint hart_ack_cycle = -2;
 
     // counters for the report
     int pushes;
@@ -884,6 +885,7 @@ package vt_sda_ref_pkg;
                 n.flush_due.size(),
                 n.l1_open.size()
                 ));
+          if (shown == n.hart_ack_cycle + 1) hit("sequencer_fence_right_after_hart_fence");
           e.tlb_sent++;
           n.tlb_entry = e;
           if (f.addr_valid) n.page_fences++;
@@ -940,6 +942,7 @@ package vt_sda_ref_pkg;
       sda_flush_due_t d;
       if (n.tlb_owner == 1) begin
         n.tlb_owner = 0;
+        n.hart_ack_cycle = t;
         return 1;
       end
       if (n.tlb_owner == 2 && n.tlb_entry != null) begin

@@ -1250,5 +1250,5 @@ build jobs each, and runs the list two runs at a time (``SDA_JOBS``).
 ``SDA_TESTS="name ..."`` selects tests. The run prints one line per test and
 seed and closes with ``N passed, N failed``. Runs listed in
 ``dv/sda/known_failures.txt`` (none at present) are reported but do not fail
-the target. With three runs at a time the whole list of 63 runs took about
-four minutes after the two builds, which take about two minutes each.
+the target. On this machine ``make test-sda`` took about five minutes for the 63 runs
+of the list, the two builds included.

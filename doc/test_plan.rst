@@ -1039,7 +1039,10 @@ Agent tests
 ~~~~~~~~~~~
 
 The list is ``dv/sda/sda.list``. Tests marked ``n64`` also run in the
-``NODES`` 64 build.
+``NODES`` 64 build. The ``small`` build (four agents, two operations, command
+and target queues of two, ``PAGES_W`` 4) runs 23 of the tests, among them the
+queue, limit, review and random tests, so that every queue index wraps
+many times.
 
 .. list-table::
    :header-rows: 1
@@ -1245,8 +1248,9 @@ taken again on the merged design.
 Running the agent tests
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-``make test-sda`` builds ``n8`` and ``n64`` under ``$(BUILD)/sda``, two
-build jobs each, and runs the list two runs at a time (``SDA_JOBS``).
+``make test-sda`` builds ``n8``, ``n64`` and ``small`` under
+``$(BUILD)/sda``, two build jobs each, and runs the list two runs at a time
+(``SDA_JOBS``).
 ``SDA_TESTS="name ..."`` selects tests. The run prints one line per test and
 seed and closes with ``N passed, N failed``. Runs listed in
 ``dv/sda/known_failures.txt`` (none at present) are reported but do not fail

@@ -22,11 +22,13 @@ SDA_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   -CFLAGS -O1 --build-jobs $(SDA_JOBS) --top-module tb_sda \
   +incdir+$(VT_ROOT)/rtl +incdir+$(VT_ROOT)/dv/sda
 
-# build name, then its -G settings: eight agents on NODES 8, and nine agents
-# spread over NODES 64
-SDA_BUILDS := n8 n64
+# build name, then its -G settings: eight agents on NODES 8, nine agents
+# spread over NODES 64, and four agents with the smallest queues
+SDA_BUILDS := n8 n64 small
 SDA_G_n8 := -GNODES=8 -GAGENTS=8
 SDA_G_n64 := -GNODES=64 -GAGENTS=9
+SDA_G_small := -GNODES=4 -GAGENTS=4 -GOPS=2 -GCQ_DEPTH=2 -GTQ_DEPTH=2 -GPAGES_W=4 \
+  -GRANGE_MAX_RESET=8
 
 define sda_build
 $(SDA_BUILD)/$(1)/Vtb_sda: $(SDA_DEPS)
@@ -42,4 +44,4 @@ $(foreach b,$(SDA_BUILDS),$(eval $(call sda_build,$(b))))
 sda-build: $(foreach b,$(SDA_BUILDS),$(SDA_BUILD)/$(b)/Vtb_sda)
 
 test-sda: sda-build
-	@TOP_JOBS=$(SDA_JOBS) bash $(VT_ROOT)/dv/sda/run_sda.sh $(SDA_BUILD) n8,n64 $(SDA_LIST) $(SDA_TESTS)
+	@TOP_JOBS=$(SDA_JOBS) bash $(VT_ROOT)/dv/sda/run_sda.sh $(SDA_BUILD) n8,n64,small $(SDA_LIST) $(SDA_TESTS)

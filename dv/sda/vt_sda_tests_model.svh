@@ -106,26 +106,40 @@ task test_ce4_limit_tlb_inflight();
   set_timeout_all(3000);
   fw[y].wr(A_TIMEOUT, 26);
   set_delays(1, 2, 0, 0);
-  env.tlb[y].ack_plan = '{16, 16};
-  env.tlb[y].ack_min  = 1;
-  env.tlb[y].ack_max  = 2;
+  env.tlb[y].ack_min = 1;
+  env.tlb[y].ack_max = 2;
   set_drain(1, 2);
   set_l1_ack(1, 1, 0);
-  env.hart[y].want.push_back(env.hart[y].random_fence());
-  begin
+  errors_expected = 1;
+
+  // rounds of requests from every other node behind slow TLB fences, until
+  // an entry has reached its limit with its fence in the TLB
+  for (int round = 0; round < 6 && model.node[y].limit_answers == 0; round++) begin
+    env.tlb[y].ack_plan = '{16, 16, 16};
+    env.hart[y].want.push_back(env.hart[y].random_fence());
     for (int a = 0; a < agents; a++) begin
       if (a == y) continue;
       fork
         automatic int k = a;
-        for (int j = 0; j < 4; j++) begin
-          fw[k].push_retry(page_cmd(52'h2000 + 52'(16 * k + j), 1, node_bit(y)));
-          wait_cycles(5 + 10 * j);
-        end
+        fw[k].push_retry(page_cmd(52'h2000 + 52'(16 * k + round), 1, node_bit(y)));
       join_none
     end
+    wait fork;
+    for (int a = 0; a < agents; a++) fw[a].wait_idle();
+  end
+
+  // later requests reuse the queue entries with fast fences
+  for (int a = 0; a < agents; a++) begin
+    if (a == y) continue;
+    fork
+      automatic int k = a;
+      for (int j = 0; j < 4; j++) begin
+        fw[k].push_retry(page_cmd(52'h2100 + 52'(16 * k + j), 1, node_bit(y)));
+        wait_cycles(5 + 10 * j);
+      end
+    join_none
   end
   wait fork;
-  errors_expected = 1;
   for (int a = 0; a < agents; a++) fw[a].wait_idle();
   check(model.node[y].limit_answers != 0, "no entry reached its limit");
   check(model.node[y].page_fences > 1, "no later entry was fenced");

@@ -1254,5 +1254,5 @@ Running the agent tests
 ``SDA_TESTS="name ..."`` selects tests. The run prints one line per test and
 seed and closes with ``N passed, N failed``. Runs listed in
 ``dv/sda/known_failures.txt`` (none at present) are reported but do not fail
-the target. On this machine ``make test-sda`` took about five minutes for the 63 runs
-of the list, the two builds included.
+the target. On this machine the 91 runs of the list took about three minutes once the
+builds were done, and each build takes one to two minutes.

@@ -29,6 +29,7 @@ include dv/gl/gl.mk
 help:
 	@echo "make lint          Verilator -Wall and slang on the four builds, checkers included"
 	@echo "make test          $(TESTS)"
+	@echo "make test-sda      shootdown agent top-level tests, three builds (SDA_TESTS=\"<tests>\")"
 	@echo "make elab          Yosys elaboration: no latch, loop, undriven or multiply driven net"
 	@echo "make mutants       run the dv/mutants.tsv rows of UNITS=\"<units>\" (or only IDS=\"<ids>\") against their tests"
 	@echo "make mutants-draw  append 30 newly drawn rows to dv/mutants.tsv"

@@ -10,7 +10,7 @@ UNITS ?=
 IDS ?=
 
 # Test targets of make test and CI, one per block or unit testbench
-TESTS := test-model test-arr test-ptw test-top test-top-variants dedup-compare test-spike test-sda-tgt test-sda-ini
+TESTS := test-model test-arr test-ptw test-top test-top-variants dedup-compare test-spike test-sda-tgt test-sda-ini test-sda
 
 # Every Verilator build compiles through ccache when it is installed. The
 # cache sits in the build folder, and mutant copies share it.
@@ -24,6 +24,7 @@ include $(wildcard dv/unit/*/*.mk)
 include $(wildcard dv/sda/unit/*.mk)
 include dv/model/model.mk
 include dv/top.mk
+include dv/sda/sda.mk
 include dv/coverage/coverage.mk
 include dv/formal/formal.mk
 include dv/spike/spike.mk
@@ -37,6 +38,7 @@ help:
 	@echo "make lint          Verilator -Wall and slang on the four builds, checkers included"
 	@echo "make test          $(TESTS)"
 	@echo "make test-build    build the binaries of make test and run nothing"
+	@echo "make test-sda      shootdown agent top-level tests, three builds (SDA_TESTS=\"<tests>\")"
 	@echo "make elab          Yosys elaboration: no latch, loop, undriven or multiply driven net"
 	@echo "make mutants       run the dv/mutants.tsv rows of UNITS=\"<units>\" (or only IDS=\"<ids>\") against their tests"
 	@echo "make mutants-draw  append 30 newly drawn rows to dv/mutants.tsv, or three from each of FILES=\"<modules>\""

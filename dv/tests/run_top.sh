@@ -10,6 +10,8 @@ list=$3
 shift 3
 only=" $* "
 jobs=${TOP_JOBS:-$(nproc)}
+bin=${TOP_BIN:-Vtb_top}
+export bin
 
 # Every run writes its own coverage data file for make coverage.
 run_one() {
@@ -17,7 +19,7 @@ run_one() {
   local log="$build/logs/$variant/${name}_$seed.log"
   local data="$build/data/$variant/${name}_$seed.dat"
   rm -f "$data"
-  "$build/$variant/Vtb_top" +TEST="$name" +SEED="$seed" +MAXCYCLES="$limit" \
+  "$build/$variant/$bin" +TEST="$name" +SEED="$seed" +MAXCYCLES="$limit" \
     +verilator+rand+reset+2 +verilator+seed+"$seed" +verilator+error+limit+100 \
     +verilator+coverage+file+"$data" > "$log" 2>&1
   local code=$?

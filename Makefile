@@ -9,7 +9,7 @@ PYTHON ?= python3
 UNITS ?=
 IDS ?=
 
-TESTS := test-model test-arr test-ptw test-top test-top-variants dedup-compare test-spike test-sda-tgt
+TESTS := test-model test-arr test-ptw test-top test-top-variants dedup-compare test-spike test-sda-tgt test-sys
 
 .DEFAULT_GOAL := help
 
@@ -17,6 +17,7 @@ include $(wildcard dv/unit/*/*.mk)
 include $(wildcard dv/sda/unit/*.mk)
 include dv/model/model.mk
 include dv/top.mk
+include dv/sys/sys.mk
 include dv/coverage/coverage.mk
 include dv/formal/formal.mk
 include dv/spike/spike.mk
@@ -29,6 +30,7 @@ include dv/gl/gl.mk
 help:
 	@echo "make lint          Verilator -Wall and slang on the four builds, checkers included"
 	@echo "make test          $(TESTS)"
+	@echo "make test-sys      system test: two shootdown agents in front of two TLBs (SYS_TESTS=\"<tests>\")"
 	@echo "make elab          Yosys elaboration: no latch, loop, undriven or multiply driven net"
 	@echo "make mutants       run the dv/mutants.tsv rows of UNITS=\"<units>\" (or only IDS=\"<ids>\") against their tests"
 	@echo "make mutants-draw  append 30 newly drawn rows to dv/mutants.tsv"

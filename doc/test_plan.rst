@@ -1044,3 +1044,109 @@ builds on the same seed and passes when the default build walks at least
 Every run uses ``+verilator+rand+reset+2`` with the test's seed, so the block
 starts from random state, and the build uses ``--x-initial unique`` and
 ``--x-assign unique``.
+
+System test with the shootdown agent
+------------------------------------
+
+The system testbench (``tb_sys`` in ``dv/sys/``) checks the guarantee of a
+remote fence from end to end. Two nodes each hold a ``vt_sda`` in front of a
+``vt_tlb``, and both TLBs read one page-table image through their own AXI
+memory models, so a store by one node's firmware is seen by both. The TLBs
+are built at reduced sizes (16 sets, 8 superpage entries, 8 slots, 16
+G-stage TLB entries, 8 non-leaf cache entries), the agents with ``NODES`` = 2
+and ``TQ_DEPTH`` = 4. The tests use at most five contexts per TLB, so the
+slot table never retires a slot for lack of room, and the scoreboard's
+slot rules, which assume 16 slots, still hold.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - part
+     - job
+   * - fabric model (``vt_sys_fabric``)
+     - One instance per network. Takes each message with random backpressure,
+       delivers it exactly once to its DST after 1 to 30 cycles, in random
+       order, and checks that a presented message is held unchanged and
+       carries its sender as SRC.
+   * - hart model (``vt_sys_hart``)
+     - Presents the hart's own fences on the core fence port and checks each
+       acknowledge against the agent's bound of 34 cycles.
+   * - L1 flush and drain models
+     - Acknowledge each flush after 1 to 12 cycles and each drain after 1 to
+       21, with random ready, and check one flush at a time and the
+       ``drain_req`` handshake.
+   * - firmware tasks
+     - Write ``GEN``, ``RANGE_MAX`` (8) and ``IRQ_ENABLE`` over APB, stage and
+       push commands, and wait on ``irq`` or by polling ``STATUS`` until
+       PENDING reads zero. They then check ``DONE`` and that no error event
+       is set.
+   * - L1 request models and port scoreboard
+     - The models of the top-level testbench. The scoreboard of each TLB sees
+       every fence at its fence port, from the hart and from the agent, and
+       checks every answer as in the top-level tests. Each TLB fence must be
+       acknowledged within 16 cycles.
+   * - command scoreboard (``vt_cmd_board``)
+     - A second scoreboard per TLB that knows nothing of the port. When the
+       firmware sees a command complete, the fences that the command makes
+       its target apply (after the conversion of the specification, so a
+       count above ``RANGE_MAX`` or an hfence.gvma loses its address) are
+       entered with the image version of the push. From then on, an answer
+       of the target that reflects a change made before the push and
+       covered by the command is an error. Before that, the old
+       translation is accepted.
+
+A failure seen only by the command scoreboard points at the agent, and one
+seen by the port scoreboard at the TLB. In each directed case the target
+first loads the pages until they hit, the initiator's firmware changes one
+or more of them (a new frame or an invalid PTE), pushes the command naming
+the target and waits for it, and the target then asks for every changed page
+on both request ports. Each answer must equal the reference model's
+translation of the current tables, and so must pages that the command leaves
+alone. Every case runs from node 0 to node 1 and back.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - test
+     - cases
+   * - ``sfence_asid``, ``sfence``
+     - sfence.vma with and without ASID, of one page (new frame, completion
+       on ``irq``) and of the whole address space (invalid PTE, completion by
+       polling)
+   * - ``hvvma_asid``, ``hvvma``
+     - hfence.vvma of VMID 3 with and without ASID, VS-stage leaf changed,
+       the same two rounds
+   * - ``hgvma_vmid``, ``hgvma``
+     - hfence.gvma with VMID 3 and without a VMID, G-stage leaf of the
+       page's guest page changed, pushed with an address (sent without one)
+       and without
+   * - ``range_pages``
+     - five pages by sfence.vma with ASID and by hfence.vvma, the first,
+       middle and last page changed, the pages on either side kept
+   * - ``range_over_max``
+     - twelve pages, above ``RANGE_MAX``, so the request goes without an
+       address. A page beyond the range is changed too and must be new after
+       completion.
+   * - ``random``
+     - Both nodes' firmware change random pages of five contexts in either
+       stage and fence them on the other node with one or two commands in
+       flight, of every form. The harts issue their own fences, and both
+       TLBs take random requests on both ports throughout. Each changed page
+       is asked for on the target before the change and after completion.
+       Seeds 1, 2 and 3.
+
+The test does not reset a node, time out, or send malformed or empty
+commands. The agent's own testbench covers those. Node counts above two are
+not run here.
+
+``make test-sys`` builds one binary under ``$(BUILD)/sys`` (Verilator at
+``-O1``, two build jobs, every checker of both blocks bound) and runs the list
+``dv/sys/sys.list`` two runs at a time, closing with ``N passed, N failed``.
+``SYS_TESTS="name ..."`` selects tests. On the first merge of the agent all
+11 runs passed. The build took about 3 minutes and the runs about 20
+seconds. To see that the command scoreboard can fail, we once ran a copy of
+the testbench that shifted every address fence by one page between the
+agent and the TLB (and its port monitor). Every directed address case and
+all three random seeds failed on the command scoreboard alone.

@@ -1094,7 +1094,9 @@ slot rules, which assume 16 slots, still hold.
        entered with the image version of the push. From then on, an answer
        of the target that reflects a change made before the push and
        covered by the command is an error. Before that, the old
-       translation is accepted.
+       translation is accepted. At completion the testbench also checks
+       that the target's TLB and its L1 flush port acknowledged each of
+       those fences after the push.
 
 A failure seen only by the command scoreboard points at the agent, and one
 seen by the port scoreboard at the TLB. In each directed case the target

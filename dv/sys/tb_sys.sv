@@ -100,6 +100,12 @@ module tb_sys
   vt_cmd_board cmd_board[NODES];
   vt_l1_agent l1[NODES][2];
 
+  // acknowledged TLB fences and L1 flushes of every node, with their cycles
+  vt_fence_t acked_fences[NODES][$];
+  longint unsigned acked_fence_cycle[NODES][$];
+  vt_fence_t acked_flushes[NODES][$];
+  longint unsigned acked_flush_cycle[NODES][$];
+
   string test_name;
   int unsigned seed;
   longint unsigned max_cycles;
@@ -518,6 +524,8 @@ module tb_sys
     bit fence_busy;
     bit fence_shown;
     bit ack_due;
+    vt_fence_t fence_taken;
+    vt_fence_t flush_taken;
     longint unsigned fence_present;
 
     always @(negedge clk) begin
@@ -537,7 +545,8 @@ module tb_sys
         if (tlb_fence_valid && tlb_fence_ready) begin
           if (fence_busy)
             fail($sformatf("node %0d: second fence on the TLB port before the ack", n));
-          fence_busy = 1;
+          fence_busy  = 1;
+          fence_taken = tlb_fence;
           tlb_board[n].fence(tlb_fence, cycle);
           tlb_fences[n]++;
         end
@@ -554,6 +563,14 @@ module tb_sys
           fence_busy = 0;
           fence_shown = 0;
           ack_due = 1;
+          acked_fences[n].push_back(fence_taken);
+          acked_fence_cycle[n].push_back(cycle);
+        end
+
+        if (l1_flush_valid && l1_flush_ready) flush_taken = l1_flush;
+        if (l1_flush_ack) begin
+          acked_flushes[n].push_back(flush_taken);
+          acked_flush_cycle[n].push_back(cycle);
         end
       end
     end

@@ -188,12 +188,44 @@ task automatic fw_complete(int n, bit use_irq);
       if (t == n || !open_cmds[n][k].mask[t]) continue;
       list.delete();
       command_fences(open_cmds[n][k].f, open_cmds[n][k].count, RANGE_MAX, list);
-      foreach (list[j]) cmd_board[t].complete(list[j], open_cmds[n][k].version);
+      foreach (list[j]) begin
+        check_applied(t, list[j], open_cmds[n][k].push_cycle);
+        cmd_board[t].complete(list[j], open_cmds[n][k].version);
+      end
     end
     completed[n]++;
   end
   open_cmds[n].delete();
 endtask
+
+// equal fields, where a field that its valid bit leaves out is free
+function automatic bit same_fence(vt_fence_t a, vt_fence_t b);
+  if (a.kind != b.kind || a.addr_valid != b.addr_valid || a.asid_valid != b.asid_valid) return 0;
+  if (a.addr_valid && a.addr != b.addr) return 0;
+  if (a.asid_valid && a.asid != b.asid) return 0;
+  if (a.kind == FT_HVVMA) return a.vmid == b.vmid;
+  if (a.kind == FT_HGVMA)
+    return a.vmid_valid == b.vmid_valid && (!a.vmid_valid || a.vmid == b.vmid);
+  return 1;
+endfunction
+
+// The target's TLB and its L1 TLBs both acknowledged the fence after the push
+function automatic void check_applied(int t, vt_fence_t f, longint unsigned push_cycle);
+  bit in_tlb;
+  bit in_l1;
+  in_tlb = 0;
+  in_l1  = 0;
+  foreach (acked_fences[t][k])
+  if (acked_fence_cycle[t][k] > push_cycle && same_fence(f, acked_fences[t][k])) in_tlb = 1;
+  foreach (acked_flushes[t][k])
+  if (acked_flush_cycle[t][k] > push_cycle && same_fence(f, acked_flushes[t][k])) in_l1 = 1;
+  if (!in_tlb)
+    fail($sformatf(
+         "node %0d: command completed, but its TLB never acknowledged %s", t, fence_text(f)));
+  if (!in_l1)
+    fail($sformatf(
+         "node %0d: command completed, but no L1 flush of %s was acknowledged", t, fence_text(f)));
+endfunction
 
 // One request through an L1 model, reissued on RETRY by the model
 task automatic ask(int n, int port, vt_context_t ctx, bit [VPN_W-1:0] vpn, vt_attr_t attr,

@@ -1146,9 +1146,13 @@ not run here.
 ``make test-sys`` builds one binary under ``$(BUILD)/sys`` (Verilator at
 ``-O1``, two build jobs, every checker of both blocks bound) and runs the list
 ``dv/sys/sys.list`` two runs at a time, closing with ``N passed, N failed``.
-``SYS_TESTS="name ..."`` selects tests. On the first merge of the agent all
+``SYS_TESTS="name ..."`` selects tests, and ``+ITERATIONS=n`` sets the number
+of rounds of each firmware in ``random`` (30 by default) for longer runs
+outside CI. On the first merge of the agent all
 11 runs passed. The build took about 3 minutes and the runs about 20
 seconds. To see that the command scoreboard can fail, we once ran a copy of
 the testbench that shifted every address fence by one page between the
 agent and the TLB (and its port monitor). Every directed address case and
-all three random seeds failed on the command scoreboard alone.
+all three random seeds failed on the command scoreboard alone. Outside the
+list, ``random`` also passed on seeds 4 to 31 and, with ``+ITERATIONS=200``
+(about 300 commands from each node), on seeds 1 to 4.

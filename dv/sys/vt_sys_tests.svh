@@ -599,6 +599,8 @@ task automatic random_test(int iterations, int unsigned requests);
 endtask
 
 task automatic run_test(string name);
+  int iterations;
+  if (!$value$plusargs("ITERATIONS=%d", iterations)) iterations = 30;
   for (int n = 0; n < NODES; n++) fw_init(n);
   case (name)
     "sfence_asid": fence_type_test(0, STAGE_FIRST, make_fence(FT_SFENCE, 1, 0, 1, 5));
@@ -609,7 +611,7 @@ task automatic run_test(string name);
     "hgvma": fence_type_test(4, STAGE_G, make_fence(FT_HGVMA, 1, 0, 0, 0, 0, 0));
     "range_pages": range_test(0);
     "range_over_max": range_test(1);
-    "random": random_test(30, 1000);
+    "random": random_test(iterations, 1000);
     default: fail($sformatf("no test named %s", name));
   endcase
 endtask

@@ -5,7 +5,6 @@ module tb_sys
   import vt_tb_pkg::*;
   import vt_sys_pkg::*;
 #(
-    parameter int NODES = 2,
     parameter int TLB_SETS = 16,
     parameter int TLB_SP_ENTRIES = 8,
     parameter int TLB_SLOTS = 8,
@@ -13,6 +12,9 @@ module tb_sys
     parameter int TLB_NLC_ENTRIES = 8,
     parameter int SDA_TQ_DEPTH = 4
 );
+
+  // The firmware and the hart hooks name the two nodes directly.
+  localparam int NODES = 2;
 
   // agent message widths at these sizes
   localparam int NODE_W = $clog2(NODES);

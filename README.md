@@ -58,6 +58,59 @@ context slot in place of the usual ASID and VMID tag.
   `HYP` (no hypervisor extension when 0), and every table size as a
   parameter.
 
+## Shootdown agent
+
+`vt_sda` is a cross-core shootdown agent, one per hart, that carries remote
+fences over the coherent fabric in hardware, as the RFENCE extension of the
+RISC-V Supervisor Binary Interface does with IPIs. Firmware stages a fence
+(type, ASID, VMID, page range, target node mask) over APB and writes `PUSH`.
+The agent sends one request to the agent of every target node, and each
+target fences its hart's TLB page by page, flushes the L1 TLBs after each TLB
+acknowledge, drains the hart's older accesses and answers. The command
+completes when every target has answered. The agent's local side is the
+Veldt-TLB fence port, so it can sit in front of any TLB with that port, and
+it can be used without Veldt-TLB.
+
+```
+        APB (firmware)        hart fences          fabric requests / answers
+             |                     |                     ^        |
+             v                     |                     |        v
+  +--------------------+           |     +-------------------+  +-------------------+
+  | vt_sda_reg         |---------------->| vt_sda_ini        |  | vt_sda_tgt        |
+  | staging, events,   |  push     |     | command queue,    |  | request queue,    |
+  | GEN, irq           |<----------------| operations, fan-  |  | drain batches,    |
+  +--------------------+  status   |     | out, time-outs    |  | in-order answers  |
+                                   v     +-------------------+  +-------------------+
+                          +---------------------------------+          | jobs
+                          | vt_sda_seq  page fences, L1     |<---------+
+                          | flush, fence-port arbiter       |--> drain_req / drain_ack
+                          +---------------------------------+
+                               |                    |
+                               v                    v
+                         TLB fence port      L1 flush port
+```
+
+- Commands for sfence.vma, hfence.vvma and hfence.gvma, with or without ASID
+  and VMID, over a page range or a whole address space. A range longer than
+  `RANGE_MAX` and every hfence.gvma are sent without an address, and an empty
+  range completes at push.
+- Up to four operations in flight, a fan-out of one request a cycle, answers
+  matched by generation, operation and source node, and a generation that
+  firmware changes after a time-out or a reset, so that no late answer is
+  ever counted.
+- Time-outs at both ends: an initiator's operation and a target's queue
+  entry, so that a hung hart cannot block the fabric.
+- A fence-port arbiter that shares the TLB's port between the hart's own
+  fences and remote ones, with neither waiting for more than one fence of the
+  other.
+- Sticky error events with an interrupt, and every size as a parameter
+  (`NODES` 64, `OPS` 4, `CQ_DEPTH` 4, `TQ_DEPTH` 8, `PAGES_W` 16).
+
+Its ports, registers, fabric contract and ordering guarantee are in the
+shootdown agent part of [doc/interface.rst](doc/interface.rst), its units in
+[doc/sda_microarchitecture.rst](doc/sda_microarchitecture.rst), and its
+register map in [include/vt_sda_regs.h](include/vt_sda_regs.h).
+
 The port-level specification is [doc/interface.rst](doc/interface.rst). The
 units and their timing are in
 [doc/microarchitecture.rst](doc/microarchitecture.rst), the review of the plan
@@ -78,23 +131,27 @@ make test
 It runs the unit testbenches of the main array, the superpage array and the
 walker, the reference model's self-test, the top-level tests of
 `dv/tests/top.list` on the four builds, the deduplication comparison and the
-Spike cross-check (Verilator, SystemVerilog testbench). A run listed in
-`dv/tests/known_failures.txt`, with its reason under Known issues, is still
-run and reported but does not fail the target. The top-level builds carry
+Spike cross-check, and for the shootdown agent the unit testbenches of its
+register interface, initiator, target and sequencer, the top-level tests of
+`dv/sda/sda.list` on three builds and the system test of two agents in front
+of two TLBs (Verilator, SystemVerilog testbenches). A run listed in
+`dv/tests/known_failures.txt` or `dv/sda/known_failures.txt`, with its reason
+under Known issues, is still run and reported but does not fail the target. The top-level builds carry
 the RTL's coverage counters, so every run leaves the data that `make
 coverage` reads, and coverage runs no test again.
 
 | target | what it does | in CI |
 |---|---|---|
-| `make lint` | Verilator -Wall on the RTL and slang on the RTL with the bound checkers, in each of the four builds | yes |
-| `make elab` | Yosys reads the four builds at 16 sets, and the default build once more at full size, and fails on a latch, a combinational loop, or an undriven or multiply driven net | yes |
+| `make lint` | Verilator -Wall on the RTL and slang on the RTL with the bound checkers, in each of the four builds and on the shootdown agent | yes |
+| `make elab` | Yosys reads the four builds at 16 sets, the default build once more at full size, and the shootdown agent at full size and at 4 nodes, and fails on a latch, a combinational loop, or an undriven or multiply driven net | yes |
 | `make test` | the tests above | yes |
 | `make coverage` | line, branch and cover-point coverage of the top-level runs of `make test`, running first any run whose data is missing or older than its build | yes |
 | `make formal` | SymbiYosys proofs of single units at reduced sizes (`dv/formal/README.rst` gives the sizes, depths and limits) | yes |
 | `make mutants UNITS="fe ctx arr spa ptw gtlb nlc axi rsp fnc"` | the one-line RTL faults of `dv/mutants.tsv` (deliberate test bugs), each applied to a copy of the tree and run against its killing test | yes |
-| `make model` | the Murphi models (Debian package `rumur`) | no |
+| `make model` | the Murphi models of the TLB and of the shootdown agent (Debian package `rumur`; `make model-sda` runs the agent's alone) | no |
 | `make mutants-eqy` | eqy proofs that the two waived mutants are equivalent | no |
 | `make synth`, `make synth-units`, `make pnr` | ASAP7 synthesis of the full design with slow-corner timing before placement, and synthesis and layout of single units with the OpenROAD flow scripts | no |
+| `make sta-unit-<unit>` | ASAP7 synthesis of one unit alone (for example `vt_sda_ini`) and its slow-corner timing before placement | no |
 | `make gl-test`, `make gl-reset` | one top-level test on the netlist of `make synth` in Verilator (`GL_TEST`, `GL_SEED`, `GL_MAXCYCLES`), and the netlist from unknown state in Icarus through reset and an idle stretch | no |
 
 CI runs its six targets through `.ci/run`. Every Verilator build compiles
@@ -160,6 +217,20 @@ small sizes that `dv/formal/README.rst` gives. The synthesis figures are for
 the full-size default build at the ASAP7 slow corner (SS, 0.63 V, 100 C)
 before placement, with wire loads ignored.
 
+### Shootdown agent
+
+| figure | target | measured | make target |
+|---|---|---|---|
+| hart fence acknowledge through the agent | at most 34 cycles after presentation (`doc/interface.rst`, shootdown agent), against 16 at the TLB's own port | 33 cycles worst case, with a remote range in the TLB port when the hart's fence arrives | `make test-sda` (`measure_hart`, `s2_hart_sweep`) |
+| requests sent in a fan-out | one a cycle | 1.00 a cycle, and no idle cycle between the fan-outs of queued commands | `make test-sda` (`measure_fanout`) |
+| `PUSH` to first request | at most 3 cycles | 2 cycles | `make test-sda` (`measure_latency`) |
+| last answer to `irq` | at most 5 cycles | 4 cycles | `make test-sda` (`measure_latency`) |
+| `PUSH` to `irq`, one page | none stated | 47, 50, 53 and 54 cycles for 1, 4, 7 and 8 targets, with a fabric delay of 10 cycles each way, TLB acknowledge after 4 cycles, L1 flush after 2 and drain after 8 | `make test-sda` (`measure_latency`) |
+| no command completes without error before every target applied and drained it | every command | checked on every command of 91 runs on three builds (8 agents at `NODES` 8, 9 agents at `NODES` 64, 4 agents with queues of two), with random fabric delay, reordering and backpressure, time-outs, errors and resets of single nodes and of the whole system | `make test-sda` |
+| no hit returns a translation that a completed remote fence removed | every fence type and range | checked on two agents in front of two TLBs sharing page tables, 11 runs (each fence type, page ranges, a range over `RANGE_MAX`, three random seeds) | `make test-sys` |
+| protocol model | no early completion, no stray answer counted, every operation can end | passes in 6 configurations, and each of 13 rules switched off gives its expected result | `make model-sda` |
+| slow-corner slack of each unit alone, before placement | 0 ps or more at 3,125 ps | reg +1,353 ps (1,753 cells), ini +1,525 ps (9,897), tgt +1,342 ps (6,900), seq +1,479 ps (1,565), each at full size | `make sta-unit-vt_sda_reg` (and `_ini`, `_tgt`, `_seq`) |
+
 ## Known issues
 
 The whole case behind each line is in [doc/known_issues.rst](doc/known_issues.rst).
@@ -182,3 +253,9 @@ The whole case behind each line is in [doc/known_issues.rst](doc/known_issues.rs
 - The scoreboard allows RETRY anywhere in the largest first-stage leaf of the fenced address, so a walk cancelled needlessly inside that block is caught only by the directed tests that expect no RETRY or by the compare assertion.
 - `make model` does not check a second miss of the same page and slot meeting a queued miss, because `case3_queue_keeps_desc` is cut to one request to stay well inside five minutes.
 - `rtl/vt_tlb.v` has about 840 non-comment lines and is not split, because nearly all of them are wire declarations and instance connections.
+- The hart's own fence is acknowledged within 34 cycles through the agent, not the 16 of the TLB's own port, because the agent shares that one port with remote fences (design review S2).
+- The agent has no mutant rows, is not measured by `make coverage` and has no layout yet, because its RTL is new in this release.
+- One `TIMEOUT` value serves both the initiator's operations and the target's entries, so a command to healthy nodes can time out behind a hung node when the limits are not far apart, which no model run checks.
+- The agent's protocol model shows that every operation can end, not that it must, because Rumur has no fairness, and its three-node runs carry no hang.
+- The generation rule keeps late answers out only while firmware follows it and the fabric never starves requests to one target, and neither is checked in hardware.
+- The system test runs no reset, time-out or malformed command and only two nodes, because it was written for the fence guarantee at the TLB, and those cases are tested only against the TLB fence-port model of `make test-sda`.

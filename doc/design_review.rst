@@ -365,8 +365,9 @@ Shootdown agent plan
 The plan of the shootdown agent was reviewed in the same way before its
 specification and RTL were written, and the plan was fixed before the
 specification took it over. The tests named here are directed tests of the
-agent's testbench, and the Murphi runs belong to ``make model``. When this
-table was written, none of them had a recorded result in this repository.
+agent's testbench (``make test-sda``), where every one of them passes, and the
+Murphi runs belong to ``make model-sda``, where every run gives its expected
+result.
 
 .. list-table::
    :header-rows: 1
@@ -421,7 +422,7 @@ table was written, none of them had a recorded result in this repository.
        2^``PAGES_W``-1 when written, and a larger count is sent without an
        address. A target applies nothing for a count of 0 and answers it.
      - ``range_empty``, ``range_limits`` (count 2^``PAGES_W``-1 and one
-       more, also run as ``s3_range``), ``range_max_clamp`` and ``inject``
+       more, also named ``s3_range`` in the testbench), ``range_max_clamp`` and ``inject``
        (a count of 0 sent to a target)
    * - S4
      - Y's hart never finished a drain. Y's queue filled, then the request
@@ -444,4 +445,4 @@ table was written, none of them had a recorded result in this repository.
        churned through sweeps.
      - medium
      - hfence.gvma is always sent without an address.
-     - ``gvma_range``, also run as ``s5_gvma`` (the TLB sees one fence)
+     - ``gvma_range``, also named ``s5_gvma`` in the testbench (the TLB sees one fence)

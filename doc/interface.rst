@@ -52,7 +52,9 @@ Build parameters
      - context slots
    * - ``WALKS``
      - 6
-     - concurrent walks, and AXI IDs
+     - concurrent walks, and AXI IDs. A walk stops counting when it
+       finishes, and up to twice as many walks, running or finished and
+       still held for their fills and answers, are tracked at once.
    * - ``GTLB_ENTRIES``
      - 64
      - G-stage TLB entries
@@ -598,7 +600,7 @@ address bit 3 is clear and in RDATA[127:64] when it is set.
      - value
    * - ``m_axi_arid``
      - 3
-     - walk index, 0 to ``WALKS``-1
+     - walker context of the read, 0 to ``WALKS``-1
    * - ``m_axi_araddr``
      - 56
      - 8-byte aligned PTE address
@@ -635,6 +637,9 @@ address bit 3 is clear and in RDATA[127:64] when it is set.
 
 Each walk has at most one read outstanding, so at most ``WALKS`` reads are
 outstanding, one per ID. Read responses may return in any order across IDs.
+An ID is free for the next walk from the cycle after the walk that used it
+finishes, so a read with the same ID can be on AR as early as three cycles
+after the R beat that ended the previous walk.
 
 Performance events
 ------------------
@@ -690,8 +695,12 @@ Timing
      - at most 16 cycles after presentation
    * - walk answer
      - at most 3 cycles per page-table read beyond the AXI round trips,
-       counted from 3 cycles after acceptance, with ARREADY high. The AR
-       channel carries one read a cycle, so a read that waits behind reads
-       of other walks counts that wait as part of its round trip.
+       counted from 3 cycles after acceptance, with ARREADY high, for a
+       request that misses while fewer than ``WALKS`` walks are running.
+       The AR channel carries one read a cycle, so a read that waits behind
+       reads of other walks counts that wait as part of its round trip. The figure also needs
+       the arrays to write the fills of finished walks as fast as walks
+       finish, which holds with round trips of 39 cycles or more while no
+       fence or sweep runs.
    * - hit throughput with six walks in flight
      - one accepted request a cycle

@@ -133,7 +133,8 @@ Slot table
        retired or a reserved slot was targeted by a fence. That is the first
        cycle in which the new epoch is visible. Every holder of a request,
        walk, walk result or fill for the slot (pending table, miss queue,
-       walks, waiting walk answers, the fill the walker holds) marks it stale
+       walk entries and the contexts that run them, waiting walk answers,
+       the fills the walker holds) marks it stale
        in this cycle, the superpage array clears the slot's column, and the
        non-leaf cache drops the slot's entries. An address fence raises it
        only for the splintered targets that it retires.
@@ -172,48 +173,60 @@ Misses and walks
    * - ``ptw_ws_l3``
      - Walk start descriptor for the lookup in L3 (``WS_*`` format), from the
        walk caches. With ``WS_HIT_BIT`` clear the walk starts at the root.
+   * - ``ptw_start_rdy``
+     - From flops: a walker context is free. A context freed by a finish in
+       cycle c is free from c+1.
    * - ``fe_wst_*``
-     - Start walk ``fe_wst_walk`` for (page, slot, epoch) from descriptor
-       ``fe_wst_ws``. At most one start a cycle. A walk started from L3
-       passes ``ptw_ws_l3``; a walk started from the miss queue passes a
-       descriptor with the hit bit clear.
-   * - ``ptw_rd_*``, ``axi_rd_rdy``
+     - Start a walk in walk entry ``fe_wst_walk`` for (page, slot, epoch)
+       from descriptor ``fe_wst_ws``. At most one start a cycle, and only
+       while ``ptw_start_rdy`` is high and an entry is free. The walker puts
+       the walk on its lowest free context. A walk started from L3 passes
+       ``ptw_ws_l3``; a walk started from the miss queue passes a descriptor
+       with the hit bit clear.
+   * - ``ptw_rd_vld``, ``ptw_rd_id``, ``ptw_rd_addr``, ``axi_rd_rdy``
      - Combinational read request in the cycle it is decided: in the start
        cycle for the first read, and in the check cycle for the others.
-       ``vt_axi`` registers it onto AR, so AR is valid the next cycle.
-       ``axi_rd_rdy`` is high whenever the AR queue has room, which it always
-       has with one read per walk.
+       ``ptw_rd_id`` is the walker context, which is also the AXI ID.
+       ``vt_axi`` registers the request onto AR, so AR is valid the next
+       cycle. ``axi_rd_rdy`` is high whenever the AR queue has room, which it
+       always has with one read per context.
    * - ``axi_rsp_*``
-     - Combinational from the R channel: the beat's walk, the PTE lane picked
-       by address bit 3 of its read, and an error flag for SLVERR or DECERR.
+     - Combinational from the R channel: the beat's walker context
+       (``axi_rsp_id``), the PTE lane picked by address bit 3 of its read,
+       and an error flag for SLVERR or DECERR.
    * - ``ptw_fin_vld``, ``ptw_fin_walk``, ``ptw_fin_res``
      - Combinational in the check cycle, the cycle after the last R beat: the
-       walk has finished with result ``ptw_fin_res`` (``RS_*`` format). A
-       stale walk finishes at its next R beat with the retry bit set. At most
-       one finish a cycle.
+       walk in entry ``ptw_fin_walk`` has finished with result
+       ``ptw_fin_res`` (``RS_*`` format), and its walker context is free
+       from the next cycle. A stale walk finishes at its next R beat with
+       the retry bit set. At most one finish a cycle.
    * - ``ptw_res_all``
-     - Registered results of all walks, held until the walk is freed.
+     - Registered results of all walk entries, each held until its entry
+       next finishes a walk.
    * - ``ptw_filled``
-     - Registered pulse per walk: the walk's fill was written, dropped or
-       cancelled, or the walk had nothing to fill. Raised once per finished
-       walk.
+     - Registered pulse per walk entry: the walk's fill was written, dropped
+       or cancelled, or the walk had nothing to fill. Raised once per
+       finished walk.
    * - ``fe_wfree_vld``, ``fe_wfree_walk``
-     - The front end frees the walk. It does so only after ``ptw_filled``,
-       three cycles later (so that every lookup that read the set before the
-       fill's write has passed L3), and after every waiter was answered.
+     - The front end frees the walk entry. It does so only after
+       ``ptw_filled``, three cycles later (so that every lookup that read the
+       set before the fill's write has passed L3), and after every waiter was
+       answered.
    * - ``ptw_lvl_all``
-     - Registered, ``LEVEL_W`` bits a walk: the first-stage level of the
-       walk, which bounds the leaf it can still read or has read (see
-       address fences below).
+     - Registered, ``LEVEL_W`` bits a walk entry: the first-stage level of
+       the walk, which bounds the leaf it can still read or has read (see
+       address fences below). After the finish it holds the level of the
+       walk's own first-stage leaf until the entry starts another walk.
    * - ``ptw_s1_all``
-     - Registered, one bit a walk: the walk has a first stage.
+     - Registered, one bit a walk entry: the walk has a first stage.
    * - ``fe_walk_cancel``
-     - One bit a walk, an AND-OR of flops: the walk is busy and cancelled,
-       because an address fence matched it (from P+2 of that fence) or its
-       slot was killed (from the cycle after the kill), until the walk is
-       freed. It is low in the cycle a walk starts. The walker treats it
-       like ``ctx_kill`` for that walk alone, ``vt_arr`` drops the walk's
-       fill at its write, and ``vt_spa`` does not write it.
+     - One bit a walk entry, an AND-OR of flops: the entry is busy and
+       cancelled, because an address fence matched it (from P+2 of that
+       fence) or its slot was killed (from the cycle after the kill), until
+       the entry is freed. It is low in the cycle a walk starts. The walker
+       treats it like ``ctx_kill`` for that walk alone, on the context that
+       runs it and on its held fill, ``vt_arr`` drops the walk's fill at its
+       write, and ``vt_spa`` does not write it.
 
 Walk answers
 ~~~~~~~~~~~~
@@ -252,10 +265,81 @@ The front end is built from three modules, with ``vt_fe`` as its top.
        between a merge, a walk start and the queue, the walk start fields and
        the walk-lane answers.
    * - ``vt_fe_walk``
-     - The walk table (each walk's page, slot, epoch and state from its start
-       to its free), the merge compare of the miss in L3, the pick of the free
-       walk for a start, the walk free, and the address-fence compare with the
-       per-walk cancel.
+     - The walk entries (each walk's page, slot, epoch and state from its
+       start to its free), the merge compare of the miss in L3, the pick of
+       the free entry for a start and the check of ``ptw_start_rdy``, the
+       walk free, and the address-fence compare with the per-entry cancel.
+
+Walk entries and walker contexts
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A walk lives in two places. Its walker context holds what reading memory
+needs (modes, levels, the guest-physical address, the next read address and
+the read in flight), and its index is the walk's AXI ID. Its walk entry holds
+what the rest of the block knows the walk by: page, slot and epoch in the
+front end, and the result, the fill and the first-stage level in the walker.
+Every walk index on the unit interfaces (``fe_wst_walk``, ``ptw_fin_walk``,
+``fe_wfree_walk``, ``ptw_fill_walk``, the fill-done indices and
+``fe_ans_walk``) and every per-walk bus (``ptw_res_all``, ``ptw_filled``,
+``ptw_lvl_all``, ``ptw_s1_all``, ``fe_walk_cancel``) names an entry. Only
+``ptw_rd_id``, ``axi_rsp_id`` and the AXI IDs name a context.
+
+A walk takes a free entry and a free context at its start. It gives the
+context back when it finishes, in its last check cycle (a last PTE, a fault,
+or the first R beat after a cancel or kill), and the context can start another
+walk from the next cycle. The AXI ID is free then too, since a walk finishes
+only with no read outstanding. The entry stays busy after the finish for
+everything the finished walk still owes: its result for the waiters and for
+misses that merge before it settles, its fill until the arrays have written
+or dropped it, and its cancel by an address fence or a slot kill until then.
+It is freed as before, three cycles after ``ptw_filled`` and after its last
+waiter's answer.
+
+For example, a 3-read walk in entry 4 on context 2 finishes in cycle c and
+answers its first waiter. In c+1 the miss queue starts a walk in entry 7,
+which the walker puts on context 2, and its first read leaves with AXI ID 2
+in c+2. Meanwhile entry 4 presents its fill. A miss for the first walk's page
+that reaches L3 in c+3 merges onto entry 4 and is answered from
+``ptw_res_all``, although context 2 now walks for entry 7. An address fence
+that matches entry 4 in its compare cycle drops the fill of entry 4 and
+leaves the walk of entry 7 alone, which is compared on its own level.
+
+There are ``WALKS`` contexts (six, one per AXI ID) and ``WALK_ENTRIES``,
+twice as many, entries (twelve). A finish never waits for anything, because
+its entry was taken at the start. A start needs a free context, so at most
+five walks are running when one starts, and it finds a free entry unless
+seven finished walks are held at once. With six contexts, two of those seven
+ran on the same context one after the other, so the older one was held for
+the whole of the younger walk. That walk started in the cycle after the
+older one's finish at the earliest, and if it read at least once it finished
+in the check cycle after its R beat, at least 3 cycles plus one AXI round
+trip after the older one. A walk that reads nothing (a first-stage root out
+of the guest-physical range) finishes 2 or more cycles after its start
+with a fault, fills nothing, and holds its entry only until 5 cycles after
+its finish.
+
+While no fence and no sweep runs, a finished walk that read memory is
+freed before that. The walker presents fills in the order their walks
+finished, from the cycle after the finish. With lookups taking every cycle
+they can, the main array reads a presented fill within three cycles and then
+reads one every six cycles (its read and its write each take an operation
+cycle, one cycle in three), and the superpage array takes a fill in the cycle
+it is presented. A walk that finishes in c with k fills ahead of it is
+therefore read by c+3+6k, written three cycles later, and its entry is free
+for a new start by c+11+6k. While at most six walks are held, k is at most
+five, which gives c+41. Its waiters (at most 16 pending requests in all) are
+answered well within that. So with round trips of 39 cycles or more, no
+context finishes a second walk that reads memory while its first is held, at
+most six finished walks that read memory are held, and a start waits for an
+entry only in the few cycles in which a walk that read nothing is held as a
+seventh. The testbench memory answers after 40 to 120 cycles.
+
+A start can wait for an entry when the arrays cannot keep up: with round
+trips shorter than 39 cycles while lookups take every cycle they can, or with
+address fences presented back to back, whose set operations go ahead of
+fills. Such a start waits until the oldest held fill has been written, which
+is the rate at which the arrays take fills in any design, and the wait counts
+in the walk's overhead.
 
 Fills and array operations
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -347,7 +431,7 @@ A walk takes one cycle from its start to its first AR, two cycles from each R
 beat to the next AR, and one cycle from its last R beat to its finish, so the
 walk lane answers 2n+1 cycles after L3 plus the AXI round trips for a walk of n
 reads. The AXI master takes one read a cycle. When a start and a check-cycle
-read meet, the start goes first and the other read waits in its walk's
+read meet, the start goes first and the other read waits in its context's
 register for a cycle. A first-stage root whose guest-physical address is out
 of range needs no read, and the walk finishes with an implicit guest-page
 fault in the next cycle that has no R beat.
@@ -372,27 +456,40 @@ A walk that started from a cached table and ends in a first-stage page fault
 walks again from the root. The page tables may have changed under the cached
 pointer without a fence, and the fault must come from the tables in memory.
 
-The walker keeps the first-stage level of every walk in ``wk_s1_lvl`` and
-shows it on ``ptw_lvl_all``, with ``wk_has_s1`` on ``ptw_s1_all``. The level
-is set at the start, to the top level of the first-stage mode (2 for Sv39, 3
+The walker keeps the first-stage level of every context in ``wk_s1_lvl``
+for the check cycle, and a copy for every walk entry in ``ent_s1_lvl``, which
+it shows on ``ptw_lvl_all``, with ``ent_has_s1`` on ``ptw_s1_all``. Both are
+written in the same cycles, the copy at the entry of the walk that the
+context runs. The level is set at the start, to the top level of the first-stage mode (2 for Sv39, 3
 for Sv48) for a start at the root or from the G-stage TLB's root entry, and
 to the descriptor's level for a start from the non-leaf cache. The check
 cycle of a first-stage non-leaf PTE at level l sets it to l-1, which is
 visible from the next cycle. A first-stage leaf leaves it at the leaf's
 level, and G-stage reads, for a table address or for the final address,
 never change it, so a finished walk shows the level of its own first-stage
-leaf until it is freed. A restart from the root sets it back to the top
+leaf until its entry starts another walk, also while its context already
+walks for another entry. A restart from the root sets it back to the top
 level. A walk without a first stage keeps ``ptw_s1_all`` low.
 
 ``fe_walk_cancel`` acts like ``ctx_kill`` of the walk's slot, for that walk
-alone: the walk becomes stale, finishes at its next R beat with the retry
-bit set, fills neither array nor walk cache, and a fill it holds is dropped
-with ``ptw_filled``. In the cycle a walk starts the cancel bit is low, and
-the start wins.
+alone: a running walk becomes stale on its context, finishes at its next R
+beat with the retry bit set and fills neither array nor walk cache, and a
+fill that a finished walk holds is dropped with ``ptw_filled``. The context
+reads the cancel bit of the entry it runs, so a cancel of a finished walk
+never reaches the walk that its context has started since. In the cycle a
+walk starts the cancel bit of its entry is low, and the start wins.
+
+The walker presents fills oldest first, in the order their walks finished.
+An age order over the walk entries, kept like that of the miss queue, marks a
+walk younger than every other entry when it finishes with a fill, so its fill
+can be presented from the next cycle, and the oldest entry that holds a fill
+is presented. A later finish is younger, so the presented fill stays the same
+until it is accepted or dropped, and the next one is presented in the cycle
+after that.
 
 A walker fill that is waiting for ``fill_rdy`` can be replaced by the next one
-in the cycle after its slot is killed or its walk is cancelled. Otherwise the fill's fields are stable
-until it is accepted. If the kill comes in the cycle the fill is accepted, the
+in the cycle after its slot is killed or its walk is cancelled. Otherwise the
+fill's fields are stable until it is accepted. If the kill comes in the cycle the fill is accepted, the
 array drops the fill by its epoch, and if the cancel comes then, the array
 drops it by ``fe_walk_cancel`` at its write (``vt_spa`` in the same cycle).
 
@@ -407,9 +504,12 @@ fields and the page-table arithmetic that they share are in
    * - module
      - contents
    * - ``vt_ptw``
-     - The walk table (each walk's page, slot, epoch, modes, levels, next read
-       address and result), the walk start, the check-stage registers that
-       take the R beat, the read issue and the fill presentation.
+     - The walker contexts (each running walk's entry, page, slot, modes,
+       levels, next read address and state), the walk entries (page, slot,
+       epoch, first-stage level, result and fill), the walk start with the
+       pick of a free context, the check-stage registers that take the R beat
+       and its context's entry, the read issue, and the fill queue and
+       presentation.
    * - ``vt_ptw_step``
      - The check cycle, all combinational: the PTE checks, the next address in
        either stage, the use of the G-stage TLB lookup of the address that the
@@ -558,8 +658,8 @@ on a non-leaf PTE read before the fence is allowed because the fence does not
 order non-leaf PTEs, and for the same reason the non-leaf cache keeps its
 entries across an address fence.
 
-The compare sits in ``vt_fe_walk`` in P+1. For every walk w that is busy in
-P+1 and not freed in that cycle, it computes
+The compare sits in ``vt_fe_walk`` in P+1. For every walk entry w that is
+busy in P+1 and not freed in that cycle, running or finished, it computes
 
     hit[w] = ``fnc_afence_vld`` and ``fnc_afence_mask``\[slot(w)] and
     ``ptw_s1_all``\[w] and (page(w) XOR ``fnc_afence_page``) is zero in bits
@@ -650,7 +750,9 @@ The other holders of work fare as follows.
   walker, waiting for ``fill_rdy``, or in a ``vt_arr`` operation slot, read
   or compared but not written. Its remaining waiters get RETRY. A fence
   that arrives between a walk's last PTE read and its fill therefore
-  leaves the leaf unfilled.
+  leaves the leaf unfilled. The walker context that ran it may already run
+  another walk by then, in another entry, which the cancel does not touch
+  unless that entry matches too.
 - A splinter fill of m in the other operation slot, for another set of the
   same leaf, used to be dropped by the epoch advance. It is now written up
   to P+1, and then its splinter flag retires the slot in P+2, or it writes

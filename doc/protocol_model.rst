@@ -82,9 +82,12 @@ holds:
 - Two request ports that hold a request until it is accepted, with
   round-robin arbitration.
 - L0 (slot lookup with allocation and reservation, epoch sample, SRAM read),
-  L1, L2 and L3 (hit answer, or a walk start when the epoch is current and the
-  walker is idle).
-- One walker, which cancels its walk or its waiting fill on a kill.
+  L1, L2 and L3 (hit answer, or a walk start when the epoch is current, the
+  walker context is free and a walk entry is free).
+- One walker context and two walk entries. A walk frees the context when it
+  finishes and keeps its entry while its fill waits, so a second walk can
+  run while the first one's fill waits, and two finished walks can wait to
+  fill, oldest first. A kill cancels a running walk or drops a waiting fill.
 - The operation engine with fence operation before fill before sweep, each
   taking an SRAM read, a compare cycle and an SRAM write.
 - The SRAM rule, under which an operation gets an SRAM cycle while a request
@@ -94,13 +97,15 @@ holds:
   lookups accepted up to the retirement cycle have left L3).
 
 The fence after a page-table change is either a retiring fence or an address
-fence. An address fence offers its set operation at once, compares the walk
-and the fill operation that exist in the next cycle, and from the cycle after
-that the walk is cancelled and the fill is dropped at its write. A fill
-presented in that cycle can still be accepted and is dropped at its write.
+fence. An address fence offers its set operation at once, compares the
+walks, running or finished, and the fill operation that exist in the next
+cycle, and from the cycle after that a matching walk is cancelled and its
+fill is dropped at its write. A fill presented in that cycle can still be
+accepted and is dropped at its write.
 
 The model has 1 set with 2 ways and tree-PLRU, 1 page, 2 contexts, 2 slots, 1
-walk and 4 epoch values, and the core makes one page-table change per run.
+walker context, 2 walk entries and 4 epoch values, and the core makes one
+page-table change per run.
 With one set the set lock orders every operation, so the engine holds one
 operation at a time.
 
@@ -159,6 +164,11 @@ the C compile, and the whole target took 11 minutes of wall time. The pipeline
 model was run again by hand with two threads and ``ACK_LIMIT`` at 15 and at
 14, and each run explored the same 1,736,027 states in about 100 seconds.
 
+The pipeline model then got its second walk entry. Its six runs in the table
+are from that model, each run by hand with the ``make model`` configuration
+under ``nice`` on the same kind of host with a load average of about 5. The
+other runs were not repeated, since the message model did not change.
+
 .. list-table::
    :header-rows: 1
    :widths: 26 44 10 11 9
@@ -186,8 +196,8 @@ model was run again by hand with two threads and ``ACK_LIMIT`` at 15 and at
    * - ``pipeline``
      - pipeline model as designed
      - no error
-     - 1,736,027
-     - 44
+     - 3,633,547
+     - 211
    * - ``case1_plan``
      - no kill on eviction, no G stage
      - fails
@@ -231,23 +241,28 @@ model was run again by hand with two threads and ``ACK_LIMIT`` at 15 and at
    * - ``no_one_in_three``
      - pipeline model without the SRAM rule
      - fails
-     - 822
+     - 630
      - 0
    * - ``ack_before_drain``
      - pipeline model, acknowledge before the drain
      - fails
-     - 226,873
-     - 4
+     - 209,716
+     - 6
    * - ``fill_no_epoch_check``
      - pipeline model, no epoch check at the fill write
      - no error
-     - 1,736,027
-     - 43
+     - 3,633,547
+     - 188
    * - ``afence_no_cancel``
      - pipeline model, address fences cancel no walk
      - fails
-     - 1,066,256
-     - 23
+     - 1,909,073
+     - 105
+   * - ``afence_running_only``
+     - pipeline model, address fences compare only running walks
+     - fails
+     - 1,831,595
+     - 36
    * - ``afence_own_page``
      - 2 pages, a walk is compared by its own page
      - fails
@@ -384,7 +399,14 @@ cancels the walks that match it, from the second cycle after its accept, and
 drops their fills wherever they are. In this model the address fence offers
 its set operation a cycle later than the RTL. Run by hand with ``ACK_LIMIT``
 lowered from 16, the pipeline model still passes at 15 and 14 and fails at
-13 (fence acknowledged too late). ``make model`` runs it at 16 only.
+13 (fence acknowledged too late). ``make model`` runs it at 16 only. Those
+runs by hand were of the model with one walk entry.
+
+With a walker context that is free at the finish, a finished walk can wait to
+fill while the next walk runs, and the compare must cover it as well. If it
+covers only the running walk (``afence_running_only``), a finished walk that
+read the old leaf keeps its fill, which is written after the set operation,
+and a hit after the acknowledge returns the old translation.
 
 The three address-fence rules each have a run that fails without them. They
 use the two-page configuration, and each trace is five steps long.

@@ -68,6 +68,7 @@ model:
 	$(call murphi_run,ack_before_drain,pipeline,s/ACK_AFTER_DRAIN: true;/ACK_AFTER_DRAIN: false;/,hit returns a translation that an acknowledged fence removed)
 	$(call murphi_run,fill_no_epoch_check,pipeline,s/FILL_CHECKS_EPOCH: true;/FILL_CHECKS_EPOCH: false;/,No error found)
 	$(call murphi_run,afence_no_cancel,pipeline,s/CANCEL_WALKS: true;/CANCEL_WALKS: false;/,hit returns a translation that an acknowledged fence removed)
+	$(call murphi_run,afence_running_only,pipeline,s/CANCEL_FINISHED: true;/CANCEL_FINISHED: false;/,hit returns a translation that an acknowledged fence removed)
 
 	@# address fences: region at the walk's level, leaf size, splinter retirement
 	$(call murphi_run,afence_own_page,protocol,$(MURPHI_PAGES);s/AFENCE_BY_LEVEL: true;/AFENCE_BY_LEVEL: false;/,$(MURPHI_VS_ERR))

@@ -22,6 +22,13 @@ const
   ADDRESS_FENCE: true;
   CANCEL_WALKS: true;
 
+  -- One walker context and twice as many walk entries. A walk frees its
+  -- context when it finishes and keeps its entry until its fill is taken.
+  WALK_ENTRIES: 2;
+
+  -- The address-fence compare also covers finished walks whose fills wait.
+  CANCEL_FINISHED: true;
+
 type
   Slot: 0..SLOTS-1;
   Ctx: 0..CTXS-1;
@@ -33,6 +40,7 @@ type
   Wait: 0..HIT_LIMIT-3;
   Age: 0..ACK_LIMIT;
   Choice: 0..CTXS*PAGES;
+  WalkIdx: scalarset(WALK_ENTRIES);
 
   SlotState: enum { FREE, LIVE, RETIRED, SWEEPING };
   OpKind: enum { OP_NONE, OP_FOP, OP_FILL, OP_SWEEP };
@@ -78,6 +86,8 @@ type
     tr: Bit;
     retired: boolean;
     doomed: boolean;
+    -- the oldest of the finished walks that wait to fill
+    first: boolean;
   end;
 
   Operation: record
@@ -117,7 +127,7 @@ var
   l2: Stage;
   l3: Stage;
   slots: array[Slot] of SlotEntry;
-  walk: WalkEntry;
+  walks: array[WalkIdx] of WalkEntry;
   op: Operation;
   arr: array[Way] of Entry;
   plru: Way;
@@ -146,16 +156,27 @@ begin
   s.drain := false;
 end;
 
-procedure clear_walk();
+procedure clear_walk(w: WalkIdx);
 begin
-  walk.state := W_IDLE;
-  undefine walk.ctx;
-  undefine walk.page;
-  undefine walk.slot;
-  undefine walk.lag;
-  undefine walk.tr;
-  walk.retired := false;
-  walk.doomed := false;
+  walks[w].state := W_IDLE;
+  undefine walks[w].ctx;
+  undefine walks[w].page;
+  undefine walks[w].slot;
+  undefine walks[w].lag;
+  undefine walks[w].tr;
+  walks[w].retired := false;
+  walks[w].doomed := false;
+  walks[w].first := false;
+end;
+
+function running(): boolean;
+begin
+  return exists w: WalkIdx do walks[w].state = W_RUN end;
+end;
+
+function filling(v: WalkIdx): boolean;
+begin
+  return exists w: WalkIdx do w != v & walks[w].state = W_FILL end;
 end;
 
 procedure clear_op();
@@ -325,10 +346,12 @@ begin
   bump(l1, s);
   bump(l2, s);
   bump(l3, s);
-  if walk.state != W_IDLE then
-    if walk.slot = s then
-      walk.lag := (walk.lag + 1) % EPOCHS;
-      walk.retired := true;
+  for w: WalkIdx do
+    if walks[w].state != W_IDLE then
+      if walks[w].slot = s then
+        walks[w].lag := (walks[w].lag + 1) % EPOCHS;
+        walks[w].retired := true;
+      end;
     end;
   end;
   if op.kind = OP_FILL then
@@ -362,7 +385,9 @@ begin
     slots[s].kill := false;
     sweep_mask[s] := false;
   end;
-  clear_walk();
+  for w: WalkIdx do
+    clear_walk(w);
+  end;
   clear_op();
   for i: Way do
     clear_entry(i);
@@ -409,7 +434,7 @@ ruleset new_i: Choice; new_d: Choice; walk_done: boolean; fence_new: boolean;
   rule "clock"
     (new_i = 0 | !ports[0].valid)
     & (new_d = 0 | (DATA_PORT & !ports[1].valid))
-    & (!walk_done | walk.state = W_RUN)
+    & (!walk_done | running())
     & (!fence_new | (fence.state = F_IDLE & chg))
     & (!fence_addr | (fence_new & ADDRESS_FENCE))
   ==>
@@ -428,8 +453,10 @@ ruleset new_i: Choice; new_d: Choice; walk_done: boolean; fence_new: boolean;
     kill_now: array[Slot] of boolean;
     retire_now: boolean;
     sweep_written: boolean;
-    cmp_walk: boolean;
+    cmp_walk: array[WalkIdx] of boolean;
     cmp_op: boolean;
+    fill_from: WalkIdx;
+    started: boolean;
   begin
     -- L1 requests presented this cycle
     if new_i != 0 then
@@ -453,24 +480,33 @@ ruleset new_i: Choice; new_d: Choice; walk_done: boolean; fence_new: boolean;
 
     -- address-fence compare, on the walk and fill that exist at the start of
     -- the cycle after the accept; the cancel acts from the next cycle
-    cmp_walk := false;
     cmp_op := false;
-    if fence.cmp & CANCEL_WALKS then
-      if walk.state != W_IDLE then
-        cmp_walk := fence.mask[walk.slot];
+    for w: WalkIdx do
+      cmp_walk[w] := false;
+      if fence.cmp & CANCEL_WALKS & walks[w].state != W_IDLE
+         & (CANCEL_FINISHED | walks[w].state = W_RUN) then
+        cmp_walk[w] := fence.mask[walks[w].slot];
       end;
+    end;
+    if fence.cmp & CANCEL_WALKS then
       if op.kind = OP_FILL then
         cmp_op := fence.mask[op.slot];
       end;
     end;
     fence.cmp := false;
 
-    -- operation select: fence op, then fill, then sweep
+    -- operation select: fence op, then the oldest fill, then sweep
     pick := OP_NONE;
+    undefine fill_from;
+    for w: WalkIdx do
+      if walks[w].state = W_FILL & walks[w].first & !kill_now[walks[w].slot] then
+        fill_from := w;
+      end;
+    end;
     if op.kind = OP_NONE then
       if fence.state = F_OP then
         pick := OP_FOP;
-      elsif walk.state = W_FILL & !kill_now[walk.slot] then
+      elsif !isundefined(fill_from) then
         pick := OP_FILL;
       elsif sweep = SW_OP then
         pick := OP_SWEEP;
@@ -489,29 +525,38 @@ ruleset new_i: Choice; new_d: Choice; walk_done: boolean; fence_new: boolean;
       if l3.live & l3.hit then
         check_hit(l3.ctx, l3.page, l3.tr);
       elsif l3.slotted then
-        if l3.lag = 0 & !kill_now[l3.slot] & walk.state = W_IDLE
-           & slots[l3.slot].state = LIVE then
-          walk.state := W_RUN;
-          walk.ctx := l3.ctx;
-          walk.page := l3.page;
-          walk.slot := l3.slot;
-          walk.lag := 0;
-          walk.retired := false;
+        -- a start needs the walker context and a free entry
+        started := false;
+        if l3.lag = 0 & !kill_now[l3.slot] & !running() & slots[l3.slot].state = LIVE then
+          for w: WalkIdx do
+            if !started & walks[w].state = W_IDLE then
+              started := true;
+              walks[w].state := W_RUN;
+              walks[w].ctx := l3.ctx;
+              walks[w].page := l3.page;
+              walks[w].slot := l3.slot;
+              walks[w].lag := 0;
+              walks[w].retired := false;
+            end;
+          end;
         end;
       end;
     end;
 
-    -- walker
-    if walk.state = W_RUN then
-      if kill_now[walk.slot] | walk.doomed then
-        clear_walk();
-      elsif walk_done then
-        walk.tr := pt[walk.ctx][walk.page];
-        walk.state := W_FILL;
-      end;
-    elsif walk.state = W_FILL then
-      if kill_now[walk.slot] then
-        clear_walk();
+    -- walker: a finish frees the context and keeps the entry
+    for w: WalkIdx do
+      if walks[w].state = W_RUN then
+        if kill_now[walks[w].slot] | walks[w].doomed then
+          clear_walk(w);
+        elsif walk_done then
+          walks[w].tr := pt[walks[w].ctx][walks[w].page];
+          walks[w].first := !filling(w);
+          walks[w].state := W_FILL;
+        end;
+      elsif walks[w].state = W_FILL then
+        if kill_now[walks[w].slot] then
+          clear_walk(w);
+        end;
       end;
     end;
 
@@ -529,12 +574,12 @@ ruleset new_i: Choice; new_d: Choice; walk_done: boolean; fence_new: boolean;
           op.mask[s] := (slots[s].state = LIVE | reserved(s)) & slots[s].key = fence.ctx;
         end;
       case OP_FILL:
-        op.page := walk.page;
-        op.slot := walk.slot;
-        op.lag := walk.lag;
-        op.tr := walk.tr;
-        op.retired := walk.retired;
-        op.doomed := walk.doomed;
+        op.page := walks[fill_from].page;
+        op.slot := walks[fill_from].slot;
+        op.lag := walks[fill_from].lag;
+        op.tr := walks[fill_from].tr;
+        op.retired := walks[fill_from].retired;
+        op.doomed := walks[fill_from].doomed;
         fill_taken := true;
       case OP_SWEEP:
         for s: Slot do
@@ -570,23 +615,31 @@ ruleset new_i: Choice; new_d: Choice; walk_done: boolean; fence_new: boolean;
       end;
     end;
     if fill_taken then
-      clear_walk();
+      if cmp_walk[fill_from] then
+        op.doomed := true;
+      end;
+      clear_walk(fill_from);
     end;
 
     -- The fill of a cancelled walk that is still presented can be accepted
     -- in the cancel cycle, and is then dropped at its write.
-    if walk.state = W_FILL & walk.doomed then
-      clear_walk();
-    end;
-    if cmp_walk then
-      if fill_taken then
-        op.doomed := true;
-      elsif walk.state != W_IDLE then
-        walk.doomed := true;
+    for w: WalkIdx do
+      if walks[w].state = W_FILL & walks[w].doomed then
+        clear_walk(w);
+      end;
+      if cmp_walk[w] & walks[w].state != W_IDLE then
+        walks[w].doomed := true;
       end;
     end;
     if cmp_op & op.kind = OP_FILL then
       op.doomed := true;
+    end;
+
+    -- the remaining finished walk is the oldest
+    for w: WalkIdx do
+      if walks[w].state = W_FILL & !filling(w) then
+        walks[w].first := true;
+      end;
     end;
 
     -- L0: arbitration, slot lookup, SRAM read
@@ -791,4 +844,14 @@ invariant "one LIVE or reserved slot per context"
   forall s: Slot do forall t: Slot do
     (s < t & (slots[s].state = LIVE | reserved(s)) & (slots[t].state = LIVE | reserved(t)))
     -> slots[s].key != slots[t].key
+  end end;
+
+invariant "the walker context runs at most one walk"
+  forall v: WalkIdx do forall w: WalkIdx do
+    (v != w & walks[v].state = W_RUN) -> walks[w].state != W_RUN
+  end end;
+
+invariant "at most one finished walk is the oldest"
+  forall v: WalkIdx do forall w: WalkIdx do
+    (v != w & walks[v].state = W_FILL & walks[w].state = W_FILL) -> walks[v].first != walks[w].first
   end end;

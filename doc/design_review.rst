@@ -1,10 +1,10 @@
 Design review
 =============
 
-The plan was reviewed twice before and during the RTL work, and the change to
-address fences once more before its RTL, each time by reading the plan or
-specification against the requirements and working concrete cases through
-it. Each finding below is a case that failed, with its fix and the test or
+The plan was reviewed twice before and during the RTL work, and the changes
+to address fences and to the walker contexts each once more before their
+RTL, each time by reading the plan or specification against the requirements
+and working concrete cases through it. Each finding below is a case that failed, with its fix and the test or
 run that checks it. Every top-level test named below is in the test list and
 runs in ``make test`` (default build, and the other builds that the list
 gives it), and none of them is on the known-failure list.
@@ -305,6 +305,72 @@ P+6, and the hit bound of 5 cycles is unchanged. The terapage, a fence between
 a walk's last PTE read and its fill, a merge onto a walk in P+2, back-to-back
 fences and the ``HYP=0`` and ``DEDUP=0`` builds showed no further fault.
 
+Review of walks freed at their finish
+-------------------------------------
+
+A walk now gives back its walker context and AXI ID when it finishes, and
+what it still owes stays in one of twelve walk entries (design review row
+31). The specification of that change was reviewed before its RTL, with
+every walk taken as a 1-read walk, whose budget has no cycle to spare.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 28 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - 32
+     - Round trips of 40 cycles, six walks finishing in cycles 42 to 47 and
+       restarted at once, two address fences in cycles 43 and 50 whose set
+       operations go ahead of fills. The fills of the first six walks are
+       written as late as cycle 88, the second six finish in 85 to 90, and
+       in cycle 91 seven finished walks hold entries while a context is
+       free, so a miss starts two cycles late, 30 cycles after the last
+       acknowledge. A sweep in place of the second fence does the same.
+     - medium
+     - Early free: while six or more finished walks hold entries, the front
+       end frees one a cycle that no request waits on and whose fill is not
+       in the arrays or presented, and the walker drops its fill. The
+       timing figure no longer depends on the arrays' fill rate.
+     - the front-end checker's assertion that at most ``WALKS`` finished
+       walks hold entries while fewer than three have waiters, in every
+       top-level test, and ``walk_overhead_stream``
+   * - 33
+     - A walk that reads nothing (a root out of the guest-physical range)
+       finishes two cycles after its start and holds its entry for five
+       more. Held as a seventh next to six walks whose fills wait, it makes
+       a start wait two cycles with no fence and no sweep, which the
+       specification admitted and its timing figure did not. One context
+       can chain such walks and hold three entries.
+     - medium
+     - The early free takes such an entry as soon as it is needed, since it
+       has no fill and no waiter after its finish.
+     - the same assertion, in every top-level test (fault tests included)
+   * - 34
+     - The figure's condition (fewer than six walks running) could not be
+       seen at the ports and had two readings in the cycle after a finish,
+       and its exemption of fences and sweeps was not in the requirement.
+     - medium
+     - The figure holds for a request accepted while at most five other
+       requests are outstanding, with no exemption for fences or sweeps.
+       The two waits that remain (a cancelled walk keeps its context until
+       its read returns, and a queued miss whose slot wakes takes the start
+       of that cycle) are known issues.
+     - ``walk_overhead_stream``, which presents a miss only while at most
+       five others are outstanding and checks every walk against the figure
+
+The review worked an address fence in each cycle from one before a finish to
+three after it, a whole-context fence and a slot kill between finish and
+fill, a merge onto a finished walk whose context already runs another,
+cancels one cycle before and in the finish cycle, two finishes in adjacent
+cycles, a cancelled finished walk beside a new walk of the same page, slot
+and epoch, and the reuse of an AXI ID three cycles after its R beat, and
+found no fault in them. Reset in mid-operation was only read against the
+text.
+
 Found by tests
 --------------
 
@@ -352,8 +418,10 @@ Faults that the reviews missed and a top-level test found, with their fix.
        and its first read goes out up to 6 cycles late. A 3-read walk was
        answered 13 cycles after its round trips, against a budget of 9.
      - low (performance)
-     - None in this release. Freeing the walker's state at the finish
-       would need the fill and address-fence tracking of a finished walk to
-       move to separate entries in the front end. Listed as a known issue.
-     - ``walk_overhead_stream`` seeds 1 and 2, default and ``HYP=0`` builds
-       (known failure)
+     - A walk gives back its walker context and AXI ID when it finishes.
+       What it still owes (its result, fill, cancel and settle cycles) stays
+       in its walk entry, and there are twice as many entries as contexts,
+       so a queued or new miss starts in the cycle after a finish. That
+       change was reviewed before its RTL (next section).
+     - ``walk_overhead_stream`` seeds 1 and 2, default and ``HYP=0``
+       builds

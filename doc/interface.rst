@@ -553,7 +553,9 @@ are those in which requests meet on one resource, with their outcome.
        a store can get different answers.
    * - a request for a page whose walk has finished but whose fill is not yet
        written
-     - It is answered from the walk's result, on the walk lane.
+     - It is answered from the walk's result, on the walk lane, or by a walk
+       of its own if the finished walk gave up its place early to make room
+       for new walks.
    * - two contexts whose translations of a page are identical
      - They can share one entry. Each context still misses once and walks once
        before it hits, so the walk count depends on the order.
@@ -696,11 +698,9 @@ Timing
    * - walk answer
      - at most 3 cycles per page-table read beyond the AXI round trips,
        counted from 3 cycles after acceptance, with ARREADY high, for a
-       request that misses while fewer than ``WALKS`` walks are running.
-       The AR channel carries one read a cycle, so a read that waits behind
-       reads of other walks counts that wait as part of its round trip. The figure also needs
-       the arrays to write the fills of finished walks as fast as walks
-       finish, which holds with round trips of 39 cycles or more while no
-       fence or sweep runs.
+       request accepted while at most ``WALKS``-1 other requests of the two
+       ports are outstanding. The AR channel carries one read a cycle, so a
+       read that waits behind reads of other walks counts that wait as part
+       of its round trip.
    * - hit throughput with six walks in flight
      - one accepted request a cycle

@@ -208,10 +208,14 @@ Misses and walks
        or cancelled, or the walk had nothing to fill. Raised once per
        finished walk.
    * - ``fe_wfree_vld``, ``fe_wfree_walk``
-     - The front end frees the walk entry. It does so only after
-       ``ptw_filled``, three cycles later (so that every lookup that read the
-       set before the fill's write has passed L3), and after every waiter was
-       answered.
+     - The front end frees the walk entry. It does so after ``ptw_filled``,
+       three cycles later (so that every lookup that read the set before the
+       fill's write has passed L3), and after every waiter was answered, or
+       earlier by the early free (see below). The walker drops a fill that it
+       still holds for a freed entry.
+   * - ``ptw_fill_busy``
+     - One bit a walk entry, from flops: the entry's fill is presented in
+       this cycle, or was accepted and not yet written or dropped.
    * - ``ptw_lvl_all``
      - Registered, ``LEVEL_W`` bits a walk entry: the first-stage level of
        the walk, which bounds the leaf it can still read or has read (see
@@ -268,7 +272,8 @@ The front end is built from three modules, with ``vt_fe`` as its top.
      - The walk entries (each walk's page, slot, epoch and state from its
        start to its free), the merge compare of the miss in L3, the pick of
        the free entry for a start and the check of ``ptw_start_rdy``, the
-       walk free, and the address-fence compare with the per-entry cancel.
+       walk free with the early free, and the address-fence compare with the
+       per-entry cancel.
 
 Walk entries and walker contexts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -305,41 +310,55 @@ that matches entry 4 in its compare cycle drops the fill of entry 4 and
 leaves the walk of entry 7 alone, which is compared on its own level.
 
 There are ``WALKS`` contexts (six, one per AXI ID) and ``WALK_ENTRIES``,
-twice as many, entries (twelve). A finish never waits for anything, because
-its entry was taken at the start. A start needs a free context, so at most
-five walks are running when one starts, and it finds a free entry unless
-seven finished walks are held at once. With six contexts, two of those seven
-ran on the same context one after the other, so the older one was held for
-the whole of the younger walk. That walk started in the cycle after the
-older one's finish at the earliest, and if it read at least once it finished
-in the check cycle after its R beat, at least 3 cycles plus one AXI round
-trip after the older one. A walk that reads nothing (a first-stage root out
-of the guest-physical range) finishes 2 or more cycles after its start
-with a fault, fills nothing, and holds its entry only until 5 cycles after
-its finish.
+twice as many entries (twelve). A finish never waits, because its entry was
+taken at the start. A start needs a free context and a free entry, and the
+early free below keeps the finished walks that hold entries few enough that
+the entry is there whenever the context is.
 
-While no fence and no sweep runs, a finished walk that read memory is
-freed before that. The walker presents fills in the order their walks
-finished, from the cycle after the finish. With lookups taking every cycle
-they can, the main array reads a presented fill within three cycles and then
-reads one every six cycles (its read and its write each take an operation
-cycle, one cycle in three), and the superpage array takes a fill in the cycle
-it is presented. A walk that finishes in c with k fills ahead of it is
-therefore read by c+3+6k, written three cycles later, and its entry is free
-for a new start by c+11+6k. While at most six walks are held, k is at most
-five, which gives c+41. Its waiters (at most 16 pending requests in all) are
-answered well within that. So with round trips of 39 cycles or more, no
-context finishes a second walk that reads memory while its first is held, at
-most six finished walks that read memory are held, and a start waits for an
-entry only in the few cycles in which a walk that read nothing is held as a
-seventh. The testbench memory answers after 40 to 120 cycles.
+Early free
+~~~~~~~~~~
 
-A start can wait for an entry when the arrays cannot keep up: with round
-trips shorter than 39 cycles while lookups take every cycle they can, or with
-address fences presented back to back, whose set operations go ahead of
-fills. Such a start waits until the oldest held fill has been written, which
-is the rate at which the arrays take fills in any design, and the wait counts
-in the walk's overhead.
+A finished walk normally keeps its entry until three cycles after its fill,
+but the fill can wait long behind other array work. Behind the set
+operations of address fences presented back to back, for example, the main
+array takes about one fill in 40 cycles, and the backlog outlasts the fences.
+So in every cycle in which ``WALKS`` or more finished walks hold entries
+(counted from flops) and no entry is freed the normal way, the front end
+frees one of them early: the lowest that no request waits on any more, whose
+fill is neither presented in that cycle nor accepted and unwritten
+(``ptw_fill_busy``), and that the miss in L3 does not match. The walker drops
+the fill of that entry if it still holds it, with no ``ptw_filled`` pulse.
+
+Both parts are safe. A dropped fill is only a lost cache write. A lookup that
+read the set before the fill's write, or missed on the dropped fill, finds no
+entry any more and starts a walk of its own, which answers it from memory.
+The early-freed entry is gone by then, so no two matchable walks exist for
+one (page, slot, epoch). A walk that reads nothing (a first-stage root out of
+the guest-physical range) ends in a fault without a fill, and the early free
+takes its entry as soon as it is needed, so a string of such walks on one
+context cannot hold entries either.
+
+Say R walks are running and H finished walks hold entries. A start can
+happen when R is below 6, and it finds an entry when R + H is below 12. At
+most one walk finishes in a cycle, and one entry is freed in every cycle in
+which H is 6 or more, as long as one of the held walks can go. A held walk
+cannot go only while a request still waits on it, while its fill is
+presented or in the main array (three walks at most, since the main array
+holds two operations), or while the miss in L3 matches it (one at most). So H
+rises above 6 only while at least three held walks have requests waiting on
+them. Every running walk that was not cancelled also has a request waiting
+on it, and these are all different requests. When at most five other
+requests are outstanding as a miss is accepted, R plus the held walks with
+waiters is at most five, H can exceed 6 only when R is 2 or less, and R + H
+stays below 12 when the miss reaches L3. The interface specification gives
+the overhead figure for such requests.
+
+Two waits are left, and both are known issues. A walk that a fence or a slot
+retirement cancels has no waiter but keeps its context until its outstanding
+read returns, so for up to one round trip after a walk-lane RETRY a miss can
+find every context busy. A queued miss whose slot goes LIVE at the end of a
+sweep pass takes the start of that cycle, and a miss that reaches L3 in the
+same cycle starts one cycle later.
 
 Fills and array operations
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -485,7 +504,9 @@ walk younger than every other entry when it finishes with a fill, so its fill
 can be presented from the next cycle, and the oldest entry that holds a fill
 is presented. A later finish is younger, so the presented fill stays the same
 until it is accepted or dropped, and the next one is presented in the cycle
-after that.
+after that. A free of the entry, which can come early (see
+early free above), drops a fill that the walker still holds, and a fill
+that is presented or accepted is never dropped that way.
 
 A walker fill that is waiting for ``fill_rdy`` can be replaced by the next one
 in the cycle after its slot is killed or its walk is cancelled. Otherwise the

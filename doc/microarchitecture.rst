@@ -344,13 +344,14 @@ most one walk finishes in a cycle, and one entry is freed in every cycle in
 which H is 6 or more, as long as one of the held walks can go. A held walk
 cannot go only while a request still waits on it, while its fill is
 presented or in the main array (three walks at most, since the main array
-holds two operations), or while the miss in L3 matches it (one at most). So H
-rises above 6 only while at least three held walks have requests waiting on
-them. Every running walk that was not cancelled also has a request waiting
-on it, and these are all different requests. When at most five other
-requests are outstanding as a miss is accepted, R plus the held walks with
-waiters is at most five, H can exceed 6 only when R is 2 or less, and R + H
-stays below 12 when the miss reaches L3. The interface specification gives
+holds two operations), or while the miss in L3 matches it (one at most). So
+H rises above 6 only when a walk finishes while at least two held walks have
+requests waiting on them, and then by one for each such finish. Every
+running walk that was not cancelled also has a request waiting on it, and
+these are all different requests. When at most five other requests are
+outstanding as a miss is accepted, R plus the held walks with waiters is at
+most five, H can exceed 6 only when R is 3 or less, and R + H stays below 12
+when the miss reaches L3. The interface specification gives
 the overhead figure for such requests.
 
 Two waits are left, and both are known issues. A walk that a fence or a slot

@@ -93,7 +93,7 @@ module vt_arr (
   input [EPOCH_W-1:0] ptw_fill_epoch;
   input ptw_fill_glob;
   input ptw_fill_splinter;
-  input [WALKS-1:0] fe_walk_cancel;
+  input [WALK_ENTRIES-1:0] fe_walk_cancel;
   output arr_fill_rdy;
   output arr_fill_done;
   output [WALK_W-1:0] arr_fill_done_walk;

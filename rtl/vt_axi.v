@@ -4,11 +4,11 @@ module vt_axi (
     clk,
     rst_n,
     ptw_rd_vld,
-    ptw_rd_walk,
+    ptw_rd_id,
     ptw_rd_addr,
     axi_rd_rdy,
     axi_rsp_vld,
-    axi_rsp_walk,
+    axi_rsp_id,
     axi_rsp_data,
     axi_rsp_err,
     m_axi_arvalid,
@@ -38,18 +38,18 @@ module vt_axi (
 
   // walker side
   input ptw_rd_vld;
-  input [WALK_W-1:0] ptw_rd_walk;
+  input [AXI_ID_W-1:0] ptw_rd_id;
   input [PA_W-1:0] ptw_rd_addr;
   output axi_rd_rdy;
   output axi_rsp_vld;
-  output [WALK_W-1:0] axi_rsp_walk;
+  output [AXI_ID_W-1:0] axi_rsp_id;
   output [PTE_W-1:0] axi_rsp_data;
   output axi_rsp_err;
 
   // AXI4 read address channel
   output m_axi_arvalid;
   input m_axi_arready;
-  output [WALK_W-1:0] m_axi_arid;
+  output [AXI_ID_W-1:0] m_axi_arid;
   output [PA_W-1:0] m_axi_araddr;
   output [8-1:0] m_axi_arlen;
   output [3-1:0] m_axi_arsize;
@@ -61,7 +61,7 @@ module vt_axi (
   // AXI4 read data channel
   input m_axi_rvalid;
   output m_axi_rready;
-  input [WALK_W-1:0] m_axi_rid;
+  input [AXI_ID_W-1:0] m_axi_rid;
   input [AXI_DATA_W-1:0] m_axi_rdata;
   input [2-1:0] m_axi_rresp;
   input m_axi_rlast;
@@ -72,16 +72,16 @@ module vt_axi (
   // AR queue
   localparam QCNT_W = $clog2(WALKS + 1);
   localparam [QCNT_W-1:0] QUEUE_FULL = WALKS;
-  localparam [WALK_W-1:0] LAST_ENTRY = WALKS - 1;
+  localparam [AXI_ID_W-1:0] LAST_ENTRY = WALKS - 1;
 
   reg ar_valid;
-  reg [WALK_W-1:0] ar_id;
+  reg [AXI_ID_W-1:0] ar_id;
   reg [PA_W-1:0] ar_addr;
 
-  reg [WALK_W-1:0] queue_walk[0:WALKS-1];
+  reg [AXI_ID_W-1:0] queue_walk[0:WALKS-1];
   reg [PA_W-1:0] queue_addr[0:WALKS-1];
-  reg [WALK_W-1:0] queue_head;
-  reg [WALK_W-1:0] queue_tail;
+  reg [AXI_ID_W-1:0] queue_head;
+  reg [AXI_ID_W-1:0] queue_tail;
   reg [QCNT_W-1:0] queue_count;
 
   reg [WALKS-1:0] lane_high;
@@ -98,18 +98,18 @@ module vt_axi (
 
   assign axi_rd_rdy = (queue_count != QUEUE_FULL);
 
-  function automatic [WALK_W-1:0] wrap_next;
-    input [WALK_W-1:0] ptr;
+  function automatic [AXI_ID_W-1:0] wrap_next;
+    input [AXI_ID_W-1:0] ptr;
     begin
-      wrap_next = (ptr == LAST_ENTRY) ? {WALK_W{1'b0}} : ptr + 1'b1;
+      wrap_next = (ptr == LAST_ENTRY) ? {AXI_ID_W{1'b0}} : ptr + 1'b1;
     end
   endfunction
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ar_valid <= 1'b0;
-      queue_head <= {WALK_W{1'b0}};
-      queue_tail <= {WALK_W{1'b0}};
+      queue_head <= {AXI_ID_W{1'b0}};
+      queue_tail <= {AXI_ID_W{1'b0}};
       queue_count <= {QCNT_W{1'b0}};
     end else begin
       if (ar_free) begin
@@ -134,11 +134,11 @@ module vt_axi (
       ar_id   <= queue_walk[queue_head];
       ar_addr <= queue_addr[queue_head];
     end else if (bypass) begin
-      ar_id   <= ptw_rd_walk;
+      ar_id   <= ptw_rd_id;
       ar_addr <= ptw_rd_addr;
     end
     if (push) begin
-      queue_walk[queue_tail] <= ptw_rd_walk;
+      queue_walk[queue_tail] <= ptw_rd_id;
       queue_addr[queue_tail] <= ptw_rd_addr;
     end
   end
@@ -158,7 +158,7 @@ module vt_axi (
   // PTE lane per walk
   always @(posedge clk) begin
     if (take) begin
-      lane_high[ptw_rd_walk] <= ptw_rd_addr[3];
+      lane_high[ptw_rd_id] <= ptw_rd_addr[3];
     end
   end
 
@@ -168,7 +168,7 @@ module vt_axi (
     integer walk;
     rsp_high = 1'b0;
     for (walk = 0; walk < WALKS; walk = walk + 1) begin
-      if (m_axi_rid == walk[WALK_W-1:0]) begin
+      if (m_axi_rid == walk[AXI_ID_W-1:0]) begin
         rsp_high = lane_high[walk];
       end
     end
@@ -177,7 +177,7 @@ module vt_axi (
   // R channel
   assign m_axi_rready = 1'b1;
   assign axi_rsp_vld  = m_axi_rvalid;
-  assign axi_rsp_walk = m_axi_rid;
+  assign axi_rsp_id = m_axi_rid;
   assign axi_rsp_data = rsp_high ? m_axi_rdata[2*PTE_W-1:PTE_W] : m_axi_rdata[PTE_W-1:0];
   assign axi_rsp_err  = (m_axi_rresp == RESP_SLVERR) || (m_axi_rresp == RESP_DECERR);
 

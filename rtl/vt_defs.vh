@@ -25,7 +25,9 @@ localparam SET_W = $clog2(SETS);
 localparam WAY_W = $clog2(WAYS);
 localparam SP_W = $clog2(SP_ENTRIES);
 localparam SLOT_W = $clog2(SLOTS);
-localparam WALK_W = $clog2(WALKS);
+// a walk entry for each running walk and for as many finished ones
+localparam WALK_ENTRIES = 2 * WALKS;
+localparam WALK_W = $clog2(WALK_ENTRIES);
 localparam GTLB_W = $clog2(GTLB_ENTRIES);
 localparam NLC_W = $clog2(NLC_ENTRIES);
 localparam PLRU_W = WAYS - 1;
@@ -234,7 +236,7 @@ localparam EV_N = 12;
 
 // AXI
 localparam AXI_DATA_W = 128;
-localparam AXI_ID_W = WALK_W;
+localparam AXI_ID_W = (WALKS > 1) ? $clog2(WALKS) : 1;
 localparam PTE_W = 64;
 
 /* verilator lint_on UNUSEDPARAM */

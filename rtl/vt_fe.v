@@ -71,6 +71,7 @@ module vt_fe (
     ctx_epoch_all,
     ctx_kill,
     ptw_ws_l3,
+    ptw_start_rdy,
     fe_wst_vld,
     fe_wst_walk,
     fe_wst_page,
@@ -80,6 +81,7 @@ module vt_fe (
     ptw_fin_vld,
     ptw_fin_walk,
     ptw_filled,
+    ptw_fill_busy,
     fe_wfree_vld,
     fe_wfree_walk,
     fnc_afence_vld,
@@ -177,6 +179,7 @@ module vt_fe (
 
   // walk start
   input [WS_W-1:0] ptw_ws_l3;
+  input ptw_start_rdy;
   output fe_wst_vld;
   output [WALK_W-1:0] fe_wst_walk;
   output [PAGE_W-1:0] fe_wst_page;
@@ -187,7 +190,8 @@ module vt_fe (
   // walk end
   input ptw_fin_vld;
   input [WALK_W-1:0] ptw_fin_walk;
-  input [WALKS-1:0] ptw_filled;
+  input [WALK_ENTRIES-1:0] ptw_filled;
+  input [WALK_ENTRIES-1:0] ptw_fill_busy;
   output fe_wfree_vld;
   output [WALK_W-1:0] fe_wfree_walk;
 
@@ -195,9 +199,9 @@ module vt_fe (
   input fnc_afence_vld;
   input [PAGE_W-1:0] fnc_afence_page;
   input [SLOTS-1:0] fnc_afence_mask;
-  input [LEVEL_W*WALKS-1:0] ptw_lvl_all;
-  input [WALKS-1:0] ptw_s1_all;
-  output [WALKS-1:0] fe_walk_cancel;
+  input [LEVEL_W*WALK_ENTRIES-1:0] ptw_lvl_all;
+  input [WALK_ENTRIES-1:0] ptw_s1_all;
+  output [WALK_ENTRIES-1:0] fe_walk_cancel;
 
   // walk-lane answers
   output [PORTS-1:0] fe_ans_vld;
@@ -391,13 +395,13 @@ module vt_fe (
   end
 
   // pending table, miss queue and answers
-  wire [WALKS-1:0] fe_walk_busy;
-  wire [WALKS-1:0] fe_walk_done;
-  wire [WALKS-1:0] fe_walk_kill;
-  wire [WALKS-1:0] fe_walk_hit_l3;
-  wire [WALKS-1:0] fe_walk_waited;
-  wire [WALKS-1:0] fe_start_walk;
-  wire [WALKS-1:0] fe_fin_walk;
+  wire [WALK_ENTRIES-1:0] fe_walk_busy;
+  wire [WALK_ENTRIES-1:0] fe_walk_done;
+  wire [WALK_ENTRIES-1:0] fe_walk_kill;
+  wire [WALK_ENTRIES-1:0] fe_walk_hit_l3;
+  wire [WALK_ENTRIES-1:0] fe_walk_waited;
+  wire [WALK_ENTRIES-1:0] fe_start_walk;
+  wire [WALK_ENTRIES-1:0] fe_fin_walk;
 
   assign fe_ev_walk = fe_wst_vld;
 
@@ -428,6 +432,7 @@ module vt_fe (
       .ctx_epoch_all(ctx_epoch_all),
       .ctx_kill(ctx_kill),
       .ptw_ws_l3(ptw_ws_l3),
+      .ptw_start_rdy(ptw_start_rdy),
       .fe_walk_busy(fe_walk_busy),
       .fe_walk_hit_l3(fe_walk_hit_l3),
       .fe_start_walk(fe_start_walk),
@@ -479,6 +484,7 @@ module vt_fe (
       .ptw_fin_walk(ptw_fin_walk),
       .ptw_filled(ptw_filled),
       .fe_walk_waited(fe_walk_waited),
+      .ptw_fill_busy(ptw_fill_busy),
       .fe_wfree_vld(fe_wfree_vld),
       .fe_wfree_walk(fe_wfree_walk),
       .fnc_afence_vld(fnc_afence_vld),

@@ -23,6 +23,7 @@ module vt_fe_pend (
     ctx_epoch_all,
     ctx_kill,
     ptw_ws_l3,
+    ptw_start_rdy,
     fe_walk_busy,
     fe_walk_hit_l3,
     fe_start_walk,
@@ -71,9 +72,10 @@ module vt_fe_pend (
 
   // walk start
   input [WS_W-1:0] ptw_ws_l3;
-  input [WALKS-1:0] fe_walk_busy;
-  input [WALKS-1:0] fe_walk_hit_l3;
-  input [WALKS-1:0] fe_start_walk;
+  input ptw_start_rdy;
+  input [WALK_ENTRIES-1:0] fe_walk_busy;
+  input [WALK_ENTRIES-1:0] fe_walk_hit_l3;
+  input [WALK_ENTRIES-1:0] fe_start_walk;
   output fe_wst_vld;
   output [PAGE_W-1:0] fe_wst_page;
   output [SLOT_W-1:0] fe_wst_slot;
@@ -82,11 +84,11 @@ module vt_fe_pend (
 
   // walk end
   input [WALK_W-1:0] ptw_fin_walk;
-  input [WALKS-1:0] fe_fin_walk;
-  input [WALKS-1:0] fe_walk_done;
-  input [WALKS-1:0] fe_walk_kill;
-  input [WALKS-1:0] fe_walk_cancel;
-  output [WALKS-1:0] fe_walk_waited;
+  input [WALK_ENTRIES-1:0] fe_fin_walk;
+  input [WALK_ENTRIES-1:0] fe_walk_done;
+  input [WALK_ENTRIES-1:0] fe_walk_kill;
+  input [WALK_ENTRIES-1:0] fe_walk_cancel;
+  output [WALK_ENTRIES-1:0] fe_walk_waited;
 
   // walk-lane answers
   output [PORTS-1:0] fe_ans_vld;
@@ -121,11 +123,11 @@ module vt_fe_pend (
 
   // lowest set bit of a walk mask
   function [WALK_W-1:0] lowest_walk;
-    input [WALKS-1:0] mask;
+    input [WALK_ENTRIES-1:0] mask;
     integer i;
     begin
       lowest_walk = {WALK_W{1'b0}};
-      for (i = WALKS - 1; i >= 0; i = i - 1) begin
+      for (i = WALK_ENTRIES - 1; i >= 0; i = i - 1) begin
         if (mask[i]) begin
           lowest_walk = i[WALK_W-1:0];
         end
@@ -153,7 +155,7 @@ module vt_fe_pend (
   reg [PEND-1:0] fe_pend_lead;
   reg [PEND-1:0] fe_pend_follow;
   reg [PEND-1:0] fe_pend_stale;
-  reg [PEND*WALKS-1:0] fe_pend_wait;
+  reg [PEND*WALK_ENTRIES-1:0] fe_pend_wait;
   reg [PEND*PAGE_W-1:0] fe_pend_page;
   reg [PEND*SLOT_W-1:0] fe_pend_slot;
   reg [PEND*EPOCH_W-1:0] fe_pend_epoch;
@@ -178,7 +180,7 @@ module vt_fe_pend (
       wire [EPOCH_W-1:0] epoch = fe_pend_epoch[gi*EPOCH_W+:EPOCH_W];
 
       assign fe_pend_queued[gi] = fe_pend_lead[gi] | fe_pend_follow[gi];
-      assign fe_pend_waiting[gi] = |fe_pend_wait[gi*WALKS+:WALKS];
+      assign fe_pend_waiting[gi] = |fe_pend_wait[gi*WALK_ENTRIES+:WALK_ENTRIES];
       assign fe_pend_kill[gi] = ctx_kill[slot];
       assign fe_pend_live[gi] = (ctx_state_all[2*slot+:2] == SLOT_LIVE);
       assign fe_pend_epoch_ok[gi] = (ctx_epoch_all[EPOCH_W*slot+:EPOCH_W] == epoch);
@@ -188,7 +190,7 @@ module vt_fe_pend (
       // never starts.
       assign fe_pend_to_stale[gi] = ((fe_pend_queued[gi] | fe_pend_waiting[gi]) & fe_pend_kill[gi])
           | (fe_pend_queued[gi] & ~fe_pend_epoch_ok[gi])
-          | (|(fe_pend_wait[gi*WALKS+:WALKS] & fe_walk_cancel));
+          | (|(fe_pend_wait[gi*WALK_ENTRIES+:WALK_ENTRIES] & fe_walk_cancel));
       assign fe_queue_ready[gi] = fe_pend_lead[gi] & fe_pend_live[gi] & fe_pend_epoch_ok[gi]
           & ~fe_pend_kill[gi];
     end
@@ -256,10 +258,10 @@ module vt_fe_pend (
     end
   endgenerate
 
-  // walk start
+  // a start needs a free walk entry and a free walker context
   wire fe_walk_idle;
 
-  assign fe_walk_idle = ~&fe_walk_busy;
+  assign fe_walk_idle = ~&fe_walk_busy & ptw_start_rdy;
 
   // A queued leader that can start is older than the miss in L3. It takes
   // the one start of the cycle and the miss queues behind it.
@@ -299,15 +301,15 @@ module vt_fe_pend (
   wire fe_new_stale;
   wire fe_new_follow;
   wire fe_new_lead;
-  wire [WALKS-1:0] fe_new_wait;
+  wire [WALK_ENTRIES-1:0] fe_new_wait;
   wire [PEND-1:0] fe_pend_write;
   wire [PEND-1:0] fe_queue_push;
 
   assign fe_new_stale = fe_stale_l3;
-  assign fe_new_wait = fe_stale_l3 ? {WALKS{1'b0}}
+  assign fe_new_wait = fe_stale_l3 ? {WALK_ENTRIES{1'b0}}
       : (|fe_walk_hit_l3) ? fe_walk_hit_l3
       : (fe_join_start_l3 | fe_start_l3) ? fe_start_walk
-      : {WALKS{1'b0}};
+      : {WALK_ENTRIES{1'b0}};
   assign fe_new_follow = ~fe_stale_l3 & ~|fe_walk_hit_l3 & (|fe_lead_hit_l3) & ~fe_join_start_l3;
   assign fe_new_lead = ~fe_stale_l3 & ~|fe_walk_hit_l3 & ~|fe_lead_hit_l3 & ~fe_start_l3;
 
@@ -330,19 +332,19 @@ module vt_fe_pend (
 
   // Walk-lane answers. The first waiter of each walk and port comes from
   // flops only, and the late ptw_fin_walk just picks one of six.
-  wire [WALKS*PORTS-1:0] fe_first_any;
-  wire [WALKS*PORTS*ID_W-1:0] fe_first_id;
-  wire [WALKS*PORTS*ATTR_W-1:0] fe_first_attr;
+  wire [WALK_ENTRIES*PORTS-1:0] fe_first_any;
+  wire [WALK_ENTRIES*PORTS*ID_W-1:0] fe_first_id;
+  wire [WALK_ENTRIES*PORTS*ATTR_W-1:0] fe_first_attr;
   wire [PEND-1:0] fe_answer_clear;
 
   generate
-    for (gw = 0; gw < WALKS; gw = gw + 1) begin : g_first_walk
+    for (gw = 0; gw < WALK_ENTRIES; gw = gw + 1) begin : g_first_walk
       for (gp = 0; gp < PORTS; gp = gp + 1) begin : g_first_port
         wire [ IDS-1:0] mask;
         wire [ID_W-1:0] first;
 
         for (gi = 0; gi < IDS; gi = gi + 1) begin : g_mask
-          assign mask[gi] = fe_pend_wait[(gp*IDS+gi)*WALKS+gw];
+          assign mask[gi] = fe_pend_wait[(gp*IDS+gi)*WALK_ENTRIES+gw];
         end
 
         assign first = lowest_id(mask);
@@ -356,8 +358,8 @@ module vt_fe_pend (
     end
 
     for (gp = 0; gp < PORTS; gp = gp + 1) begin : g_answer
-      wire [WALKS-1:0] fin_hit;
-      wire [WALKS-1:0] held_hit;
+      wire [WALK_ENTRIES-1:0] fin_hit;
+      wire [WALK_ENTRIES-1:0] held_hit;
       wire [WALK_W-1:0] held_walk;
       wire [IDS-1:0] stale;
       wire [ID_W-1:0] stale_id;
@@ -371,7 +373,7 @@ module vt_fe_pend (
       reg fin;
       reg valid;
 
-      for (gw = 0; gw < WALKS; gw = gw + 1) begin : g_hit
+      for (gw = 0; gw < WALK_ENTRIES; gw = gw + 1) begin : g_hit
         assign fin_hit[gw]  = fe_fin_walk[gw] & fe_first_any[gw*PORTS+gp];
         assign held_hit[gw] = fe_walk_done[gw] & fe_first_any[gw*PORTS+gp];
       end
@@ -385,7 +387,7 @@ module vt_fe_pend (
         fin_id   = {ID_W{1'b0}};
         fin_attr = {ATTR_W{1'b0}};
         fin_kill = 1'b0;
-        for (w = 0; w < WALKS; w = w + 1) begin
+        for (w = 0; w < WALK_ENTRIES; w = w + 1) begin
           fin_id = fin_id | ({ID_W{fe_fin_walk[w]}} & fe_first_id[(w*PORTS+gp)*ID_W+:ID_W]);
           fin_attr = fin_attr | ({ATTR_W{fe_fin_walk[w]}} & fe_first_attr[(w*PORTS+gp)*ATTR_W+:ATTR_W]);
           fin_kill = fin_kill | (fe_fin_walk[w] & (fe_walk_kill[w] | fe_walk_cancel[w]));
@@ -441,24 +443,24 @@ module vt_fe_pend (
           fe_pend_lead[gi] <= 1'b0;
           fe_pend_follow[gi] <= 1'b0;
           fe_pend_stale[gi] <= 1'b0;
-          fe_pend_wait[gi*WALKS+:WALKS] <= {WALKS{1'b0}};
+          fe_pend_wait[gi*WALK_ENTRIES+:WALK_ENTRIES] <= {WALK_ENTRIES{1'b0}};
         end else if (fe_pend_write[gi]) begin
           fe_pend_lead[gi] <= fe_new_lead;
           fe_pend_follow[gi] <= fe_new_follow;
           fe_pend_stale[gi] <= fe_new_stale;
-          fe_pend_wait[gi*WALKS+:WALKS] <= fe_new_wait;
+          fe_pend_wait[gi*WALK_ENTRIES+:WALK_ENTRIES] <= fe_new_wait;
         end else if (fe_answer_clear[gi]) begin
           fe_pend_stale[gi] <= 1'b0;
-          fe_pend_wait[gi*WALKS+:WALKS] <= {WALKS{1'b0}};
+          fe_pend_wait[gi*WALK_ENTRIES+:WALK_ENTRIES] <= {WALK_ENTRIES{1'b0}};
         end else if (fe_pend_to_stale[gi]) begin
           fe_pend_lead[gi] <= 1'b0;
           fe_pend_follow[gi] <= 1'b0;
           fe_pend_stale[gi] <= 1'b1;
-          fe_pend_wait[gi*WALKS+:WALKS] <= {WALKS{1'b0}};
+          fe_pend_wait[gi*WALK_ENTRIES+:WALK_ENTRIES] <= {WALK_ENTRIES{1'b0}};
         end else if (fe_pend_start[gi]) begin
           fe_pend_lead[gi] <= 1'b0;
           fe_pend_follow[gi] <= 1'b0;
-          fe_pend_wait[gi*WALKS+:WALKS] <= fe_start_walk;
+          fe_pend_wait[gi*WALK_ENTRIES+:WALK_ENTRIES] <= fe_start_walk;
         end
       end
     end

@@ -1,8 +1,9 @@
-// Nested page-table walker. Six walk contexts share one step pipeline: an R
-// beat is registered, and in the next cycle its PTE is checked against the
-// walk's state (vt_ptw_step), which either issues the walk's next read or
-// finishes it. This module holds the walk table, the walk start, the read
-// issue and the fill presentation, and the walk caches sit in vt_ptw_cache.
+// Nested page-table walker. Six walker contexts share one step pipeline: an
+// R beat is registered, and in the next cycle its PTE is checked against the
+// context's state (vt_ptw_step), which either issues the next read or
+// finishes the walk and frees the context. Each walk also has a walk entry,
+// which keeps its result, level and fill after the finish until the front
+// end frees it. The walk caches sit in vt_ptw_cache.
 
 module vt_ptw (
     clk,
@@ -19,12 +20,13 @@ module vt_ptw (
     fe_wst_slot,
     fe_wst_epoch,
     fe_wst_ws,
+    ptw_start_rdy,
     ptw_rd_vld,
-    ptw_rd_walk,
+    ptw_rd_id,
     ptw_rd_addr,
     axi_rd_rdy,
     axi_rsp_vld,
-    axi_rsp_walk,
+    axi_rsp_id,
     axi_rsp_data,
     axi_rsp_err,
     ptw_fin_vld,
@@ -47,6 +49,7 @@ module vt_ptw (
     ptw_fill_epoch,
     ptw_fill_glob,
     ptw_fill_splinter,
+    ptw_fill_busy,
     arr_fill_done,
     arr_fill_done_walk,
     spa_fill_done,
@@ -74,6 +77,7 @@ module vt_ptw (
   input [SLOTS-1:0] ctx_kill;
 
   // walk start
+  output ptw_start_rdy;
   input fe_wst_vld;
   input [WALK_W-1:0] fe_wst_walk;
   input [PAGE_W-1:0] fe_wst_page;
@@ -83,11 +87,11 @@ module vt_ptw (
 
   // memory reads
   output ptw_rd_vld;
-  output [WALK_W-1:0] ptw_rd_walk;
+  output [AXI_ID_W-1:0] ptw_rd_id;
   output [PA_W-1:0] ptw_rd_addr;
   input axi_rd_rdy;
   input axi_rsp_vld;
-  input [WALK_W-1:0] axi_rsp_walk;
+  input [AXI_ID_W-1:0] axi_rsp_id;
   input [PTE_W-1:0] axi_rsp_data;
   input axi_rsp_err;
 
@@ -95,15 +99,15 @@ module vt_ptw (
   output ptw_fin_vld;
   output [WALK_W-1:0] ptw_fin_walk;
   output [RS_W-1:0] ptw_fin_res;
-  output [RS_W*WALKS-1:0] ptw_res_all;
-  output [WALKS-1:0] ptw_filled;
+  output [RS_W*WALK_ENTRIES-1:0] ptw_res_all;
+  output [WALK_ENTRIES-1:0] ptw_filled;
   input fe_wfree_vld;
   input [WALK_W-1:0] fe_wfree_walk;
 
   // address-fence walk compare and cancel
-  output [LEVEL_W*WALKS-1:0] ptw_lvl_all;
-  output [WALKS-1:0] ptw_s1_all;
-  input [WALKS-1:0] fe_walk_cancel;
+  output [LEVEL_W*WALK_ENTRIES-1:0] ptw_lvl_all;
+  output [WALK_ENTRIES-1:0] ptw_s1_all;
+  input [WALK_ENTRIES-1:0] fe_walk_cancel;
 
   // fill
   output ptw_fill_vld;
@@ -116,6 +120,7 @@ module vt_ptw (
   output [EPOCH_W-1:0] ptw_fill_epoch;
   output ptw_fill_glob;
   output ptw_fill_splinter;
+  output [WALK_ENTRIES-1:0] ptw_fill_busy;
   input arr_fill_done;
   input [WALK_W-1:0] arr_fill_done_walk;
   input spa_fill_done;
@@ -126,17 +131,18 @@ module vt_ptw (
   input fnc_gfl_all;
   input [VMID_W-1:0] fnc_gfl_vmid;
 
-  localparam [WALK_W-1:0] LAST_WALK = WALKS - 1;
+  localparam [AXI_ID_W-1:0] LAST_ID = WALKS - 1;
+  localparam AGE_PAIRS = (WALK_ENTRIES * (WALK_ENTRIES - 1)) >> 1;
 
-  // per-walk state
+  // walker context state
+  reg [WALKS-1:0] wk_busy;
   reg [WALKS-1:0] wk_stale;
   reg [WALKS-1:0] wk_rd_pend;
   reg [WALKS-1:0] wk_self;
-  reg [WALKS-1:0] wk_fill_pend;
 
+  reg [WALK_W-1:0] wk_walk[0:WALKS-1];
   reg [PAGE_W-1:0] wk_page[0:WALKS-1];
   reg [SLOT_W-1:0] wk_slot[0:WALKS-1];
-  reg [EPOCH_W-1:0] wk_epoch[0:WALKS-1];
   reg [MODE_W-1:0] wk_s2_mode[0:WALKS-1];
   reg [VMID_W-1:0] wk_vmid[0:WALKS-1];
   reg [1:0] wk_s1_top[0:WALKS-1];
@@ -152,7 +158,32 @@ module vt_ptw (
   reg wk_gor[0:WALKS-1];
   reg [P1_WIDTH-1:0] wk_p1[0:WALKS-1];
   reg [PA_W-1:0] wk_rd_addr[0:WALKS-1];
-  reg [RS_W-1:0] wk_res[0:WALKS-1];
+
+  // walk entry state
+  reg [WALK_ENTRIES-1:0] ent_fill_pend;
+  reg [WALK_ENTRIES-1:0] ent_fill_out;
+  reg [WALK_ENTRIES-1:0] ent_has_s1;
+
+  reg [PAGE_W-1:0] ent_page[0:WALK_ENTRIES-1];
+  reg [SLOT_W-1:0] ent_slot[0:WALK_ENTRIES-1];
+  reg [EPOCH_W-1:0] ent_epoch[0:WALK_ENTRIES-1];
+  reg [1:0] ent_s1_lvl[0:WALK_ENTRIES-1];
+  reg [RS_W-1:0] ent_res[0:WALK_ENTRIES-1];
+
+  // lowest free walker context
+  reg [AXI_ID_W-1:0] start_id;
+
+  always @(*) begin : find_start
+    integer id;
+    start_id = {AXI_ID_W{1'b0}};
+    for (id = WALKS - 1; id >= 0; id = id - 1) begin
+      if (!wk_busy[id]) begin
+        start_id = id[AXI_ID_W-1:0];
+      end
+    end
+  end
+
+  assign ptw_start_rdy = ~&wk_busy;
 
   // walk start
   wire [KEY_W-1:0] start_key = ctx_key_all[fe_wst_slot*KEY_W+:KEY_W];
@@ -177,6 +208,7 @@ module vt_ptw (
       start_s2_mode, start_vs_addr
   );
   wire start_rd = fe_wst_vld && !start_self;
+  wire [1:0] start_s1_lvl = start_cached ? start_ws_lvl : (start_has_s1 ? start_s1_top : LVL_TOP48);
   wire [PA_W-1:0] start_rd_addr = start_cached ? start_ws_addr : (start_has_g ? groot_addr(
       start_s2_ppn, start_s2_mode, start_gpa
   ) : start_vs_addr);
@@ -184,17 +216,18 @@ module vt_ptw (
   // check stage
   reg chk_vld;
   reg chk_self;
+  reg [AXI_ID_W-1:0] chk_id;
   reg [WALK_W-1:0] chk_walk;
   reg [PTE_W-1:0] chk_pte;
   reg chk_err;
 
-  reg [WALK_W-1:0] self_walk;
+  reg [AXI_ID_W-1:0] self_id;
   always @(*) begin : find_self
-    integer walk;
-    self_walk = {WALK_W{1'b0}};
-    for (walk = WALKS - 1; walk >= 0; walk = walk - 1) begin
-      if (wk_self[walk]) begin
-        self_walk = walk[WALK_W-1:0];
+    integer id;
+    self_id = {AXI_ID_W{1'b0}};
+    for (id = WALKS - 1; id >= 0; id = id - 1) begin
+      if (wk_self[id]) begin
+        self_id = id[AXI_ID_W-1:0];
       end
     end
   end
@@ -215,32 +248,34 @@ module vt_ptw (
 
   always @(posedge clk) begin
     if (axi_rsp_vld) begin
-      chk_walk <= axi_rsp_walk;
+      chk_id   <= axi_rsp_id;
+      chk_walk <= wk_walk[axi_rsp_id];
       chk_pte  <= axi_rsp_data;
       chk_err  <= axi_rsp_err;
     end else begin
-      chk_walk <= self_walk;
+      chk_id   <= self_id;
+      chk_walk <= wk_walk[self_id];
     end
   end
 
   // walk under check
-  wire [PAGE_W-1:0] cur_page_short = wk_page[chk_walk];
-  wire [MODE_W-1:0] cur_s2_mode = wk_s2_mode[chk_walk];
-  wire [PPN_W-1:0] cur_s2_ppn = wk_s2_ppn[chk_walk];
-  wire cur_has_s1 = wk_has_s1[chk_walk];
-  wire cur_gstep = wk_gstep[chk_walk];
-  wire cur_gfinal = wk_gfinal[chk_walk];
-  wire [1:0] cur_s1_lvl = wk_s1_lvl[chk_walk];
-  wire [1:0] cur_g_lvl = wk_g_lvl[chk_walk];
-  wire [PA_W-1:0] cur_gpa = wk_gpa[chk_walk];
-  wire cur_gor = wk_gor[chk_walk];
-  wire [P1_WIDTH-1:0] cur_p1 = wk_p1[chk_walk];
-  wire [VMID_W-1:0] cur_vmid = wk_vmid[chk_walk];
-  wire [1:0] cur_s1_top = wk_s1_top[chk_walk];
-  wire [SLOT_W-1:0] cur_slot = wk_slot[chk_walk];
-  wire cur_cached = wk_cached[chk_walk];
-  wire [PPN_W-1:0] cur_s1_ppn = wk_s1_ppn[chk_walk];
-  wire cur_stale = wk_stale[chk_walk] || ctx_kill[cur_slot] || fe_walk_cancel[chk_walk];
+  wire [PAGE_W-1:0] cur_page_short = wk_page[chk_id];
+  wire [MODE_W-1:0] cur_s2_mode = wk_s2_mode[chk_id];
+  wire [PPN_W-1:0] cur_s2_ppn = wk_s2_ppn[chk_id];
+  wire cur_has_s1 = wk_has_s1[chk_id];
+  wire cur_gstep = wk_gstep[chk_id];
+  wire cur_gfinal = wk_gfinal[chk_id];
+  wire [1:0] cur_s1_lvl = wk_s1_lvl[chk_id];
+  wire [1:0] cur_g_lvl = wk_g_lvl[chk_id];
+  wire [PA_W-1:0] cur_gpa = wk_gpa[chk_id];
+  wire cur_gor = wk_gor[chk_id];
+  wire [P1_WIDTH-1:0] cur_p1 = wk_p1[chk_id];
+  wire [VMID_W-1:0] cur_vmid = wk_vmid[chk_id];
+  wire [1:0] cur_s1_top = wk_s1_top[chk_id];
+  wire [SLOT_W-1:0] cur_slot = wk_slot[chk_id];
+  wire cur_cached = wk_cached[chk_id];
+  wire [PPN_W-1:0] cur_s1_ppn = wk_s1_ppn[chk_id];
+  wire cur_stale = wk_stale[chk_id] || ctx_kill[cur_slot] || fe_walk_cancel[chk_walk];
 
   // check cycle
   wire [PAGE_W-1:0] chk_glk_gpn;
@@ -374,24 +409,24 @@ module vt_ptw (
 
   // read issue
   // vt_axi takes one read a cycle. A start always goes first, so a walk of one
-  // read is never delayed. A later read that loses is held in its walk's
+  // read is never delayed. A later read that loses is held in its context's
   // register and goes ahead of other later reads, in round-robin order.
-  reg [WALK_W-1:0] rr_ptr;
-  reg [WALK_W-1:0] pend_walk;
-  reg [WALK_W-1:0] scan;
+  reg [AXI_ID_W-1:0] rr_ptr;
+  reg [AXI_ID_W-1:0] pend_id;
+  reg [AXI_ID_W-1:0] scan;
   reg pend_found;
 
   always @(*) begin : find_pend
-    integer walk;
-    pend_walk = {WALK_W{1'b0}};
+    integer id;
+    pend_id = {AXI_ID_W{1'b0}};
     pend_found = 1'b0;
     scan = rr_ptr;
-    for (walk = 0; walk < WALKS; walk = walk + 1) begin
+    for (id = 0; id < WALKS; id = id + 1) begin
       if (!pend_found && wk_rd_pend[scan]) begin
         pend_found = 1'b1;
-        pend_walk  = scan;
+        pend_id = scan;
       end
-      scan = (scan == LAST_WALK) ? {WALK_W{1'b0}} : scan + 1'b1;
+      scan = (scan == LAST_ID) ? {AXI_ID_W{1'b0}} : scan + 1'b1;
     end
   end
 
@@ -400,8 +435,8 @@ module vt_ptw (
   wire issue_chk = !start_rd && !pend_found && chk_rd;
 
   assign ptw_rd_vld = pend_found || chk_rd || start_rd;
-  assign ptw_rd_walk = issue_start ? fe_wst_walk : (issue_pend ? pend_walk : chk_walk);
-  assign ptw_rd_addr = issue_start ? start_rd_addr : (issue_pend ? wk_rd_addr[pend_walk] : chk_rd_addr);
+  assign ptw_rd_id = issue_start ? start_id : (issue_pend ? pend_id : chk_id);
+  assign ptw_rd_addr = issue_start ? start_rd_addr : (issue_pend ? wk_rd_addr[pend_id] : chk_rd_addr);
 
   wire rd_taken = ptw_rd_vld && axi_rd_rdy;
   wire defer_chk = chk_rd && !(issue_chk && rd_taken);
@@ -409,127 +444,186 @@ module vt_ptw (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rr_ptr <= {WALK_W{1'b0}};
+      rr_ptr <= {AXI_ID_W{1'b0}};
     end else if (issue_pend && rd_taken) begin
-      rr_ptr <= (pend_walk == LAST_WALK) ? {WALK_W{1'b0}} : pend_walk + 1'b1;
+      rr_ptr <= (pend_id == LAST_ID) ? {AXI_ID_W{1'b0}} : pend_id + 1'b1;
     end
   end
 
+  // Fills are presented oldest first. Bit (i, j) with i < j of the age order
+  // is set when entry i finished with its fill before entry j.
+  reg [AGE_PAIRS-1:0] fill_age;
+  wire [WALK_ENTRIES*WALK_ENTRIES-1:0] fill_older;
+  wire [WALK_ENTRIES-1:0] fill_pick;
+  wire chk_push = chk_fin && chk_fill;
+  wire [WALK_ENTRIES-1:0] push_hot = {{(WALK_ENTRIES - 1) {1'b0}}, chk_push} << chk_walk;
+
+  genvar row;
+  genvar col;
+  generate
+    for (row = 0; row < WALK_ENTRIES; row = row + 1) begin : g_older_row
+      for (col = 0; col < WALK_ENTRIES; col = col + 1) begin : g_older_col
+        if (col < row) begin : g_below
+          localparam integer PAIR = ((col * (2 * WALK_ENTRIES - col - 1)) >> 1) + row - col - 1;
+          assign fill_older[col*WALK_ENTRIES+row] = fill_age[PAIR];
+        end else if (col > row) begin : g_above
+          localparam integer PAIR = ((row * (2 * WALK_ENTRIES - row - 1)) >> 1) + col - row - 1;
+          assign fill_older[col*WALK_ENTRIES+row] = ~fill_age[PAIR];
+        end else begin : g_self
+          assign fill_older[col*WALK_ENTRIES+row] = 1'b0;
+        end
+      end
+    end
+
+    for (row = 0; row < WALK_ENTRIES; row = row + 1) begin : g_fill_pick
+      wire [WALK_ENTRIES-1:0] ahead;
+
+      for (col = 0; col < WALK_ENTRIES; col = col + 1) begin : g_ahead
+        assign ahead[col] = ent_fill_pend[col] & fill_older[col*WALK_ENTRIES+row];
+      end
+
+      assign fill_pick[row] = ent_fill_pend[row] & ~|ahead;
+    end
+
+    for (row = 0; row < WALK_ENTRIES; row = row + 1) begin : g_age_row
+      for (col = row + 1; col < WALK_ENTRIES; col = col + 1) begin : g_age_col
+        localparam integer PAIR = ((row * (2 * WALK_ENTRIES - row - 1)) >> 1) + col - row - 1;
+
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            fill_age[PAIR] <= 1'b0;
+          end else if (push_hot[col]) begin
+            fill_age[PAIR] <= 1'b1;
+          end else if (push_hot[row]) begin
+            fill_age[PAIR] <= 1'b0;
+          end
+        end
+      end
+    end
+  endgenerate
+
   // fill presentation
-  reg fill_lock;
-  reg [WALK_W-1:0] fill_lock_walk;
-  reg [WALK_W-1:0] fill_rr;
-  reg [WALK_W-1:0] fill_pick;
-  reg [WALK_W-1:0] fill_scan;
-  reg fill_found;
+  reg [WALK_W-1:0] fill_walk;
 
   always @(*) begin : find_fill
     integer walk;
-    fill_pick  = {WALK_W{1'b0}};
-    fill_found = 1'b0;
-    fill_scan  = fill_rr;
-    for (walk = 0; walk < WALKS; walk = walk + 1) begin
-      if (!fill_found && wk_fill_pend[fill_scan]) begin
-        fill_found = 1'b1;
-        fill_pick  = fill_scan;
-      end
-      fill_scan = (fill_scan == LAST_WALK) ? {WALK_W{1'b0}} : fill_scan + 1'b1;
+    fill_walk = {WALK_W{1'b0}};
+    for (walk = 0; walk < WALK_ENTRIES; walk = walk + 1) begin
+      fill_walk = fill_walk | ({WALK_W{fill_pick[walk]}} & walk[WALK_W-1:0]);
     end
   end
 
-  wire [WALK_W-1:0] fill_walk = fill_lock ? fill_lock_walk : fill_pick;
-  wire [TR_W-1:0] fill_res_tr = wk_res[fill_walk][RS_TR_LSB+:TR_W];
-  wire [SIZE_W-1:0] fill_size = wk_res[fill_walk][RS_SIZE_LSB+:SIZE_W];
+  wire [TR_W-1:0] fill_res_tr = ent_res[fill_walk][RS_TR_LSB+:TR_W];
+  wire [SIZE_W-1:0] fill_size = ent_res[fill_walk][RS_SIZE_LSB+:SIZE_W];
   wire [PPN_W-1:0] fill_ppn = fill_res_tr[TR_PPN_LSB+:PPN_W];
   wire [P1_WIDTH-1:0] fill_p1 = fill_res_tr[TR_P1_LSB+:P1_WIDTH];
   wire [SF_W-1:0] fill_sf = fill_res_tr[TR_SF_LSB+:SF_W];
-  wire fill_kill = ctx_kill[wk_slot[fill_walk]] || fe_walk_cancel[fill_walk];
   wire fill_take = ptw_fill_vld && fill_rdy;
 
-  assign ptw_fill_vld = fill_lock || fill_found;
+  assign ptw_fill_vld = |ent_fill_pend;
   assign ptw_fill_walk = fill_walk;
-  assign ptw_fill_page = wk_page[fill_walk];
+  assign ptw_fill_page = ent_page[fill_walk];
   assign ptw_fill_size = fill_size;
   assign ptw_fill_tr[TR_PPN_LSB+:PPN_W] = fill_ppn & ~level_mask(fill_size);
   assign ptw_fill_tr[TR_PPN_LSB-1:0] = fill_res_tr[TR_PPN_LSB-1:0];
-  assign ptw_fill_slot = wk_slot[fill_walk];
-  assign ptw_fill_epoch = wk_epoch[fill_walk];
+  assign ptw_fill_slot = ent_slot[fill_walk];
+  assign ptw_fill_epoch = ent_epoch[fill_walk];
   assign ptw_fill_glob = fill_p1[P1_G];
-  assign ptw_fill_splinter = fill_sf[SF_S1] && ({1'b0, fill_size} < {1'b0, wk_s1_lvl[fill_walk]});
+  assign ptw_fill_splinter = fill_sf[SF_S1] && ({1'b0, fill_size} < {1'b0, ent_s1_lvl[fill_walk]});
+  assign ptw_fill_busy = ent_fill_out | fill_pick;
 
-  always @(posedge clk or negedge rst_n) begin
+  // walker contexts
+  always @(posedge clk or negedge rst_n) begin : context_control
+    integer id;
     if (!rst_n) begin
-      fill_lock <= 1'b0;
-      fill_lock_walk <= {WALK_W{1'b0}};
-      fill_rr <= {WALK_W{1'b0}};
+      wk_busy <= {WALKS{1'b0}};
+      wk_stale <= {WALKS{1'b0}};
+      wk_rd_pend <= {WALKS{1'b0}};
+      wk_self <= {WALKS{1'b0}};
     end else begin
-      fill_lock <= ptw_fill_vld && !fill_rdy && !fill_kill;
-      fill_lock_walk <= fill_walk;
-      if (fill_take) begin
-        fill_rr <= (fill_walk == LAST_WALK) ? {WALK_W{1'b0}} : fill_walk + 1'b1;
+      for (id = 0; id < WALKS; id = id + 1) begin
+        // kill or cancel
+        if (ctx_kill[wk_slot[id]] || fe_walk_cancel[wk_walk[id]]) begin
+          wk_stale[id] <= 1'b1;
+        end
+
+        // read issue
+        if (issue_pend && rd_taken && pend_id == id[AXI_ID_W-1:0]) begin
+          wk_rd_pend[id] <= 1'b0;
+        end
+        if (defer_chk && chk_id == id[AXI_ID_W-1:0]) begin
+          wk_rd_pend[id] <= 1'b1;
+        end
+        if (self_take && self_id == id[AXI_ID_W-1:0]) begin
+          wk_self[id] <= 1'b0;
+        end
+
+        // The context is free from the cycle after the finish.
+        if (chk_fin && chk_id == id[AXI_ID_W-1:0]) begin
+          wk_busy[id] <= 1'b0;
+        end
+
+        // start
+        if (fe_wst_vld && start_id == id[AXI_ID_W-1:0]) begin
+          wk_busy[id] <= 1'b1;
+          wk_stale[id] <= ctx_kill[fe_wst_slot];
+          wk_rd_pend[id] <= defer_start;
+          wk_self[id] <= start_self;
+        end
       end
     end
   end
 
-  // walk control
-  reg [WALKS-1:0] filled;
+  // walk entries
+  reg [WALK_ENTRIES-1:0] filled;
 
   always @(posedge clk or negedge rst_n) begin : walk_control
     integer walk;
     if (!rst_n) begin
-      wk_stale <= {WALKS{1'b0}};
-      wk_rd_pend <= {WALKS{1'b0}};
-      wk_self <= {WALKS{1'b0}};
-      wk_fill_pend <= {WALKS{1'b0}};
-      filled <= {WALKS{1'b0}};
+      ent_fill_pend <= {WALK_ENTRIES{1'b0}};
+      ent_fill_out <= {WALK_ENTRIES{1'b0}};
+      filled <= {WALK_ENTRIES{1'b0}};
     end else begin
-      for (walk = 0; walk < WALKS; walk = walk + 1) begin
+      for (walk = 0; walk < WALK_ENTRIES; walk = walk + 1) begin
         filled[walk] <= 1'b0;
 
         // kill or cancel
-        if (ctx_kill[wk_slot[walk]] || fe_walk_cancel[walk]) begin
-          wk_stale[walk] <= 1'b1;
-          if (wk_fill_pend[walk] && !(fill_take && fill_walk == walk[WALK_W-1:0])) begin
-            wk_fill_pend[walk] <= 1'b0;
-            filled[walk] <= 1'b1;
-          end
-        end
-
-        // read issue
-        if (issue_pend && rd_taken && pend_walk == walk[WALK_W-1:0]) begin
-          wk_rd_pend[walk] <= 1'b0;
-        end
-        if (defer_chk && chk_walk == walk[WALK_W-1:0]) begin
-          wk_rd_pend[walk] <= 1'b1;
-        end
-        if (self_take && self_walk == walk[WALK_W-1:0]) begin
-          wk_self[walk] <= 1'b0;
-        end
-
-        // finish
-        if (chk_fin && chk_walk == walk[WALK_W-1:0]) begin
-          if (chk_fill) begin
-            wk_fill_pend[walk] <= 1'b1;
-          end else begin
+        if (ctx_kill[ent_slot[walk]] || fe_walk_cancel[walk]) begin
+          if (ent_fill_pend[walk] && !(fill_take && fill_walk == walk[WALK_W-1:0])) begin
+            ent_fill_pend[walk] <= 1'b0;
             filled[walk] <= 1'b1;
           end
         end
 
         // fill handshake and write
         if (fill_take && fill_walk == walk[WALK_W-1:0]) begin
-          wk_fill_pend[walk] <= 1'b0;
+          ent_fill_pend[walk] <= 1'b0;
+          ent_fill_out[walk]  <= 1'b1;
         end
         if ((arr_fill_done && arr_fill_done_walk == walk[WALK_W-1:0]) ||
             (spa_fill_done && spa_fill_done_walk == walk[WALK_W-1:0])) begin
+          ent_fill_out[walk] <= 1'b0;
           filled[walk] <= 1'b1;
+        end
+
+        // finish
+        if (chk_fin && chk_walk == walk[WALK_W-1:0]) begin
+          if (chk_fill) begin
+            ent_fill_pend[walk] <= 1'b1;
+          end else begin
+            filled[walk] <= 1'b1;
+          end
+        end
+
+        // An early free drops a fill that is still held here.
+        if (fe_wfree_vld && fe_wfree_walk == walk[WALK_W-1:0]) begin
+          ent_fill_pend[walk] <= 1'b0;
         end
 
         // start
         if (fe_wst_vld && fe_wst_walk == walk[WALK_W-1:0]) begin
-          wk_stale[walk] <= ctx_kill[fe_wst_slot];
-          wk_rd_pend[walk] <= defer_start;
-          wk_self[walk] <= start_self;
-          wk_fill_pend[walk] <= 1'b0;
+          ent_fill_pend[walk] <= 1'b0;
+          ent_fill_out[walk]  <= 1'b0;
         end
       end
     end
@@ -537,43 +631,60 @@ module vt_ptw (
 
   assign ptw_filled = filled;
 
-  // walk data
+  // context data
+  always @(posedge clk) begin : context_data
+    integer id;
+    for (id = 0; id < WALKS; id = id + 1) begin
+      if (fe_wst_vld && start_id == id[AXI_ID_W-1:0]) begin
+        wk_walk[id] <= fe_wst_walk;
+        wk_page[id] <= fe_wst_page;
+        wk_slot[id] <= fe_wst_slot;
+        wk_s2_mode[id] <= start_s2_mode;
+        wk_vmid[id] <= start_vmid;
+        wk_s1_top[id] <= start_s1_top;
+        wk_s1_ppn[id] <= start_s1_ppn;
+        wk_cached[id] <= start_cached;
+        wk_s2_ppn[id] <= start_s2_ppn;
+        wk_has_s1[id] <= start_has_s1;
+        wk_gstep[id] <= start_has_g && !start_cached;
+        wk_gfinal[id] <= !start_has_s1;
+        wk_s1_lvl[id] <= start_s1_lvl;
+        wk_g_lvl[id] <= start_g_top;
+        wk_gpa[id] <= start_gpa;
+        wk_gor[id] <= 1'b0;
+        wk_p1[id] <= {P1_WIDTH{1'b0}};
+        wk_rd_addr[id] <= start_rd_addr;
+      end
+      if (chk_vld && chk_id == id[AXI_ID_W-1:0]) begin
+        wk_gstep[id] <= chk_gstep;
+        wk_gfinal[id] <= chk_gfinal;
+        wk_s1_lvl[id] <= chk_s1_lvl;
+        wk_g_lvl[id] <= chk_g_lvl;
+        wk_gpa[id] <= chk_gpa;
+        wk_gor[id] <= chk_gor;
+        wk_p1[id] <= chk_p1;
+        wk_rd_addr[id] <= chk_rd_addr;
+        wk_cached[id] <= chk_cached;
+      end
+    end
+  end
+
+  // entry data
   always @(posedge clk) begin : walk_data
     integer walk;
-    for (walk = 0; walk < WALKS; walk = walk + 1) begin
+    for (walk = 0; walk < WALK_ENTRIES; walk = walk + 1) begin
       if (fe_wst_vld && fe_wst_walk == walk[WALK_W-1:0]) begin
-        wk_page[walk] <= fe_wst_page;
-        wk_slot[walk] <= fe_wst_slot;
-        wk_epoch[walk] <= fe_wst_epoch;
-        wk_s2_mode[walk] <= start_s2_mode;
-        wk_vmid[walk] <= start_vmid;
-        wk_s1_top[walk] <= start_s1_top;
-        wk_s1_ppn[walk] <= start_s1_ppn;
-        wk_cached[walk] <= start_cached;
-        wk_s2_ppn[walk] <= start_s2_ppn;
-        wk_has_s1[walk] <= start_has_s1;
-        wk_gstep[walk] <= start_has_g && !start_cached;
-        wk_gfinal[walk] <= !start_has_s1;
-        wk_s1_lvl[walk] <= start_cached ? start_ws_lvl : (start_has_s1 ? start_s1_top : LVL_TOP48);
-        wk_g_lvl[walk] <= start_g_top;
-        wk_gpa[walk] <= start_gpa;
-        wk_gor[walk] <= 1'b0;
-        wk_p1[walk] <= {P1_WIDTH{1'b0}};
-        wk_rd_addr[walk] <= start_rd_addr;
+        ent_page[walk] <= fe_wst_page;
+        ent_slot[walk] <= fe_wst_slot;
+        ent_epoch[walk] <= fe_wst_epoch;
+        ent_s1_lvl[walk] <= start_s1_lvl;
+        ent_has_s1[walk] <= start_has_s1;
       end
       if (chk_vld && chk_walk == walk[WALK_W-1:0]) begin
-        wk_gstep[walk] <= chk_gstep;
-        wk_gfinal[walk] <= chk_gfinal;
-        wk_s1_lvl[walk] <= chk_s1_lvl;
-        wk_g_lvl[walk] <= chk_g_lvl;
-        wk_gpa[walk] <= chk_gpa;
-        wk_gor[walk] <= chk_gor;
-        wk_p1[walk] <= chk_p1;
-        wk_rd_addr[walk] <= chk_rd_addr;
-        wk_cached[walk] <= chk_cached;
+        ent_s1_lvl[walk] <= chk_s1_lvl;
       end
       if (chk_fin && chk_walk == walk[WALK_W-1:0]) begin
-        wk_res[walk] <= ptw_fin_res;
+        ent_res[walk] <= ptw_fin_res;
       end
     end
   end
@@ -581,16 +692,12 @@ module vt_ptw (
   // results and first-stage levels for the front end
   genvar slice;
   generate
-    for (slice = 0; slice < WALKS; slice = slice + 1) begin : g_res
-      assign ptw_res_all[slice*RS_W+:RS_W] = wk_res[slice];
-      assign ptw_lvl_all[slice*LEVEL_W+:LEVEL_W] = wk_s1_lvl[slice];
-      assign ptw_s1_all[slice] = wk_has_s1[slice];
+    for (slice = 0; slice < WALK_ENTRIES; slice = slice + 1) begin : g_res
+      assign ptw_res_all[slice*RS_W+:RS_W] = ent_res[slice];
+      assign ptw_lvl_all[slice*LEVEL_W+:LEVEL_W] = ent_s1_lvl[slice];
+      assign ptw_s1_all[slice] = ent_has_s1[slice];
     end
   endgenerate
-
-  /* verilator lint_off UNUSEDSIGNAL */  // a result stays until the walk next finishes, so a free needs no action
-  wire unused_free = fe_wfree_vld ^ (|fe_wfree_walk);
-  /* verilator lint_on UNUSEDSIGNAL */
 
   /* verilator lint_off UNUSEDSIGNAL */  // the walk needs neither V nor ASID
   wire unused_key = |start_key;

@@ -112,7 +112,7 @@ module vt_rsp (
   input [WALK_W-1:0] ptw_fin_walk;
   /* verilator lint_on UNUSEDSIGNAL */
   input [RS_W-1:0] ptw_fin_res;
-  input [RS_W*WALKS-1:0] ptw_res_all;
+  input [RS_W*WALK_ENTRIES-1:0] ptw_res_all;
 
   // instruction hit lane
   output irsp_hit_valid;
@@ -381,7 +381,7 @@ module vt_rsp (
       // result of a finished walk, held until the walk is freed
       always @(*) begin
         held = {RS_W{1'b0}};
-        for (w = 0; w < WALKS; w = w + 1) begin
+        for (w = 0; w < WALK_ENTRIES; w = w + 1) begin
           if (fe_ans_walk[p*WALK_W+:WALK_W] == w[WALK_W-1:0]) begin
             held = ptw_res_all[w*RS_W+:RS_W];
           end

@@ -158,7 +158,7 @@ module vt_tlb (
 
   // AXI4 read data channel
   input m_axi_rvalid;
-  input [WALK_W-1:0] m_axi_rid;
+  input [AXI_ID_W-1:0] m_axi_rid;
   input [AXI_DATA_W-1:0] m_axi_rdata;
   input [2-1:0] m_axi_rresp;
   input m_axi_rlast;
@@ -181,7 +181,7 @@ module vt_tlb (
 
   // AXI4 read address channel
   output m_axi_arvalid;
-  output [WALK_W-1:0] m_axi_arid;
+  output [AXI_ID_W-1:0] m_axi_arid;
   output [PA_W-1:0] m_axi_araddr;
   output [8-1:0] m_axi_arlen;
   output [3-1:0] m_axi_arsize;
@@ -284,7 +284,7 @@ module vt_tlb (
   wire [PORTS-1:0] fe_ans_retry;
   wire [PORTS-1:0] fe_ans_fin;
   wire fe_ev_walk;
-  wire [WALKS-1:0] fe_walk_cancel;
+  wire [WALK_ENTRIES-1:0] fe_walk_cancel;
   wire [2-1:0] ctx_lst_l0;
   wire [SLOT_W-1:0] ctx_slot_l0;
   wire [EPOCH_W-1:0] ctx_epoch_l0;
@@ -323,13 +323,15 @@ module vt_tlb (
   wire [SLOTS-1:0] spa_splinter_set;
   wire [WS_W-1:0] ptw_ws_l3;
   wire ptw_rd_vld;
-  wire [WALK_W-1:0] ptw_rd_walk;
+  wire [AXI_ID_W-1:0] ptw_rd_id;
   wire [PA_W-1:0] ptw_rd_addr;
   wire ptw_fin_vld;
   wire [WALK_W-1:0] ptw_fin_walk;
   wire [RS_W-1:0] ptw_fin_res;
-  wire [RS_W*WALKS-1:0] ptw_res_all;
-  wire [WALKS-1:0] ptw_filled;
+  wire [RS_W*WALK_ENTRIES-1:0] ptw_res_all;
+  wire [WALK_ENTRIES-1:0] ptw_filled;
+  wire [WALK_ENTRIES-1:0] ptw_fill_busy;
+  wire ptw_start_rdy;
   wire ptw_fill_vld;
   wire [WALK_W-1:0] ptw_fill_walk;
   wire [PAGE_W-1:0] ptw_fill_page;
@@ -341,7 +343,7 @@ module vt_tlb (
   wire ptw_fill_splinter;
   wire axi_rd_rdy;
   wire axi_rsp_vld;
-  wire [WALK_W-1:0] axi_rsp_walk;
+  wire [AXI_ID_W-1:0] axi_rsp_id;
   wire [PTE_W-1:0] axi_rsp_data;
   wire axi_rsp_err;
   wire axi_ev_read;
@@ -370,8 +372,8 @@ module vt_tlb (
   wire fnc_afence_vld;
   wire [PAGE_W-1:0] fnc_afence_page;
   wire [SLOTS-1:0] fnc_afence_mask;
-  wire [LEVEL_W*WALKS-1:0] ptw_lvl_all;
-  wire [WALKS-1:0] ptw_s1_all;
+  wire [LEVEL_W*WALK_ENTRIES-1:0] ptw_lvl_all;
+  wire [WALK_ENTRIES-1:0] ptw_s1_all;
   wire fnc_gfl_vld;
   wire fnc_gfl_all;
   wire [VMID_W-1:0] fnc_gfl_vmid;
@@ -475,6 +477,7 @@ module vt_tlb (
       .ctx_epoch_all(ctx_epoch_all),
       .ctx_kill(ctx_kill),
       .ptw_ws_l3(ptw_ws_l3),
+      .ptw_start_rdy(ptw_start_rdy),
       .fe_wst_vld(fe_wst_vld),
       .fe_wst_walk(fe_wst_walk),
       .fe_wst_page(fe_wst_page),
@@ -484,6 +487,7 @@ module vt_tlb (
       .ptw_fin_vld(ptw_fin_vld),
       .ptw_fin_walk(ptw_fin_walk),
       .ptw_filled(ptw_filled),
+      .ptw_fill_busy(ptw_fill_busy),
       .fe_wfree_vld(fe_wfree_vld),
       .fe_wfree_walk(fe_wfree_walk),
       .fnc_afence_vld(fnc_afence_vld),
@@ -666,6 +670,7 @@ module vt_tlb (
       .ptw_ws_l3(ptw_ws_l3),
       .ctx_key_all(ctx_key_all),
       .ctx_kill(ctx_kill),
+      .ptw_start_rdy(ptw_start_rdy),
       .fe_wst_vld(fe_wst_vld),
       .fe_wst_walk(fe_wst_walk),
       .fe_wst_page(fe_wst_page),
@@ -673,11 +678,11 @@ module vt_tlb (
       .fe_wst_epoch(fe_wst_epoch),
       .fe_wst_ws(fe_wst_ws),
       .ptw_rd_vld(ptw_rd_vld),
-      .ptw_rd_walk(ptw_rd_walk),
+      .ptw_rd_id(ptw_rd_id),
       .ptw_rd_addr(ptw_rd_addr),
       .axi_rd_rdy(axi_rd_rdy),
       .axi_rsp_vld(axi_rsp_vld),
-      .axi_rsp_walk(axi_rsp_walk),
+      .axi_rsp_id(axi_rsp_id),
       .axi_rsp_data(axi_rsp_data),
       .axi_rsp_err(axi_rsp_err),
       .ptw_fin_vld(ptw_fin_vld),
@@ -700,6 +705,7 @@ module vt_tlb (
       .ptw_fill_epoch(ptw_fill_epoch),
       .ptw_fill_glob(ptw_fill_glob),
       .ptw_fill_splinter(ptw_fill_splinter),
+      .ptw_fill_busy(ptw_fill_busy),
       .arr_fill_done(arr_fill_done),
       .arr_fill_done_walk(arr_fill_done_walk),
       .spa_fill_done(spa_fill_done),
@@ -724,11 +730,11 @@ module vt_tlb (
       .clk(clk),
       .rst_n(rst_n_sync),
       .ptw_rd_vld(ptw_rd_vld),
-      .ptw_rd_walk(ptw_rd_walk),
+      .ptw_rd_id(ptw_rd_id),
       .ptw_rd_addr(ptw_rd_addr),
       .axi_rd_rdy(axi_rd_rdy),
       .axi_rsp_vld(axi_rsp_vld),
-      .axi_rsp_walk(axi_rsp_walk),
+      .axi_rsp_id(axi_rsp_id),
       .axi_rsp_data(axi_rsp_data),
       .axi_rsp_err(axi_rsp_err),
       .m_axi_arvalid(m_axi_arvalid),

@@ -46,7 +46,7 @@ module tb_top
   // AXI
   logic m_axi_arvalid;
   logic m_axi_arready;
-  logic [WALK_W-1:0] m_axi_arid;
+  logic [AXI_ID_W-1:0] m_axi_arid;
   logic [PA_W-1:0] m_axi_araddr;
   logic [7:0] m_axi_arlen;
   logic [2:0] m_axi_arsize;
@@ -185,7 +185,7 @@ module tb_top
       .rst_n(rst_n),
       .m_axi_arvalid(m_axi_arvalid),
       .m_axi_arready(m_axi_arready),
-      .m_axi_arid({{(3 - WALK_W) {1'b0}}, m_axi_arid}),
+      .m_axi_arid({{(3 - AXI_ID_W) {1'b0}}, m_axi_arid}),
       .m_axi_araddr(m_axi_araddr),
       .m_axi_arlen(m_axi_arlen),
       .m_axi_arsize(m_axi_arsize),
@@ -335,7 +335,7 @@ module tb_top
         if (irsp_walk_valid) corners.answer(0, LANE_WALK, irsp_walk_id, irsp_walk);
         if (drsp_hit_valid) corners.answer(1, LANE_HIT, drsp_hit_id, drsp_hit);
         if (drsp_walk_valid) corners.answer(1, LANE_WALK, drsp_walk_id, drsp_walk);
-        if (m_axi_rvalid && m_axi_rready) corners.beat(m_axi_rid[WALK_W-1:0]);
+        if (m_axi_rvalid && m_axi_rready) corners.beat(m_axi_rid[AXI_ID_W-1:0]);
         if (m_axi_arvalid && m_axi_arready) corners.ar(m_axi_arid, m_axi_araddr);
         if (ireq_valid && ireq_ready) corners.accept(0, ireq_id, ireq);
         if (dreq_valid && dreq_ready) corners.accept(1, dreq_id, dreq);

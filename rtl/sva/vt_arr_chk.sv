@@ -94,7 +94,7 @@ module vt_arr_chk (
   input [EPOCH_W-1:0] ptw_fill_epoch;
   input ptw_fill_glob;
   input ptw_fill_splinter;
-  input [WALKS-1:0] fe_walk_cancel;
+  input [WALK_ENTRIES-1:0] fe_walk_cancel;
   input arr_fill_rdy;
   input arr_fill_done;
   input [WALK_W-1:0] arr_fill_done_walk;

@@ -4,11 +4,11 @@ module vt_axi_chk (
     clk,
     rst_n,
     ptw_rd_vld,
-    ptw_rd_walk,
+    ptw_rd_id,
     ptw_rd_addr,
     axi_rd_rdy,
     axi_rsp_vld,
-    axi_rsp_walk,
+    axi_rsp_id,
     axi_rsp_data,
     axi_rsp_err,
     m_axi_arvalid,
@@ -38,18 +38,18 @@ module vt_axi_chk (
 
   // walker side
   input ptw_rd_vld;
-  input [WALK_W-1:0] ptw_rd_walk;
+  input [AXI_ID_W-1:0] ptw_rd_id;
   input [PA_W-1:0] ptw_rd_addr;
   input axi_rd_rdy;
   input axi_rsp_vld;
-  input [WALK_W-1:0] axi_rsp_walk;
+  input [AXI_ID_W-1:0] axi_rsp_id;
   input [PTE_W-1:0] axi_rsp_data;
   input axi_rsp_err;
 
   // AXI4 read address channel
   input m_axi_arvalid;
   input m_axi_arready;
-  input [WALK_W-1:0] m_axi_arid;
+  input [AXI_ID_W-1:0] m_axi_arid;
   input [PA_W-1:0] m_axi_araddr;
   input [8-1:0] m_axi_arlen;
   input [3-1:0] m_axi_arsize;
@@ -61,7 +61,7 @@ module vt_axi_chk (
   // AXI4 read data channel
   input m_axi_rvalid;
   input m_axi_rready;
-  input [WALK_W-1:0] m_axi_rid;
+  input [AXI_ID_W-1:0] m_axi_rid;
   input [AXI_DATA_W-1:0] m_axi_rdata;
   input [2-1:0] m_axi_rresp;
   input m_axi_rlast;
@@ -159,11 +159,11 @@ bind vt_axi vt_axi_chk #(
     .clk(clk),
     .rst_n(rst_n),
     .ptw_rd_vld(ptw_rd_vld),
-    .ptw_rd_walk(ptw_rd_walk),
+    .ptw_rd_id(ptw_rd_id),
     .ptw_rd_addr(ptw_rd_addr),
     .axi_rd_rdy(axi_rd_rdy),
     .axi_rsp_vld(axi_rsp_vld),
-    .axi_rsp_walk(axi_rsp_walk),
+    .axi_rsp_id(axi_rsp_id),
     .axi_rsp_data(axi_rsp_data),
     .axi_rsp_err(axi_rsp_err),
     .m_axi_arvalid(m_axi_arvalid),

@@ -64,6 +64,7 @@ module vt_fe_chk (
     ctx_epoch_all,
     ctx_kill,
     ptw_ws_l3,
+    ptw_start_rdy,
     fe_wst_vld,
     fe_wst_walk,
     fe_wst_page,
@@ -73,6 +74,7 @@ module vt_fe_chk (
     ptw_fin_vld,
     ptw_fin_walk,
     ptw_filled,
+    ptw_fill_busy,
     fe_wfree_vld,
     fe_wfree_walk,
     fnc_afence_vld,
@@ -98,7 +100,8 @@ module vt_fe_chk (
     fe_queue_any,
     fe_queue_ready,
     fe_start_l3,
-    fe_walk_busy
+    fe_walk_busy,
+    fe_walk_hit_l3
 );
 
   `include "vt_defs.vh"
@@ -179,6 +182,7 @@ module vt_fe_chk (
 
   // walk start
   input [WS_W-1:0] ptw_ws_l3;
+  input ptw_start_rdy;
   input fe_wst_vld;
   input [WALK_W-1:0] fe_wst_walk;
   input [PAGE_W-1:0] fe_wst_page;
@@ -189,15 +193,16 @@ module vt_fe_chk (
   // walk end
   input ptw_fin_vld;
   input [WALK_W-1:0] ptw_fin_walk;
-  input [WALKS-1:0] ptw_filled;
+  input [WALK_ENTRIES-1:0] ptw_filled;
+  input [WALK_ENTRIES-1:0] ptw_fill_busy;
   input fe_wfree_vld;
   input [WALK_W-1:0] fe_wfree_walk;
   input fnc_afence_vld;
   input [PAGE_W-1:0] fnc_afence_page;
   input [SLOTS-1:0] fnc_afence_mask;
-  input [LEVEL_W*WALKS-1:0] ptw_lvl_all;
-  input [WALKS-1:0] ptw_s1_all;
-  input [WALKS-1:0] fe_walk_cancel;
+  input [LEVEL_W*WALK_ENTRIES-1:0] ptw_lvl_all;
+  input [WALK_ENTRIES-1:0] ptw_s1_all;
+  input [WALK_ENTRIES-1:0] fe_walk_cancel;
 
   // walk-lane answers
   input [PORTS-1:0] fe_ans_vld;
@@ -214,14 +219,15 @@ module vt_fe_chk (
   input [PEND-1:0] fe_pend_lead;
   input [PEND-1:0] fe_pend_follow;
   input [PEND-1:0] fe_pend_stale;
-  input [PEND*WALKS-1:0] fe_pend_wait;
+  input [PEND*WALK_ENTRIES-1:0] fe_pend_wait;
   input [PEND*PEND_W-1:0] fe_pend_leader;
   input [PEND-1:0] fe_pend_write;
   input [PEND-1:0] fe_queue_pick;
   input fe_queue_any;
   input [PEND-1:0] fe_queue_ready;
   input fe_start_l3;
-  input [WALKS-1:0] fe_walk_busy;
+  input [WALK_ENTRIES-1:0] fe_walk_busy;
+  input [WALK_ENTRIES-1:0] fe_walk_hit_l3;
 
   // Checks start at the first clock edge seen in reset, because before it
   // every flop, the reset synchronizer included, holds a random value.
@@ -325,24 +331,24 @@ module vt_fe_chk (
   assert property (@(posedge clk) disable iff (!check_on) rsp_miss_l3 |-> lst_l3 != LST_NONE);
 
   // shadow of the walk table
-  reg [WALKS-1:0] walk_busy;
-  reg [WALKS-1:0] walk_done;
-  reg [WALKS-1:0] walk_dead;
-  reg [WALKS-1:0] walk_filled;
-  reg [1:0] walk_age[WALKS];
-  reg [PAGE_W-1:0] walk_page[WALKS];
-  reg [SLOT_W-1:0] walk_slot[WALKS];
-  reg [EPOCH_W-1:0] walk_epoch[WALKS];
-  wire [WALKS-1:0] walk_match;
-  wire [WALKS-1:0] walk_same;
+  reg [WALK_ENTRIES-1:0] walk_busy;
+  reg [WALK_ENTRIES-1:0] walk_done;
+  reg [WALK_ENTRIES-1:0] walk_dead;
+  reg [WALK_ENTRIES-1:0] walk_filled;
+  reg [1:0] walk_age[WALK_ENTRIES];
+  reg [PAGE_W-1:0] walk_page[WALK_ENTRIES];
+  reg [SLOT_W-1:0] walk_slot[WALK_ENTRIES];
+  reg [EPOCH_W-1:0] walk_epoch[WALK_ENTRIES];
+  wire [WALK_ENTRIES-1:0] walk_match;
+  wire [WALK_ENTRIES-1:0] walk_same;
 
   // Address-fence compare of every walk that is busy and not freed in the
   // compare cycle, at the block that a leaf at the walk's level maps.
-  reg [WALKS-1:0] afence_hit;
-  wire [WALKS-1:0] afence_now;
-  wire [WALKS-1:0] walk_cancel = walk_busy & (walk_dead | afence_hit);
+  reg [WALK_ENTRIES-1:0] afence_hit;
+  wire [WALK_ENTRIES-1:0] afence_now;
+  wire [WALK_ENTRIES-1:0] walk_cancel = walk_busy & (walk_dead | afence_hit);
 
-  for (genvar w = 0; w < WALKS; w = w + 1) begin : g_afence
+  for (genvar w = 0; w < WALK_ENTRIES; w = w + 1) begin : g_afence
     wire [PAGE_W-1:0] differ = walk_page[w] ^ fnc_afence_page;
     wire [LEVEL_W-1:0] level = ptw_lvl_all[w*LEVEL_W+:LEVEL_W];
     wire freed = fe_wfree_vld && fe_wfree_walk == w;
@@ -365,11 +371,11 @@ module vt_fe_chk (
       walk_done   <= '0;
       walk_dead   <= '0;
       walk_filled <= '0;
-      for (int w = 0; w < WALKS; w++) begin
+      for (int w = 0; w < WALK_ENTRIES; w++) begin
         walk_age[w] <= 2'd0;
       end
     end else begin
-      for (int w = 0; w < WALKS; w++) begin
+      for (int w = 0; w < WALK_ENTRIES; w++) begin
         if (walk_filled[w] && walk_age[w] != 2'd3) begin
           walk_age[w] <= walk_age[w] + 2'd1;
         end
@@ -401,12 +407,31 @@ module vt_fe_chk (
   end
 
   generate
-    for (genvar w = 0; w < WALKS; w = w + 1) begin : g_walk
+    for (genvar w = 0; w < WALK_ENTRIES; w = w + 1) begin : g_walk
       assign walk_match[w] = walk_busy[w] && !walk_cancel[w] && !(walk_filled[w] && walk_age[w] == 2'd3);
       assign walk_same[w] = walk_match[w] && walk_page[w] == fe_wst_page && walk_slot[w] == fe_wst_slot
           && walk_epoch[w] == fe_wst_epoch;
     end
   endgenerate
+
+  // finished walks that hold entries, and those that the early free may take
+  wire [WALK_ENTRIES-1:0] walk_held = walk_busy & walk_done;
+  wire [WALK_ENTRIES-1:0] walk_settled;
+  wire [WALK_ENTRIES-1:0] walk_waited;
+  wire [WALK_ENTRIES-1:0] early_ok;
+  wire [WALK_W:0] held_count = (WALK_W + 1)'($countones(walk_held));
+
+  for (genvar w = 0; w < WALK_ENTRIES; w = w + 1) begin : g_held
+    wire [PEND-1:0] waiting;
+
+    for (genvar e = 0; e < PEND; e = e + 1) begin : g_wait
+      assign waiting[e] = fe_pend_wait[e*WALK_ENTRIES+w];
+    end
+
+    assign walk_settled[w] = walk_filled[w] && walk_age[w] == 2'd3;
+    assign walk_waited[w] = waiting != '0;
+    assign early_ok[w] = walk_held[w] && !walk_waited[w] && !ptw_fill_busy[w] && !fe_walk_hit_l3[w];
+  end
 
   // outstanding requests and pending entries, by {port, id}
   reg [PEND-1:0] outstanding;
@@ -440,7 +465,7 @@ module vt_fe_chk (
 
       // an answer from a held result needs a finished walk
       assert property (@(posedge clk) disable iff (!check_on)
-          fe_ans_vld[p] && !fe_ans_fin[p] && !fe_ans_retry[p] |-> walk < WALKS && walk_busy[walk]
+          fe_ans_vld[p] && !fe_ans_fin[p] && !fe_ans_retry[p] |-> walk < WALK_ENTRIES && walk_busy[walk]
           && walk_done[walk]);
     end
   endgenerate
@@ -483,8 +508,8 @@ module vt_fe_chk (
 
   // no two matchable walks for one (page, slot, epoch)
   generate
-    for (genvar i = 0; i < WALKS; i = i + 1) begin : g_pair_row
-      for (genvar j = i + 1; j < WALKS; j = j + 1) begin : g_pair_col
+    for (genvar i = 0; i < WALK_ENTRIES; i = i + 1) begin : g_pair_row
+      for (genvar j = i + 1; j < WALK_ENTRIES; j = j + 1) begin : g_pair_col
         assert property (@(posedge clk) disable iff (!check_on)
             !(walk_match[i] && walk_match[j] && walk_page[i] == walk_page[j]
             && walk_slot[i] == walk_slot[j] && walk_epoch[i] == walk_epoch[j]));
@@ -503,24 +528,41 @@ module vt_fe_chk (
 
   // walk start and free
   assert property (@(posedge clk) disable iff (!check_on)
-      fe_wst_vld |-> fe_wst_walk < WALKS && !walk_busy[fe_wst_walk]);
+      fe_wst_vld |-> fe_wst_walk < WALK_ENTRIES && !walk_busy[fe_wst_walk]);
 
   assert property (@(posedge clk) disable iff (!check_on) fe_wst_vld |-> walk_same == '0);
 
   assert property (@(posedge clk) disable iff (!check_on)
-      fe_wfree_vld |-> fe_wfree_walk < WALKS && walk_busy[fe_wfree_walk] && walk_done[fe_wfree_walk]
-      && walk_filled[fe_wfree_walk] && walk_age[fe_wfree_walk] == 2'd3);
+      fe_wfree_vld |-> fe_wfree_walk < WALK_ENTRIES && walk_busy[fe_wfree_walk] && walk_done[fe_wfree_walk]
+      && (walk_settled[fe_wfree_walk] || early_ok[fe_wfree_walk]));
+
+  // A walk starts only on a free walker context, and a free context finds a
+  // free entry while at most WALKS finished walks hold entries.
+  p_start_context :
+  assert property (@(posedge clk) disable iff (!check_on) fe_wst_vld |-> ptw_start_rdy);
+  p_entry_for_context :
+  assert property (@(posedge clk) disable iff (!check_on)
+      ptw_start_rdy && held_count <= WALKS |-> walk_busy != {WALK_ENTRIES{1'b1}});
+
+  // Early free: while WALKS or more finished walks hold entries and no entry
+  // is freed the normal way, one that can go is freed in every cycle.
+  p_early_free :
+  assert property (@(posedge clk) disable iff (!check_on)
+      held_count >= WALKS && early_ok != '0 |-> fe_wfree_vld);
+  p_early_settled :
+  assert property (@(posedge clk) disable iff (!check_on)
+      fe_wfree_vld && !walk_settled[fe_wfree_walk] |-> held_count >= WALKS);
 
   assert property (@(posedge clk) disable iff (!check_on) fe_ev_walk == fe_wst_vld);
   assert property (@(posedge clk) disable iff (!check_on) fe_walk_busy == walk_busy);
 
   assert property (@(posedge clk) disable iff (!check_on)
-      ptw_fin_vld |-> ptw_fin_walk < WALKS && walk_busy[ptw_fin_walk] && !walk_done[ptw_fin_walk]);
+      ptw_fin_vld |-> ptw_fin_walk < WALK_ENTRIES && walk_busy[ptw_fin_walk] && !walk_done[ptw_fin_walk]);
 
   // pending-entry states are exclusive, and a follower's leader is queued
   generate
     for (genvar e = 0; e < PEND; e = e + 1) begin : g_entry
-      wire [ WALKS-1:0] wait_on = fe_pend_wait[e*WALKS+:WALKS];
+      wire [ WALK_ENTRIES-1:0] wait_on = fe_pend_wait[e*WALK_ENTRIES+:WALK_ENTRIES];
       wire [PEND_W-1:0] leader = fe_pend_leader[e*PEND_W+:PEND_W];
 
       assert property (@(posedge clk) disable iff (!check_on) $onehot0(
@@ -541,7 +583,7 @@ module vt_fe_chk (
   endgenerate
 
   // the queue takes misses only into idle entries, and starts its oldest
-  // ready leader whenever a walk is free
+  // ready leader whenever a walk entry and a walker context are free
   assert property (@(posedge clk) disable iff (!check_on)
       (fe_pend_write & (fe_pend_lead | fe_pend_follow | fe_pend_stale)) == '0);
 
@@ -587,7 +629,7 @@ module vt_fe_chk (
   assert property (@(posedge clk) disable iff (!check_on) fe_queue_any |-> picked == oldest_ready);
 
   assert property (@(posedge clk) disable iff (!check_on)
-      fe_queue_any && walk_busy != {WALKS{1'b1}} |-> fe_wst_vld);
+      fe_queue_any && walk_busy != {WALK_ENTRIES{1'b1}} && ptw_start_rdy |-> fe_wst_vld);
 
   // address-fence cancel
   assert property (@(posedge clk) disable iff (!check_on) fe_walk_cancel == walk_cancel);
@@ -596,11 +638,11 @@ module vt_fe_chk (
 
   assert property (@(posedge clk) disable iff (!check_on) fe_wst_vld |-> !fe_walk_cancel[fe_wst_walk]);
 
-  for (genvar w = 0; w < WALKS; w = w + 1) begin : g_cancel
+  for (genvar w = 0; w < WALK_ENTRIES; w = w + 1) begin : g_cancel
     wire [PEND-1:0] waiting;
 
     for (genvar e = 0; e < PEND; e = e + 1) begin : g_waiting
-      assign waiting[e] = fe_pend_wait[e*WALKS+w];
+      assign waiting[e] = fe_pend_wait[e*WALK_ENTRIES+w];
     end
 
     // a cancelled walk takes no new waiter and keeps none
@@ -622,7 +664,7 @@ module vt_fe_chk (
       a_pend_free_imm : assert (!(vld_l3 && rsp_miss_l3 && pending[entry_l3]));
       a_start_free_imm : assert (!(fe_wst_vld && fe_walk_busy[fe_wst_walk]));
       a_free_settled_imm :
-      assert (!(fe_wfree_vld && !(walk_filled[fe_wfree_walk] && walk_age[fe_wfree_walk] == 2'd3)));
+      assert (!(fe_wfree_vld && !walk_settled[fe_wfree_walk] && !early_ok[fe_wfree_walk]));
       a_answer_pending_imm : assert (&answer_pending);
     end
   end
@@ -651,5 +693,6 @@ bind vt_fe vt_fe_chk #(
     .fe_queue_pick(u_pend.fe_queue_pick),
     .fe_queue_any(u_pend.fe_queue_any),
     .fe_queue_ready(u_pend.fe_queue_ready),
-    .fe_start_l3(u_pend.fe_start_l3)
+    .fe_start_l3(u_pend.fe_start_l3),
+    .fe_walk_hit_l3(u_walk.fe_walk_hit_l3)
 );

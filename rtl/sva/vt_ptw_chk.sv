@@ -9,6 +9,7 @@ module vt_ptw_chk (
     ptw_ws_l3,
     ctx_key_all,
     ctx_kill,
+    ptw_start_rdy,
     fe_wst_vld,
     fe_wst_walk,
     fe_wst_page,
@@ -16,11 +17,11 @@ module vt_ptw_chk (
     fe_wst_epoch,
     fe_wst_ws,
     ptw_rd_vld,
-    ptw_rd_walk,
+    ptw_rd_id,
     ptw_rd_addr,
     axi_rd_rdy,
     axi_rsp_vld,
-    axi_rsp_walk,
+    axi_rsp_id,
     axi_rsp_data,
     axi_rsp_err,
     ptw_fin_vld,
@@ -34,7 +35,9 @@ module vt_ptw_chk (
     ptw_s1_all,
     fe_walk_cancel,
     chk_vld,
+    chk_id,
     chk_walk,
+    start_id,
     chk_nfill_vld,
     chk_gfill_vld,
     ptw_fill_vld,
@@ -47,6 +50,7 @@ module vt_ptw_chk (
     ptw_fill_epoch,
     ptw_fill_glob,
     ptw_fill_splinter,
+    ptw_fill_busy,
     arr_fill_done,
     arr_fill_done_walk,
     spa_fill_done,
@@ -73,6 +77,7 @@ module vt_ptw_chk (
   input [SLOTS-1:0] ctx_kill;
 
   // walk start
+  input ptw_start_rdy;
   input fe_wst_vld;
   input [WALK_W-1:0] fe_wst_walk;
   input [PAGE_W-1:0] fe_wst_page;
@@ -82,11 +87,11 @@ module vt_ptw_chk (
 
   // memory reads
   input ptw_rd_vld;
-  input [WALK_W-1:0] ptw_rd_walk;
+  input [AXI_ID_W-1:0] ptw_rd_id;
   input [PA_W-1:0] ptw_rd_addr;
   input axi_rd_rdy;
   input axi_rsp_vld;
-  input [WALK_W-1:0] axi_rsp_walk;
+  input [AXI_ID_W-1:0] axi_rsp_id;
   input [PTE_W-1:0] axi_rsp_data;
   input axi_rsp_err;
 
@@ -94,19 +99,21 @@ module vt_ptw_chk (
   input ptw_fin_vld;
   input [WALK_W-1:0] ptw_fin_walk;
   input [RS_W-1:0] ptw_fin_res;
-  input [RS_W*WALKS-1:0] ptw_res_all;
-  input [WALKS-1:0] ptw_filled;
+  input [RS_W*WALK_ENTRIES-1:0] ptw_res_all;
+  input [WALK_ENTRIES-1:0] ptw_filled;
   input fe_wfree_vld;
   input [WALK_W-1:0] fe_wfree_walk;
 
   // address-fence walk compare and cancel
-  input [LEVEL_W*WALKS-1:0] ptw_lvl_all;
-  input [WALKS-1:0] ptw_s1_all;
-  input [WALKS-1:0] fe_walk_cancel;
+  input [LEVEL_W*WALK_ENTRIES-1:0] ptw_lvl_all;
+  input [WALK_ENTRIES-1:0] ptw_s1_all;
+  input [WALK_ENTRIES-1:0] fe_walk_cancel;
 
   // check cycle and walk-cache fills
   input chk_vld;
+  input [AXI_ID_W-1:0] chk_id;
   input [WALK_W-1:0] chk_walk;
+  input [AXI_ID_W-1:0] start_id;
   input chk_nfill_vld;
   input chk_gfill_vld;
 
@@ -121,6 +128,7 @@ module vt_ptw_chk (
   input [EPOCH_W-1:0] ptw_fill_epoch;
   input ptw_fill_glob;
   input ptw_fill_splinter;
+  input [WALK_ENTRIES-1:0] ptw_fill_busy;
   input arr_fill_done;
   input [WALK_W-1:0] arr_fill_done_walk;
   input spa_fill_done;
@@ -143,16 +151,23 @@ module vt_ptw_chk (
   localparam MAX_READS = 48;
   localparam CNT_W = 6;
 
-  // walk bookkeeping
-  reg [WALKS-1:0] busy;
-  reg [WALKS-1:0] running;
-  reg [WALKS-1:0] wait_filled;
-  reg [WALKS-1:0] fill_owed;
+  // walk entries: busy from start to free, running from start to finish
+  reg [WALK_ENTRIES-1:0] busy;
+  reg [WALK_ENTRIES-1:0] running;
+  reg [WALK_ENTRIES-1:0] wait_filled;
+  reg [WALK_ENTRIES-1:0] fill_owed;
+  reg [WALK_ENTRIES-1:0] fill_taken;
+  reg [WALK_ENTRIES-1:0] fill_out;
+
+  // walker contexts: each runs at most one walk, with at most one read
+  reg [WALKS-1:0] id_busy;
+  reg [WALK_W-1:0] id_walk[0:WALKS-1];
   reg [WALKS-1:0] outstanding;
   reg [CNT_W-1:0] reads[0:WALKS-1];
   reg [CNT_W-1:0] bound[0:WALKS-1];
 
   wire rd_taken = ptw_rd_vld && axi_rd_rdy;
+  wire fill_take = ptw_fill_vld && fill_rdy;
 
   wire [KEY_W-1:0] start_key = ctx_key_all[fe_wst_slot*KEY_W+:KEY_W];
   wire [MODE_W-1:0] start_s1_mode = start_key[KEY_S1MODE_LSB+:MODE_W];
@@ -172,12 +187,13 @@ module vt_ptw_chk (
       (cached_levels * (g_levels + 6'd1) + g_levels) : cached_levels;
   wire [CNT_W-1:0] start_bound = start_cached ? cached_bound + root_bound : root_bound;
 
-  // a walk's first read leaves in its start cycle
-  wire rd_starting = fe_wst_vld && fe_wst_walk == ptw_rd_walk;
-  wire [CNT_W-1:0] rd_count = rd_starting ? 6'd0 : reads[ptw_rd_walk];
-  wire [CNT_W-1:0] rd_bound = rd_starting ? start_bound : bound[ptw_rd_walk];
+  // a walk's first read leaves in its start cycle, on the context it takes
+  wire rd_starting = fe_wst_vld && start_id == ptw_rd_id;
+  wire [CNT_W-1:0] rd_count = rd_starting ? 6'd0 : reads[ptw_rd_id];
+  wire [CNT_W-1:0] rd_bound = rd_starting ? start_bound : bound[ptw_rd_id];
 
   integer walk;
+  integer id;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -185,28 +201,24 @@ module vt_ptw_chk (
       running <= '0;
       wait_filled <= '0;
       fill_owed <= '0;
-      outstanding <= '0;
-      for (walk = 0; walk < WALKS; walk = walk + 1) begin
-        reads[walk] <= '0;
-        bound[walk] <= '0;
-      end
+      fill_taken <= '0;
+      fill_out <= '0;
     end else begin
-      for (walk = 0; walk < WALKS; walk = walk + 1) begin
-        if (rd_taken && ptw_rd_walk == walk) begin
-          outstanding[walk] <= 1'b1;
-          reads[walk] <= reads[walk] + 1'b1;
-        end
-        if (axi_rsp_vld && axi_rsp_walk == walk) begin
-          outstanding[walk] <= 1'b0;
-        end
+      for (walk = 0; walk < WALK_ENTRIES; walk = walk + 1) begin
         if (ptw_fin_vld && ptw_fin_walk == walk) begin
           running[walk] <= 1'b0;
           wait_filled[walk] <= 1'b1;
           fill_owed[walk] <= ptw_fin_res[RS_S1ST_LSB+:WST_W] == WST_OK &&
               ptw_fin_res[RS_S2ST_LSB+:WST_W] == WST_OK && !ptw_fin_res[RS_RETRY_BIT];
         end
-        if (ptw_fill_vld && fill_rdy && ptw_fill_walk == walk) begin
+        if (fill_take && ptw_fill_walk == walk) begin
           fill_owed[walk] <= 1'b0;
+          fill_taken[walk] <= 1'b1;
+          fill_out[walk] <= 1'b1;
+        end
+        if ((arr_fill_done && arr_fill_done_walk == walk) ||
+            (spa_fill_done && spa_fill_done_walk == walk)) begin
+          fill_out[walk] <= 1'b0;
         end
         if (ptw_filled[walk]) begin
           wait_filled[walk] <= 1'b0;
@@ -214,22 +226,59 @@ module vt_ptw_chk (
         end
         if (fe_wfree_vld && fe_wfree_walk == walk) begin
           busy[walk] <= 1'b0;
+          fill_owed[walk] <= 1'b0;
         end
         if (fe_wst_vld && fe_wst_walk == walk) begin
           busy[walk] <= 1'b1;
           running[walk] <= 1'b1;
-          reads[walk] <= (rd_taken && ptw_rd_walk == walk) ? 6'd1 : 6'd0;
-          bound[walk] <= start_bound;
+          wait_filled[walk] <= 1'b0;
+          fill_owed[walk] <= 1'b0;
+          fill_taken[walk] <= 1'b0;
         end
       end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      id_busy <= '0;
+      outstanding <= '0;
+      for (id = 0; id < WALKS; id = id + 1) begin
+        reads[id] <= '0;
+        bound[id] <= '0;
+      end
+    end else begin
+      for (id = 0; id < WALKS; id = id + 1) begin
+        if (rd_taken && ptw_rd_id == id) begin
+          outstanding[id] <= 1'b1;
+          reads[id] <= reads[id] + 1'b1;
+        end
+        if (axi_rsp_vld && axi_rsp_id == id) begin
+          outstanding[id] <= 1'b0;
+        end
+        if (ptw_fin_vld && chk_id == id) begin
+          id_busy[id] <= 1'b0;
+        end
+        if (fe_wst_vld && start_id == id) begin
+          id_busy[id] <= 1'b1;
+          reads[id] <= (rd_taken && ptw_rd_id == id) ? 6'd1 : 6'd0;
+          bound[id] <= start_bound;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (id = 0; id < WALKS; id = id + 1) begin
+      if (fe_wst_vld && start_id == id) id_walk[id] <= fe_wst_walk;
     end
   end
 
   // read bound, also as one expression for the formal flow
   always @(posedge clk) begin
     if (check_on) begin
-      for (walk = 0; walk < WALKS; walk = walk + 1) begin
-        a_read_bound : assert (reads[walk] <= bound[walk] && bound[walk] <= MAX_READS);
+      for (id = 0; id < WALKS; id = id + 1) begin
+        a_read_bound : assert (reads[id] <= bound[id] && bound[id] <= MAX_READS);
       end
     end
   end
@@ -241,10 +290,10 @@ module vt_ptw_chk (
   // one read in flight per walk, only for a running walk
   p_one_read :
   assert property (@(posedge clk) disable iff (!check_on)
-      rd_taken |-> !outstanding[ptw_rd_walk] && (running[ptw_rd_walk] || rd_starting));
+      rd_taken |-> !outstanding[ptw_rd_id] && (id_busy[ptw_rd_id] || rd_starting));
   p_rsp_owed :
   assert property (@(posedge clk) disable iff (!check_on)
-      axi_rsp_vld |-> outstanding[axi_rsp_walk] && running[axi_rsp_walk]);
+      axi_rsp_vld |-> outstanding[axi_rsp_id] && id_busy[axi_rsp_id]);
 
   // start, finish and free
   p_start_free :
@@ -252,22 +301,39 @@ module vt_ptw_chk (
       fe_wst_vld |-> !busy[fe_wst_walk] || (fe_wfree_vld && fe_wfree_walk == fe_wst_walk));
   p_fin_running :
   assert property (@(posedge clk) disable iff (!check_on)
-      ptw_fin_vld |-> running[ptw_fin_walk] && !outstanding[ptw_fin_walk]);
+      ptw_fin_vld |-> running[ptw_fin_walk] && id_busy[chk_id] && id_walk[chk_id] == ptw_fin_walk
+      && !outstanding[chk_id]);
   p_free_filled :
   assert property (@(posedge clk) disable iff (!check_on)
-      fe_wfree_vld |-> busy[fe_wfree_walk] && !running[fe_wfree_walk] && !wait_filled[fe_wfree_walk]);
+      fe_wfree_vld |-> busy[fe_wfree_walk] && !running[fe_wfree_walk] && !fill_out[fe_wfree_walk]
+      && !(fill_take && ptw_fill_walk == fe_wfree_walk));
+
+  // A free walker context is never given two walks, and a context is free
+  // from the cycle after its walk finishes.
+  p_context_free :
+  assert property (@(posedge clk) disable iff (!check_on) fe_wst_vld |-> !id_busy[start_id]);
+  p_start_rdy :
+  assert property (@(posedge clk) disable iff (!check_on) ptw_start_rdy == (id_busy != '1));
+
+  // A finished walk fills at most once, and the walker knows which fills are
+  // in the arrays.
+  p_fill_once :
+  assert property (@(posedge clk) disable iff (!check_on) fill_take |-> !fill_taken[ptw_fill_walk]);
+  p_fill_busy :
+  assert property (@(posedge clk) disable iff (!check_on)
+      (fill_out & ~ptw_fill_busy) == '0 && (!ptw_fill_vld || ptw_fill_busy[ptw_fill_walk]));
 
   // one filled pulse per finished walk
   p_filled_once :
   assert property (@(posedge clk) disable iff (!check_on) (ptw_filled & ~wait_filled) == '0);
 
-  // A running walk is in exactly one place: its read in flight, a read
-  // waiting for issue, a check without a read, or the check stage.
+  // A running walk's context is in exactly one place: its read in flight, a
+  // read waiting for issue, a check without a read, or the check stage.
   logic [WALKS-1:0] placed_once;
   always_comb begin
     for (int w = 0; w < WALKS; w++) begin
       placed_once[w] = 3'(outstanding[w]) + 3'(vt_ptw.wk_rd_pend[w]) + 3'(vt_ptw.wk_self[w]) +
-          3'(vt_ptw.chk_vld && vt_ptw.chk_walk == w) == 3'(running[w]);
+          3'(vt_ptw.chk_vld && vt_ptw.chk_id == w) == 3'(id_busy[w]);
     end
   end
 
@@ -277,15 +343,15 @@ module vt_ptw_chk (
   // A walk whose slot was killed after its start, or in its start cycle,
   // presents no fill. A fill carries the slot and epoch of its start, so
   // the arrays drop a fill presented in the kill cycle itself.
-  logic [  WALKS-1:0] killed;
-  logic [ SLOT_W-1:0] start_slot [WALKS];
-  logic [EPOCH_W-1:0] start_epoch[WALKS];
+  logic [  WALK_ENTRIES-1:0] killed;
+  logic [ SLOT_W-1:0] start_slot [WALK_ENTRIES];
+  logic [EPOCH_W-1:0] start_epoch[WALK_ENTRIES];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       killed <= '0;
     end else begin
-      for (int w = 0; w < WALKS; w++) begin
+      for (int w = 0; w < WALK_ENTRIES; w++) begin
         if (ctx_kill[start_slot[w]]) killed[w] <= 1'b1;
         if (fe_wst_vld && fe_wst_walk == w) killed[w] <= ctx_kill[fe_wst_slot];
       end
@@ -293,7 +359,7 @@ module vt_ptw_chk (
   end
 
   always @(posedge clk) begin
-    for (int w = 0; w < WALKS; w++) begin
+    for (int w = 0; w < WALK_ENTRIES; w++) begin
       if (fe_wst_vld && fe_wst_walk == w) begin
         start_slot[w]  <= fe_wst_slot;
         start_epoch[w] <= fe_wst_epoch;
@@ -393,7 +459,7 @@ module vt_ptw_chk (
   p_ws_first_read :
   assert property (@(posedge clk) disable iff (!check_on)
       fe_wst_vld && fe_wst_ws[WS_HIT_BIT] && start_s1_mode != MODE_BARE |->
-      ptw_rd_vld && ptw_rd_walk == fe_wst_walk &&
+      ptw_rd_vld && ptw_rd_id == start_id &&
       ptw_rd_addr == {fe_wst_ws[WS_PPN_LSB+:PPN_W], start_index, 3'b000});
 
   always @(posedge clk) begin
@@ -407,8 +473,8 @@ module vt_ptw_chk (
   // cycle after a cancel the walk presents no fill. From the cycle of a
   // cancel or a kill on, its check cycles write neither walk cache and a
   // finish carries the retry bit.
-  wire [WALKS-1:0] start_hot = fe_wst_vld ? (WALKS'(1) << fe_wst_walk) : '0;
-  reg  [WALKS-1:0] cancelled;
+  wire [WALK_ENTRIES-1:0] start_hot = fe_wst_vld ? (WALK_ENTRIES'(1) << fe_wst_walk) : '0;
+  reg  [WALK_ENTRIES-1:0] cancelled;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -418,11 +484,11 @@ module vt_ptw_chk (
     end
   end
 
-  wire  [WALKS-1:0] cancel_now = cancelled | (fe_walk_cancel & ~start_hot);
-  logic [WALKS-1:0] stale_now;
+  wire  [WALK_ENTRIES-1:0] cancel_now = cancelled | (fe_walk_cancel & ~start_hot);
+  logic [WALK_ENTRIES-1:0] stale_now;
 
   always_comb begin
-    for (int w = 0; w < WALKS; w++) begin
+    for (int w = 0; w < WALK_ENTRIES; w++) begin
       stale_now[w] = cancel_now[w] || killed[w] || ctx_kill[start_slot[w]];
     end
   end
@@ -442,17 +508,17 @@ module vt_ptw_chk (
   // one for a first-stage non-leaf PTE, or up to the top level for a walk
   // from the root after a fault on a cached start. A walk without a first
   // stage keeps its level.
-  reg [WALKS-1:0] started_q;
-  reg [WALKS-1:0] beat_q;
-  reg [WALKS-1:0] beat_qq;
-  reg [WALKS-1:0] seen;
-  reg [LEVEL_W*WALKS-1:0] lvl_q;
-  reg [WALKS-1:0] s1_q;
-  reg [1:0] top_q[0:WALKS-1];
+  reg [WALK_ENTRIES-1:0] started_q;
+  reg [WALK_ENTRIES-1:0] beat_q;
+  reg [WALK_ENTRIES-1:0] beat_qq;
+  reg [WALK_ENTRIES-1:0] seen;
+  reg [LEVEL_W*WALK_ENTRIES-1:0] lvl_q;
+  reg [WALK_ENTRIES-1:0] s1_q;
+  reg [1:0] top_q[0:WALK_ENTRIES-1];
   reg [1:0] first_q;
-  reg cached_q[0:WALKS-1];
+  reg cached_q[0:WALK_ENTRIES-1];
 
-  wire [WALKS-1:0] beat_hot = axi_rsp_vld ? (WALKS'(1) << axi_rsp_walk) : '0;
+  wire [WALK_ENTRIES-1:0] beat_hot = axi_rsp_vld ? (WALK_ENTRIES'(1) << id_walk[axi_rsp_id]) : '0;
   wire [1:0] start_first = start_cached ? start_lvl : start_top;
 
   always @(posedge clk or negedge rst_n) begin
@@ -474,7 +540,7 @@ module vt_ptw_chk (
     lvl_q <= ptw_lvl_all;
     s1_q <= ptw_s1_all;
     first_q <= start_first;
-    for (index = 0; index < WALKS; index = index + 1) begin
+    for (index = 0; index < WALK_ENTRIES; index = index + 1) begin
       if (start_hot[index]) begin
         top_q[index] <= start_top;
         cached_q[index] <= start_cached;
@@ -484,7 +550,7 @@ module vt_ptw_chk (
 
   genvar slice;
   generate
-    for (slice = 0; slice < WALKS; slice = slice + 1) begin : g_level
+    for (slice = 0; slice < WALK_ENTRIES; slice = slice + 1) begin : g_level
       wire [1:0] lvl = ptw_lvl_all[slice*LEVEL_W+:LEVEL_W];
       wire [1:0] lvl_past = lvl_q[slice*LEVEL_W+:LEVEL_W];
       wire kept = seen[slice] && !started_q[slice];
@@ -525,6 +591,7 @@ bind vt_ptw vt_ptw_chk #(
     .ptw_ws_l3(ptw_ws_l3),
     .ctx_key_all(ctx_key_all),
     .ctx_kill(ctx_kill),
+    .ptw_start_rdy(ptw_start_rdy),
     .fe_wst_vld(fe_wst_vld),
     .fe_wst_walk(fe_wst_walk),
     .fe_wst_page(fe_wst_page),
@@ -532,11 +599,11 @@ bind vt_ptw vt_ptw_chk #(
     .fe_wst_epoch(fe_wst_epoch),
     .fe_wst_ws(fe_wst_ws),
     .ptw_rd_vld(ptw_rd_vld),
-    .ptw_rd_walk(ptw_rd_walk),
+    .ptw_rd_id(ptw_rd_id),
     .ptw_rd_addr(ptw_rd_addr),
     .axi_rd_rdy(axi_rd_rdy),
     .axi_rsp_vld(axi_rsp_vld),
-    .axi_rsp_walk(axi_rsp_walk),
+    .axi_rsp_id(axi_rsp_id),
     .axi_rsp_data(axi_rsp_data),
     .axi_rsp_err(axi_rsp_err),
     .ptw_fin_vld(ptw_fin_vld),
@@ -550,7 +617,9 @@ bind vt_ptw vt_ptw_chk #(
     .ptw_s1_all(ptw_s1_all),
     .fe_walk_cancel(fe_walk_cancel),
     .chk_vld(chk_vld),
+    .chk_id(chk_id),
     .chk_walk(chk_walk),
+    .start_id(start_id),
     .chk_nfill_vld(chk_nfill_vld),
     .chk_gfill_vld(chk_gfill_vld),
     .ptw_fill_vld(ptw_fill_vld),
@@ -563,6 +632,7 @@ bind vt_ptw vt_ptw_chk #(
     .ptw_fill_epoch(ptw_fill_epoch),
     .ptw_fill_glob(ptw_fill_glob),
     .ptw_fill_splinter(ptw_fill_splinter),
+    .ptw_fill_busy(ptw_fill_busy),
     .arr_fill_done(arr_fill_done),
     .arr_fill_done_walk(arr_fill_done_walk),
     .spa_fill_done(spa_fill_done),

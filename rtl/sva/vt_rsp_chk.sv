@@ -99,7 +99,7 @@ module vt_rsp_chk (
   input ptw_fin_vld;
   input [WALK_W-1:0] ptw_fin_walk;
   input [RS_W-1:0] ptw_fin_res;
-  input [RS_W*WALKS-1:0] ptw_res_all;
+  input [RS_W*WALK_ENTRIES-1:0] ptw_res_all;
   input irsp_hit_valid;
   input [ID_W-1:0] irsp_hit_id;
   input [ST_W-1:0] irsp_hit_status;
@@ -299,7 +299,7 @@ module vt_rsp_chk (
       a_held_walk :
       assert property (@(posedge clk) disable iff (!check_on)
           fe_ans_vld[p] && !fe_ans_retry[p] && !fe_ans_fin[p]
-          |-> fe_ans_walk[p*WALK_W+:WALK_W] < WALKS);
+          |-> fe_ans_walk[p*WALK_W+:WALK_W] < WALK_ENTRIES);
 
       a_attr_acc :
       assert property (@(posedge clk) disable iff (!check_on)

@@ -76,7 +76,7 @@ module vt_spa_chk (
   input [EPOCH_W-1:0] ptw_fill_epoch;
   input ptw_fill_glob;
   input ptw_fill_splinter;
-  input [WALKS-1:0] fe_walk_cancel;
+  input [WALK_ENTRIES-1:0] fe_walk_cancel;
   input spa_fill_rdy;
   input spa_fill_done;
   input [WALK_W-1:0] spa_fill_done_walk;

@@ -8,8 +8,10 @@ module tb_ptw;
   parameter int SEED = 1;
 
   localparam int WALKS = 6;
+  localparam int WALK_ENTRIES = 2 * WALKS;
   localparam int SLOTS = 16;
-  localparam int WALK_W = 3;
+  localparam int WALK_W = 4;
+  localparam int AXI_ID_W = 3;
   localparam int SLOT_W = 4;
   localparam int EPOCH_W = 4;
   localparam int PAGE_W = 38;
@@ -41,31 +43,32 @@ module tb_ptw;
   logic [13:0] fnc_gfl_vmid;
   logic [KEY_W*SLOTS-1:0] ctx_key_all;
   logic [SLOTS-1:0] ctx_kill;
+  logic ptw_start_rdy;
   logic fe_wst_vld;
   logic [WALK_W-1:0] fe_wst_walk;
   logic [PAGE_W-1:0] fe_wst_page;
   logic [SLOT_W-1:0] fe_wst_slot;
   logic [EPOCH_W-1:0] fe_wst_epoch;
   logic ptw_rd_vld;
-  logic [WALK_W-1:0] ptw_rd_walk;
+  logic [AXI_ID_W-1:0] ptw_rd_id;
   logic [PA_W-1:0] ptw_rd_addr;
   logic axi_rd_rdy;
   logic axi_rsp_vld;
-  logic [WALK_W-1:0] axi_rsp_walk;
+  logic [AXI_ID_W-1:0] axi_rsp_id;
   logic [63:0] axi_rsp_data;
   logic axi_rsp_err;
   logic ptw_fin_vld;
   logic [WALK_W-1:0] ptw_fin_walk;
   logic [RS_W-1:0] ptw_fin_res;
-  logic [RS_W*WALKS-1:0] ptw_res_all;
-  logic [WALKS-1:0] ptw_filled;
+  logic [RS_W*WALK_ENTRIES-1:0] ptw_res_all;
+  logic [WALK_ENTRIES-1:0] ptw_filled;
   logic fe_wfree_vld;
   logic [WALK_W-1:0] fe_wfree_walk;
-  logic [2*WALKS-1:0] ptw_lvl_all;
-  logic [WALKS-1:0] ptw_s1_all;
-  logic [WALKS-1:0] fe_walk_cancel;
-  logic [WALKS-1:0] cancel_held;
-  logic [WALKS-1:0] cancel_pulse;
+  logic [2*WALK_ENTRIES-1:0] ptw_lvl_all;
+  logic [WALK_ENTRIES-1:0] ptw_s1_all;
+  logic [WALK_ENTRIES-1:0] fe_walk_cancel;
+  logic [WALK_ENTRIES-1:0] cancel_held;
+  logic [WALK_ENTRIES-1:0] cancel_pulse;
   logic ptw_fill_vld;
   logic fill_rdy;
   logic [WALK_W-1:0] ptw_fill_walk;
@@ -76,6 +79,7 @@ module tb_ptw;
   logic [EPOCH_W-1:0] ptw_fill_epoch;
   logic ptw_fill_glob;
   logic ptw_fill_splinter;
+  logic [WALK_ENTRIES-1:0] ptw_fill_busy;
   logic arr_fill_done;
   logic [WALK_W-1:0] arr_fill_done_walk;
   logic spa_fill_done;
@@ -84,7 +88,7 @@ module tb_ptw;
   // AXI
   logic m_axi_arvalid;
   logic m_axi_arready;
-  logic [WALK_W-1:0] m_axi_arid;
+  logic [AXI_ID_W-1:0] m_axi_arid;
   logic [PA_W-1:0] m_axi_araddr;
   logic [7:0] m_axi_arlen;
   logic [2:0] m_axi_arsize;
@@ -94,7 +98,7 @@ module tb_ptw;
   logic [2:0] m_axi_arprot;
   logic m_axi_rvalid;
   logic m_axi_rready;
-  logic [WALK_W-1:0] m_axi_rid;
+  logic [AXI_ID_W-1:0] m_axi_rid;
   logic [127:0] m_axi_rdata;
   logic [1:0] m_axi_rresp;
   logic m_axi_rlast;
@@ -111,6 +115,7 @@ module tb_ptw;
       .ptw_ws_l3(ptw_ws_l3),
       .ctx_key_all(ctx_key_all),
       .ctx_kill(ctx_kill),
+      .ptw_start_rdy(ptw_start_rdy),
       .fe_wst_vld(fe_wst_vld),
       .fe_wst_walk(fe_wst_walk),
       .fe_wst_page(fe_wst_page),
@@ -118,11 +123,11 @@ module tb_ptw;
       .fe_wst_epoch(fe_wst_epoch),
       .fe_wst_ws(fe_wst_ws),
       .ptw_rd_vld(ptw_rd_vld),
-      .ptw_rd_walk(ptw_rd_walk),
+      .ptw_rd_id(ptw_rd_id),
       .ptw_rd_addr(ptw_rd_addr),
       .axi_rd_rdy(axi_rd_rdy),
       .axi_rsp_vld(axi_rsp_vld),
-      .axi_rsp_walk(axi_rsp_walk),
+      .axi_rsp_id(axi_rsp_id),
       .axi_rsp_data(axi_rsp_data),
       .axi_rsp_err(axi_rsp_err),
       .ptw_fin_vld(ptw_fin_vld),
@@ -145,6 +150,7 @@ module tb_ptw;
       .ptw_fill_epoch(ptw_fill_epoch),
       .ptw_fill_glob(ptw_fill_glob),
       .ptw_fill_splinter(ptw_fill_splinter),
+      .ptw_fill_busy(ptw_fill_busy),
       .arr_fill_done(arr_fill_done),
       .arr_fill_done_walk(arr_fill_done_walk),
       .spa_fill_done(spa_fill_done),
@@ -167,11 +173,11 @@ module tb_ptw;
       .clk(clk),
       .rst_n(rst_n),
       .ptw_rd_vld(ptw_rd_vld),
-      .ptw_rd_walk(ptw_rd_walk),
+      .ptw_rd_id(ptw_rd_id),
       .ptw_rd_addr(ptw_rd_addr),
       .axi_rd_rdy(axi_rd_rdy),
       .axi_rsp_vld(axi_rsp_vld),
-      .axi_rsp_walk(axi_rsp_walk),
+      .axi_rsp_id(axi_rsp_id),
       .axi_rsp_data(axi_rsp_data),
       .axi_rsp_err(axi_rsp_err),
       .m_axi_arvalid(m_axi_arvalid),
@@ -298,18 +304,18 @@ module tb_ptw;
     W_DONE
   } walk_phase_t;
 
-  walk_phase_t phase[WALKS];
-  walk_result_t expect_res[WALKS];
-  int walk_slot[WALKS];
-  bit [37:0] walk_page[WALKS];
-  bit [EPOCH_W-1:0] walk_epoch[WALKS];
-  bit killed[WALKS];
-  longint start_cycle[WALKS];
-  longint filled_due[WALKS];
-  longint free_due[WALKS];
-  bit [RS_W-1:0] held_res[WALKS];
-  int read_count[WALKS];
-  longint round_trips[WALKS];
+  walk_phase_t phase[WALK_ENTRIES];
+  walk_result_t expect_res[WALK_ENTRIES];
+  int walk_slot[WALK_ENTRIES];
+  bit [37:0] walk_page[WALK_ENTRIES];
+  bit [EPOCH_W-1:0] walk_epoch[WALK_ENTRIES];
+  bit killed[WALK_ENTRIES];
+  longint start_cycle[WALK_ENTRIES];
+  longint filled_due[WALK_ENTRIES];
+  longint free_due[WALK_ENTRIES];
+  bit [RS_W-1:0] held_res[WALK_ENTRIES];
+  int read_count[WALK_ENTRIES];
+  longint round_trips[WALK_ENTRIES];
   int walks_done;
   int walks_killed;
 
@@ -325,14 +331,14 @@ module tb_ptw;
   bit flush_all[$];
   int flush_vmid[$];
   longint kill_at[SLOTS][$];
-  int pos[WALKS];
-  bit cached_start[WALKS];
-  longint ar_wait[WALKS];
+  int pos[WALK_ENTRIES];
+  bit cached_start[WALK_ENTRIES];
+  longint ar_wait[WALK_ENTRIES];
   int contended_walks;
   int worst_contended;
-  bit restarted[WALKS];
-  int ref_of_read[WALKS][$];
-  longint last_check[WALKS];
+  bit restarted[WALK_ENTRIES];
+  int ref_of_read[WALK_ENTRIES][$];
+  longint last_check[WALK_ENTRIES];
   bit beat_seen;
   int beat_walk;
   int skips_g;
@@ -347,15 +353,32 @@ module tb_ptw;
   // descriptor level at the start, one level down in the cycle after the
   // check of a first-stage non-leaf PTE, the top level again after a restart
   // from the root, and no change for a G-stage PTE or a cancelled walk.
-  int lvl_expect[WALKS];
-  bit lvl_known[WALKS];
-  bit walk_s1[WALKS];
-  bit walk_busy[WALKS];
+  int lvl_expect[WALK_ENTRIES];
+  bit lvl_known[WALK_ENTRIES];
+  bit walk_s1[WALK_ENTRIES];
+  bit walk_busy[WALK_ENTRIES];
+
+  // Walker contexts as the specification gives them: a start takes the
+  // lowest free one, and a finish frees it for starts from the next cycle.
+  bit id_busy[WALKS];
+  int id_walk[WALKS];
+  int walk_id[WALK_ENTRIES];
+
+  function automatic int free_id();
+    for (int id = 0; id < WALKS; id++) if (!id_busy[id]) return id;
+    return -1;
+  endfunction
+
+  // the walk of the read on the port, before the start is booked
+  function automatic int read_walk();
+    if (fe_wst_vld && int'(ptw_rd_id) == free_id()) return int'(fe_wst_walk);
+    return id_walk[ptw_rd_id];
+  endfunction
 
   // check cycles of every walk, for the directed tests: cycle and PTE kind
   // (0 G-stage, 1 first-stage non-leaf, 2 first-stage other)
-  longint check_at[WALKS][$];
-  int check_kind[WALKS][$];
+  longint check_at[WALK_ENTRIES][$];
+  int check_kind[WALK_ENTRIES][$];
 
   // directed walk start
   bit dir_start;
@@ -593,6 +616,7 @@ module tb_ptw;
   // AXI memory: random ARREADY, 40 to 120 cycles, any order across IDs
   typedef struct {
     int id;
+    int walk;
     addr_t addr;
     longint due;
     longint issued;
@@ -613,6 +637,7 @@ module tb_ptw;
 
       if (m_axi_arvalid && m_axi_arready) begin
         rd.id = m_axi_arid;
+        rd.walk = id_walk[m_axi_arid];
         rd.addr = m_axi_araddr;
         rd.due = cycle + $urandom_range(120, 40);
         rd.issued = cycle;
@@ -640,7 +665,7 @@ module tb_ptw;
         m_axi_rdata <= rd.addr[3] ? {word, $urandom(), $urandom()} : {$urandom(), $urandom(), word};
         m_axi_rresp <= error ? mem.resp[rd.addr] : 2'b00;
         m_axi_rlast <= 1'b1;
-        round_trips[rd.id] += cycle + 1 - rd.issued;
+        round_trips[rd.walk] += cycle + 1 - rd.issued;
       end
     end
   end
@@ -679,7 +704,7 @@ module tb_ptw;
   int meet_slot;
   bit [37:0] meet_page;
   longint meet_beat;
-  longint second_read_at[WALKS];
+  longint second_read_at[WALK_ENTRIES];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -707,6 +732,7 @@ module tb_ptw;
         lvl_known[w] = 0;
         walk_busy[w] = 0;
       end
+      foreach (id_busy[id]) id_busy[id] = 0;
     end else begin
       int running;
       string msg;
@@ -738,6 +764,13 @@ module tb_ptw;
       if (fe_wst_vld) begin
         automatic int w = fe_wst_walk;
         automatic int slot = walk_slot[w];
+        automatic int id = free_id();
+        if (id < 0 || !ptw_start_rdy) fail($sformatf("walk %0d started with no free walker context", w));
+        else begin
+          id_busy[id] = 1;
+          id_walk[id] = w;
+          walk_id[w]  = id;
+        end
         walk_busy[w] = 1;
         walk_s1[w]   = key_s1_mode[slot] != MODE_BARE;
         lvl_known[w] = 1;
@@ -814,11 +847,11 @@ module tb_ptw;
         end
       end
       beat_seen = axi_rsp_vld;
-      beat_walk = axi_rsp_walk;
+      beat_walk = id_walk[axi_rsp_id];
 
       // reads issued, checked against the reference order
       if (ptw_rd_vld && axi_rd_rdy) begin
-        automatic int w = ptw_rd_walk;
+        automatic int w = id_walk[ptw_rd_id];
         if (phase[w] != W_RUN) fail($sformatf("read for walk %0d that is not running", w));
         else begin
           automatic longint ready = read_count[w] == 0 ? start_cycle[w] : last_check[w];
@@ -835,6 +868,7 @@ module tb_ptw;
         automatic int w = ptw_fin_walk;
         automatic walk_result_t e = expect_res[w];
         if (phase[w] != W_RUN) fail($sformatf("finish of walk %0d that is not running", w));
+        id_busy[walk_id[w]] = 0;
         if (killed[w]) begin
           e.retry = 1;
           walks_killed++;
@@ -995,7 +1029,7 @@ module tb_ptw;
         if (phase[w] == W_DONE && filled_due[w] < 0 && free_due[w] <= cycle && !freeing) begin
           freeing = 1;
           fe_wfree_vld   <= 1'b1;
-          fe_wfree_walk  <= 3'(w);
+          fe_wfree_walk  <= WALK_W'(w);
           cancel_held[w] <= 1'b0;
           free_due[w] = 1 << 30;
         end
@@ -1006,10 +1040,10 @@ module tb_ptw;
         void'(fill_delay_due.pop_front());
         if (expect_res[w].size == 0) begin
           arr_fill_done <= 1'b1;
-          arr_fill_done_walk <= 3'(w);
+          arr_fill_done_walk <= WALK_W'(w);
         end else begin
           spa_fill_done <= 1'b1;
-          spa_fill_done_walk <= 3'(w);
+          spa_fill_done_walk <= WALK_W'(w);
         end
       end
 
@@ -1053,7 +1087,7 @@ module tb_ptw;
           start_busy = 1;
           start_from_l3 <= 1'b1;
           fe_wst_vld <= 1'b1;
-          fe_wst_walk <= 3'(lk.walk);
+          fe_wst_walk <= WALK_W'(lk.walk);
           fe_wst_page <= lk.page;
           fe_wst_slot <= 4'(lk.slot);
           fe_wst_epoch <= epoch[lk.slot];
@@ -1061,7 +1095,7 @@ module tb_ptw;
       end
 
       // directed starts
-      if (meet_walk >= 0 && axi_rsp_vld && axi_rsp_walk == 3'(meet_walk)) begin
+      if (meet_walk >= 0 && axi_rsp_vld && id_walk[axi_rsp_id] == meet_walk) begin
         direct_req  = 1;
         direct_walk = meet_start_walk;
         direct_slot = meet_slot;
@@ -1087,7 +1121,7 @@ module tb_ptw;
         start_busy = 1;
         direct_req = 0;
         fe_wst_vld   <= 1'b1;
-        fe_wst_walk  <= 3'(w);
+        fe_wst_walk  <= WALK_W'(w);
         fe_wst_page  <= direct_page;
         fe_wst_slot  <= 4'(slot);
         fe_wst_epoch <= epoch[slot];
@@ -1097,7 +1131,7 @@ module tb_ptw;
       // address-fence cancels of started walks, held until the free, and
       // now and then of the walk whose fill is shown
       if (cancel_rate > 0 && $urandom_range(999) < cancel_rate) begin
-        automatic int w = $urandom_range(WALKS - 1);
+        automatic int w = $urandom_range(WALK_ENTRIES - 1);
         if (walk_busy[w] && !(fe_wfree_vld && fe_wfree_walk == w)) cancel_held[w] <= 1'b1;
       end else if (cancel_rate > 0 && ptw_fill_vld && $urandom_range(99) < 10) begin
         cancel_held[ptw_fill_walk] <= 1'b1;
@@ -1125,7 +1159,7 @@ module tb_ptw;
           fe_slot_l1 <= 4'(slot);
         end else begin
           fe_wst_vld   <= 1'b1;
-          fe_wst_walk  <= 3'(w);
+          fe_wst_walk  <= WALK_W'(w);
           fe_wst_page  <= dir_page;
           fe_wst_slot  <= 4'(slot);
           fe_wst_epoch <= epoch[slot];
@@ -1133,8 +1167,10 @@ module tb_ptw;
         dir_start = 0;
       end else if (traffic_on && $urandom_range(99) < start_pct) begin
         automatic int candidates[$];
+        automatic int planned = 0;
+        foreach (phase[w]) if (phase[w] == W_RUN) planned++;
         foreach (phase[w]) if (phase[w] == W_IDLE) candidates.push_back(w);
-        if (candidates.size() > 0) begin
+        if (candidates.size() > 0 && planned < WALKS) begin
           automatic int w = candidates[$urandom_range(candidates.size()-1)];
           automatic int slot = $urandom_range(SLOTS - 1);
           automatic bit [37:0] page = pages[slot][$urandom_range(pages[slot].size()-1)];
@@ -1160,7 +1196,7 @@ module tb_ptw;
             fe_slot_l1 <= 4'(slot);
           end else if (!start_busy) begin
             fe_wst_vld   <= 1'b1;
-            fe_wst_walk  <= 3'(w);
+            fe_wst_walk  <= WALK_W'(w);
             fe_wst_page  <= page;
             fe_wst_slot  <= 4'(slot);
             fe_wst_epoch <= epoch[slot];
@@ -1193,7 +1229,7 @@ module tb_ptw;
     traffic_on = 1;
     while (walks_done < target && cycle < stop) @(posedge clk);
     traffic_on = 0;
-    while (free_walks() < WALKS && cycle < stop + 2000) @(posedge clk);
+    while (free_walks() < WALK_ENTRIES && cycle < stop + 2000) @(posedge clk);
     if (cycle >= stop) fail("timeout");
   endtask
 
@@ -1225,15 +1261,15 @@ module tb_ptw;
 
   // Observation for the directed tests, on the falling edge. A start of a
   // walk clears its records.
-  longint start_at[WALKS];
-  longint ar_at[WALKS][$];
-  longint beat_at[WALKS][$];
-  longint fin_at[WALKS];
-  bit [RS_W-1:0] fin_res[WALKS];
-  longint fill_shown[WALKS][$];
-  int lvl_trace[WALKS][$];
-  longint lvl_change_at[WALKS][$];
-  int lvl_last[WALKS];
+  longint start_at[WALK_ENTRIES];
+  longint ar_at[WALK_ENTRIES][$];
+  longint beat_at[WALK_ENTRIES][$];
+  longint fin_at[WALK_ENTRIES];
+  bit [RS_W-1:0] fin_res[WALK_ENTRIES];
+  longint fill_shown[WALK_ENTRIES][$];
+  int lvl_trace[WALK_ENTRIES][$];
+  longint lvl_change_at[WALK_ENTRIES][$];
+  int lvl_last[WALK_ENTRIES];
 
   always @(negedge clk) begin
     if (rst_n) begin
@@ -1248,8 +1284,8 @@ module tb_ptw;
         lvl_change_at[w].delete();
         lvl_last[w] = -1;
       end
-      if (ptw_rd_vld && axi_rd_rdy) ar_at[ptw_rd_walk].push_back(cycle);
-      if (axi_rsp_vld) beat_at[axi_rsp_walk].push_back(cycle);
+      if (ptw_rd_vld && axi_rd_rdy) ar_at[read_walk()].push_back(cycle);
+      if (axi_rsp_vld) beat_at[id_walk[axi_rsp_id]].push_back(cycle);
       if (ptw_fin_vld) begin
         fin_at[ptw_fin_walk]  = cycle;
         fin_res[ptw_fin_walk] = ptw_fin_res;
@@ -1467,7 +1503,7 @@ module tb_ptw;
     start_walk(3, 1, page, 0);
     while (ar_at[3].size() < 2) @(negedge clk);
     repeat (3) @(negedge clk);
-    if (axi_rsp_vld && axi_rsp_walk == 3) fail("between reads: an R beat in the cancel cycle");
+    if (axi_rsp_vld && id_walk[axi_rsp_id] == 3) fail("between reads: an R beat in the cancel cycle");
     cancel_at = cycle;
     pulse_cancel(3);
     wait_free(3);
@@ -1485,7 +1521,7 @@ module tb_ptw;
       start_walk(3, 1, page, 0);
       while (beats < 2) begin
         @(negedge clk);
-        if (axi_rsp_vld && axi_rsp_walk == 3) beats++;
+        if (axi_rsp_vld && id_walk[axi_rsp_id] == 3) beats++;
       end
       if (in_check) @(negedge clk);
       cancel_at = cycle;
@@ -1594,7 +1630,7 @@ module tb_ptw;
         direct_req = 1;
         stop = cycle + 2000;
         while (cycle < stop && walks_done < done_before + 2) @(posedge clk);
-        while (cycle < stop && free_walks() < WALKS) @(posedge clk);
+        while (cycle < stop && free_walks() < WALK_ENTRIES) @(posedge clk);
         if (cycle >= stop) fail("timeout");
         else if (start_cycle[0] != meet_beat + 1)
           fail($sformatf(

@@ -335,9 +335,12 @@ every walk taken as a 1-read walk, whose budget has no cycle to spare.
        end frees one a cycle that no request waits on and whose fill is not
        in the arrays or presented, and the walker drops its fill. The
        timing figure no longer depends on the arrays' fill rate.
-     - the front-end checker's assertion that at most ``WALKS`` finished
-       walks hold entries while fewer than three have waiters, in every
-       top-level test, and ``walk_overhead_stream``
+     - the front-end checker's ``p_early_free`` (an entry is freed in every
+       cycle in which six or more finished walks hold entries and one can
+       go) and ``p_entry_for_context`` (a free walker context finds an entry
+       while at most six finished walks hold entries), in every top-level
+       test, the front-end proof's ``a_early_free``, and
+       ``walk_overhead_stream``
    * - 33
      - A walk that reads nothing (a root out of the guest-physical range)
        finishes two cycles after its start and holds its entry for five
@@ -348,7 +351,8 @@ every walk taken as a 1-read walk, whose budget has no cycle to spare.
      - medium
      - The early free takes such an entry as soon as it is needed, since it
        has no fill and no waiter after its finish.
-     - the same assertion, in every top-level test (fault tests included)
+     - the same assertions, in every top-level test (fault tests
+       included)
    * - 34
      - The figure's condition (fewer than six walks running) could not be
        seen at the ports and had two readings in the cycle after a finish,

@@ -177,7 +177,7 @@ module vt_axi (
   // R channel
   assign m_axi_rready = 1'b1;
   assign axi_rsp_vld  = m_axi_rvalid;
-  assign axi_rsp_id = m_axi_rid;
+  assign axi_rsp_id   = m_axi_rid;
   assign axi_rsp_data = rsp_high ? m_axi_rdata[2*PTE_W-1:PTE_W] : m_axi_rdata[PTE_W-1:0];
   assign axi_rsp_err  = (m_axi_rresp == RESP_SLVERR) || (m_axi_rresp == RESP_DECERR);
 

@@ -180,18 +180,21 @@ module vt_fe_walk (
   wire fe_held_many;
   wire fe_early_vld;
 
-  assign fe_walk_held = fe_walk_busy & fe_walk_done;
-  assign fe_held_many = (count_walks(fe_walk_held) >= WALKS);
-  assign fe_free_ready = fe_walk_held & fe_walk_settled & ~fe_walk_waited;
+  assign fe_walk_held   = fe_walk_busy & fe_walk_done;
+  assign fe_held_many   = (count_walks(fe_walk_held) >= WALKS);
+  assign fe_free_ready  = fe_walk_held & fe_walk_settled & ~fe_walk_waited;
 
   // Early free of a held walk whose fill has not reached the arrays, so that
   // a free walker context always finds an entry. It skips the settle cycles,
   // so the miss in L3 must not be joining it.
   assign fe_early_ready = fe_walk_held & ~fe_walk_waited & ~ptw_fill_busy & ~fe_walk_hit_l3;
-  assign fe_early_vld = fe_held_many & |fe_early_ready;
+  assign fe_early_vld   = fe_held_many & |fe_early_ready;
 
-  assign fe_wfree_vld = |fe_free_ready | fe_early_vld;
-  assign fe_wfree_walk = (|fe_free_ready) ? lowest_walk(fe_free_ready) : lowest_walk(fe_early_ready);
+  wire [WALK_W-1:0] fe_normal_walk = lowest_walk(fe_free_ready);
+  wire [WALK_W-1:0] fe_early_walk = lowest_walk(fe_early_ready);
+
+  assign fe_wfree_vld  = |fe_free_ready | fe_early_vld;
+  assign fe_wfree_walk = (|fe_free_ready) ? fe_normal_walk : fe_early_walk;
 
   generate
     for (gw = 0; gw < WALK_ENTRIES; gw = gw + 1) begin : g_free_walk

@@ -520,7 +520,7 @@ module vt_ptw (
   wire [SF_W-1:0] fill_sf = fill_res_tr[TR_SF_LSB+:SF_W];
   wire fill_take = ptw_fill_vld && fill_rdy;
 
-  assign ptw_fill_vld = |ent_fill_pend;
+  assign ptw_fill_vld = |fill_pick;
   assign ptw_fill_walk = fill_walk;
   assign ptw_fill_page = ent_page[fill_walk];
   assign ptw_fill_size = fill_size;
@@ -615,9 +615,11 @@ module vt_ptw (
           end
         end
 
-        // An early free drops a fill that is still held here.
+        // An early free drops a fill that is still held here, with no
+        // filled pulse, since the entry may start again in the next cycle.
         if (fe_wfree_vld && fe_wfree_walk == walk[WALK_W-1:0]) begin
           ent_fill_pend[walk] <= 1'b0;
+          filled[walk] <= 1'b0;
         end
 
         // start
@@ -674,9 +676,9 @@ module vt_ptw (
     integer walk;
     for (walk = 0; walk < WALK_ENTRIES; walk = walk + 1) begin
       if (fe_wst_vld && fe_wst_walk == walk[WALK_W-1:0]) begin
-        ent_page[walk] <= fe_wst_page;
-        ent_slot[walk] <= fe_wst_slot;
-        ent_epoch[walk] <= fe_wst_epoch;
+        ent_page[walk]   <= fe_wst_page;
+        ent_slot[walk]   <= fe_wst_slot;
+        ent_epoch[walk]  <= fe_wst_epoch;
         ent_s1_lvl[walk] <= start_s1_lvl;
         ent_has_s1[walk] <= start_has_s1;
       end

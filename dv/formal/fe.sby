@@ -1,4 +1,4 @@
-# Request front end at two walks and two IDs per port
+# Request front end at one walker context, two walk entries and two IDs per port
 
 [tasks]
 alloc
@@ -18,9 +18,9 @@ answer: abc bmc3
 free: abc pdr
 
 [script]
-alloc: read_slang -G WALKS=2 -G ID_W=1 -G SLOTS=4 --top vt_fe_formal vt_fe_formal.sv vt_fe.v vt_fe_pend.v vt_fe_walk.v
-answer: read_slang -G WALKS=2 -G ID_W=1 -G SLOTS=2 -G LIVENESS=1 --top vt_fe_formal vt_fe_formal.sv vt_fe.v vt_fe_pend.v vt_fe_walk.v
-free: read_slang -G WALKS=2 -G ID_W=1 -G SLOTS=2 -G LIVENESS=1 -G FREE=1 --top vt_fe_formal vt_fe_formal.sv vt_fe.v vt_fe_pend.v vt_fe_walk.v
+alloc: read_slang -G WALKS=1 -G ID_W=1 -G SLOTS=4 --top vt_fe_formal vt_fe_formal.sv vt_fe.v vt_fe_pend.v vt_fe_walk.v
+answer: read_slang -G WALKS=1 -G ID_W=1 -G SLOTS=2 -G LIVENESS=1 --top vt_fe_formal vt_fe_formal.sv vt_fe.v vt_fe_pend.v vt_fe_walk.v
+free: read_slang -G WALKS=1 -G ID_W=1 -G SLOTS=2 -G LIVENESS=1 -G FREE=1 --top vt_fe_formal vt_fe_formal.sv vt_fe.v vt_fe_pend.v vt_fe_walk.v
 prep -top vt_fe_formal
 
 [files]

@@ -49,7 +49,7 @@ module vt_arr_formal (
   input [SLOTS*SLOTS-1:0] ctx_gmask_all;
   input ptw_fill_vld;
   input [WALK_W-1:0] ptw_fill_walk;
-  input [WALKS-1:0] fe_walk_cancel;
+  input [WALK_ENTRIES-1:0] fe_walk_cancel;
   input [PAGE_W-1:0] ptw_fill_page;
   input [SIZE_W-1:0] ptw_fill_size;
   input [TR_W-1:0] ptw_fill_tr;

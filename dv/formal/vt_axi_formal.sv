@@ -4,7 +4,7 @@ module vt_axi_formal (
     clk,
     rst_n,
     ptw_rd_vld,
-    ptw_rd_walk,
+    ptw_rd_id,
     ptw_rd_addr,
     m_axi_arready,
     m_axi_rvalid,
@@ -19,22 +19,22 @@ module vt_axi_formal (
   input clk;
   input rst_n;
   input ptw_rd_vld;
-  input [WALK_W-1:0] ptw_rd_walk;
+  input [AXI_ID_W-1:0] ptw_rd_id;
   input [PA_W-1:0] ptw_rd_addr;
   input m_axi_arready;
   input m_axi_rvalid;
-  input [WALK_W-1:0] m_axi_rid;
+  input [AXI_ID_W-1:0] m_axi_rid;
   input [AXI_DATA_W-1:0] m_axi_rdata;
   input [2-1:0] m_axi_rresp;
   input m_axi_rlast;
 
   wire axi_rd_rdy;
   wire axi_rsp_vld;
-  wire [WALK_W-1:0] axi_rsp_walk;
+  wire [AXI_ID_W-1:0] axi_rsp_id;
   wire [PTE_W-1:0] axi_rsp_data;
   wire axi_rsp_err;
   wire m_axi_arvalid;
-  wire [WALK_W-1:0] m_axi_arid;
+  wire [AXI_ID_W-1:0] m_axi_arid;
   wire [PA_W-1:0] m_axi_araddr;
   wire [8-1:0] m_axi_arlen;
   wire [3-1:0] m_axi_arsize;
@@ -60,11 +60,11 @@ module vt_axi_formal (
       .clk(clk),
       .rst_n(rst_n),
       .ptw_rd_vld(ptw_rd_vld),
-      .ptw_rd_walk(ptw_rd_walk),
+      .ptw_rd_id(ptw_rd_id),
       .ptw_rd_addr(ptw_rd_addr),
       .axi_rd_rdy(axi_rd_rdy),
       .axi_rsp_vld(axi_rsp_vld),
-      .axi_rsp_walk(axi_rsp_walk),
+      .axi_rsp_id(axi_rsp_id),
       .axi_rsp_data(axi_rsp_data),
       .axi_rsp_err(axi_rsp_err),
       .m_axi_arvalid(m_axi_arvalid),
@@ -117,14 +117,14 @@ module vt_axi_formal (
           queued_q[w] <= 1'b0;
           outstanding_q[w] <= 1'b1;
         end
-        if (take && ptw_rd_walk == w) queued_q[w] <= 1'b1;
+        if (take && ptw_rd_id == w) queued_q[w] <= 1'b1;
       end
     end
   end
 
   always @(posedge clk) begin
     for (w = 0; w < WALKS; w = w + 1) begin
-      if (take && ptw_rd_walk == w) addr_q[w*PA_W+:PA_W] <= ptw_rd_addr;
+      if (take && ptw_rd_id == w) addr_q[w*PA_W+:PA_W] <= ptw_rd_addr;
     end
   end
 
@@ -142,13 +142,13 @@ module vt_axi_formal (
 
   // The walker asks for a walk's next read no earlier than the R beat of
   // the last one, and the slave answers only reads it has taken.
-  wire walk_open = !queued_q[ptw_rd_walk] &&
-      (!outstanding_q[ptw_rd_walk] || (m_axi_rvalid && m_axi_rid == ptw_rd_walk));
+  wire walk_open = !queued_q[ptw_rd_id] &&
+      (!outstanding_q[ptw_rd_id] || (m_axi_rvalid && m_axi_rid == ptw_rd_id));
 
   // Addresses are opaque to the queue, so four low bits are enough.
   always @* begin
     assume (ptw_rd_addr < 16);
-    if (ptw_rd_vld) assume (ptw_rd_walk < WALKS && walk_open);
+    if (ptw_rd_vld) assume (ptw_rd_id < WALKS && walk_open);
     if (m_axi_rvalid) assume (m_axi_rid < WALKS && outstanding_q[m_axi_rid]);
   end
 
@@ -163,7 +163,7 @@ module vt_axi_formal (
       a_ar_addr : assert (!m_axi_arvalid || m_axi_araddr == ar_addr);
       a_room : assert (!ptw_rd_vld || axi_rd_rdy);
       a_ptr_range : assert (u_axi.queue_head < WALKS && u_axi.queue_tail < WALKS);
-      a_rsp_lane : assert (!axi_rsp_vld || (axi_rsp_walk == m_axi_rid && axi_rsp_data == rsp_pte));
+      a_rsp_lane : assert (!axi_rsp_vld || (axi_rsp_id == m_axi_rid && axi_rsp_data == rsp_pte));
     end
   end
 

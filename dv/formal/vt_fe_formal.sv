@@ -47,6 +47,8 @@ module vt_fe_formal (
     ptw_fin_vld,
     ptw_fin_walk,
     ptw_filled,
+    ptw_start_rdy,
+    ptw_fill_busy,
     fnc_afence_vld,
     fnc_afence_page,
     fnc_afence_mask,
@@ -116,12 +118,14 @@ module vt_fe_formal (
   input [WS_W-1:0] ptw_ws_l3;
   input ptw_fin_vld;
   input [WALK_W-1:0] ptw_fin_walk;
-  input [WALKS-1:0] ptw_filled;
+  input [WALK_ENTRIES-1:0] ptw_filled;
+  input ptw_start_rdy;
+  input [WALK_ENTRIES-1:0] ptw_fill_busy;
   input fnc_afence_vld;
   input [PAGE_W-1:0] fnc_afence_page;
   input [SLOTS-1:0] fnc_afence_mask;
-  input [LEVEL_W*WALKS-1:0] ptw_lvl_all;
-  input [WALKS-1:0] ptw_s1_all;
+  input [LEVEL_W*WALK_ENTRIES-1:0] ptw_lvl_all;
+  input [WALK_ENTRIES-1:0] ptw_s1_all;
 
   wire ireq_ready;
   wire dreq_ready;
@@ -157,7 +161,7 @@ module vt_fe_formal (
   wire [PORTS-1:0] fe_ans_retry;
   wire [PORTS-1:0] fe_ans_fin;
   wire fe_ev_walk;
-  wire [WALKS-1:0] fe_walk_cancel;
+  wire [WALK_ENTRIES-1:0] fe_walk_cancel;
 
   // kill pulses, registered from the epoch advance as the slot table does
   reg [EPOCH_W*SLOTS-1:0] epoch_prev_q;
@@ -254,6 +258,7 @@ module vt_fe_formal (
       .ctx_epoch_all(ctx_epoch_all),
       .ctx_kill(ctx_kill),
       .ptw_ws_l3(ptw_ws_l3),
+      .ptw_start_rdy(ptw_start_rdy),
       .fe_wst_vld(fe_wst_vld),
       .fe_wst_walk(fe_wst_walk),
       .fe_wst_page(fe_wst_page),
@@ -263,6 +268,7 @@ module vt_fe_formal (
       .ptw_fin_vld(ptw_fin_vld),
       .ptw_fin_walk(ptw_fin_walk),
       .ptw_filled(ptw_filled),
+      .ptw_fill_busy(ptw_fill_busy),
       .fe_wfree_vld(fe_wfree_vld),
       .fe_wfree_walk(fe_wfree_walk),
       .fnc_afence_vld(fnc_afence_vld),
@@ -409,19 +415,19 @@ module vt_fe_formal (
 
   // the walker finishes a started walk within FIN_MAX cycles and reports
   // its fill within FILL_MAX cycles after that, once
-  reg [WALKS-1:0] walk_busy_q;
-  reg [WALKS-1:0] walk_done_q;
-  reg [WALKS-1:0] walk_filled_q;
-  reg [WALKS*WAIT_W-1:0] walk_age_q;
+  reg [WALK_ENTRIES-1:0] walk_busy_q;
+  reg [WALK_ENTRIES-1:0] walk_done_q;
+  reg [WALK_ENTRIES-1:0] walk_filled_q;
+  reg [WALK_ENTRIES*WAIT_W-1:0] walk_age_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      walk_busy_q <= {WALKS{1'b0}};
-      walk_done_q <= {WALKS{1'b0}};
-      walk_filled_q <= {WALKS{1'b0}};
-      walk_age_q <= {(WALKS * WAIT_W) {1'b0}};
+      walk_busy_q <= {WALK_ENTRIES{1'b0}};
+      walk_done_q <= {WALK_ENTRIES{1'b0}};
+      walk_filled_q <= {WALK_ENTRIES{1'b0}};
+      walk_age_q <= {(WALK_ENTRIES * WAIT_W) {1'b0}};
     end else begin
-      for (w = 0; w < WALKS; w = w + 1) begin
+      for (w = 0; w < WALK_ENTRIES; w = w + 1) begin
         if (fe_wst_vld && fe_wst_walk == w) begin
           walk_busy_q[w] <= 1'b1;
           walk_done_q[w] <= 1'b0;
@@ -443,9 +449,9 @@ module vt_fe_formal (
 
   always @* begin
     if (ptw_fin_vld) begin
-      assume (ptw_fin_walk < WALKS && walk_busy_q[ptw_fin_walk] && !walk_done_q[ptw_fin_walk]);
+      assume (ptw_fin_walk < WALK_ENTRIES && walk_busy_q[ptw_fin_walk] && !walk_done_q[ptw_fin_walk]);
     end
-    for (w = 0; w < WALKS; w = w + 1) begin
+    for (w = 0; w < WALK_ENTRIES; w = w + 1) begin
       if (ptw_filled[w]) assume (walk_busy_q[w] && walk_done_q[w] && !walk_filled_q[w]);
       if (LIVENESS != 0 && walk_busy_q[w] && !walk_done_q[w]) begin
         assume (walk_age_q[w*WAIT_W+:WAIT_W] < FIN_MAX);
@@ -454,6 +460,24 @@ module vt_fe_formal (
         assume (walk_age_q[w*WAIT_W+:WAIT_W] < FILL_MAX);
       end
     end
+  end
+
+  // Walker contexts: one per running walk, free from the cycle after the
+  // finish. The fill of a finished walk is in the arrays, or presented, only
+  // until its filled pulse.
+  reg [WALK_W:0] running_count;
+
+  always @* begin
+    running_count = {(WALK_W + 1) {1'b0}};
+    for (w = 0; w < WALK_ENTRIES; w = w + 1) begin
+      running_count = running_count + {{WALK_W{1'b0}}, walk_busy_q[w] && !walk_done_q[w]};
+    end
+    assume (ptw_start_rdy == (running_count < WALKS));
+    assume ((ptw_fill_busy & ~(walk_busy_q & walk_done_q & ~walk_filled_q)) == {WALK_ENTRIES{1'b0}});
+
+    // The bounds take every unreported fill as busy, which only keeps the
+    // early free from speeding a walk up, to keep the solver fast.
+    if (LIVENESS != 0) assume (ptw_fill_busy == (walk_busy_q & walk_done_q & ~walk_filled_q));
   end
 
   // Address fence: valid for one cycle at a time, at most every other
@@ -475,15 +499,15 @@ module vt_fe_formal (
   // Cancel model. A walk busy in P+1 and not freed then is compared at its
   // level, and a match cancels it from P+2 until it is freed. A kill of its
   // slot cancels it from the next cycle.
-  reg [WALKS*PAGE_W-1:0] walk_page_q;
-  reg [WALKS*SLOT_W-1:0] walk_slot_q;
-  reg [WALKS-1:0] fence_hit_q;
-  reg [WALKS-1:0] walk_dead_q;
-  reg [WALKS-1:0] fence_match;
+  reg [WALK_ENTRIES*PAGE_W-1:0] walk_page_q;
+  reg [WALK_ENTRIES*SLOT_W-1:0] walk_slot_q;
+  reg [WALK_ENTRIES-1:0] fence_hit_q;
+  reg [WALK_ENTRIES-1:0] walk_dead_q;
+  reg [WALK_ENTRIES-1:0] fence_match;
   reg [PAGE_W-1:0] fence_differ;
 
   always @* begin
-    for (w = 0; w < WALKS; w = w + 1) begin
+    for (w = 0; w < WALK_ENTRIES; w = w + 1) begin
       fence_differ = (walk_page_q[w*PAGE_W+:PAGE_W] ^ fnc_afence_page) >>
           (LEVEL_INDEX_W * ptw_lvl_all[w*LEVEL_W+:LEVEL_W]);
       fence_match[w] = fnc_afence_vld && fnc_afence_mask[walk_slot_q[w*SLOT_W+:SLOT_W]] &&
@@ -493,7 +517,7 @@ module vt_fe_formal (
   end
 
   always @(posedge clk) begin
-    for (w = 0; w < WALKS; w = w + 1) begin
+    for (w = 0; w < WALK_ENTRIES; w = w + 1) begin
       if (fe_wst_vld && fe_wst_walk == w) begin
         walk_page_q[w*PAGE_W+:PAGE_W] <= fe_wst_page;
         walk_slot_q[w*SLOT_W+:SLOT_W] <= fe_wst_slot;
@@ -503,11 +527,11 @@ module vt_fe_formal (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fence_hit_q <= {WALKS{1'b0}};
-      walk_dead_q <= {WALKS{1'b0}};
+      fence_hit_q <= {WALK_ENTRIES{1'b0}};
+      walk_dead_q <= {WALK_ENTRIES{1'b0}};
     end else begin
       fence_hit_q <= fence_match;
-      for (w = 0; w < WALKS; w = w + 1) begin
+      for (w = 0; w < WALK_ENTRIES; w = w + 1) begin
         if (fe_wst_vld && fe_wst_walk == w) walk_dead_q[w] <= 1'b0;
         else if (walk_busy_q[w] && (fence_hit_q[w] || ctx_kill[walk_slot_q[w*SLOT_W+:SLOT_W]]))
           walk_dead_q[w] <= 1'b1;
@@ -515,13 +539,32 @@ module vt_fe_formal (
     end
   end
 
-  wire [WALKS-1:0] cancel_model = walk_busy_q & (walk_dead_q | fence_hit_q);
+  wire [WALK_ENTRIES-1:0] cancel_model = walk_busy_q & (walk_dead_q | fence_hit_q);
   reg  [PORTS-1:0] answer_retry_ok;
 
   always @* begin
     for (e = 0; e < PORTS; e = e + 1) begin
       answer_retry_ok[e] = !fe_ans_vld[e] || fe_ans_retry[e] ||
           !cancel_model[fe_ans_walk[e*WALK_W+:WALK_W]];
+    end
+  end
+
+  // held walks, and those that the early free may take: no waiter, no fill
+  // in the arrays and no merge of the miss in L3
+  reg [WALK_W:0] held_count;
+  reg [WALK_ENTRIES-1:0] early_ok;
+  reg [WALK_ENTRIES-1:0] waited;
+
+  always @* begin
+    held_count = {(WALK_W + 1) {1'b0}};
+    for (w = 0; w < WALK_ENTRIES; w = w + 1) begin
+      held_count = held_count + {{WALK_W{1'b0}}, walk_busy_q[w] && walk_done_q[w]};
+      waited[w] = 1'b0;
+      for (e = 0; e < PORTS * IDS; e = e + 1) begin
+        waited[w] = waited[w] | u_fe.u_pend.fe_pend_wait[e*WALK_ENTRIES+w];
+      end
+      early_ok[w] = walk_busy_q[w] && walk_done_q[w] && !waited[w] && !ptw_fill_busy[w] &&
+          !u_fe.u_walk.fe_walk_hit_l3[w];
     end
   end
 
@@ -533,17 +576,21 @@ module vt_fe_formal (
       a_one_accept : assert (!(ireq_valid && ireq_ready && dreq_valid && dreq_ready));
       a_pend_free : assert (!miss_l3 || (pending_q & entry_l3_hot_q) == {(PORTS * IDS) {1'b0}});
       a_answer_pending : assert ((answer_hot & ~pending_q) == {(PORTS * IDS) {1'b0}});
+      a_start_context : assert (!fe_wst_vld || running_count < WALKS);
+      a_start_entry : assert (!fe_wst_vld || !walk_busy_q[fe_wst_walk]);
+      a_early_free : assert (!(held_count >= WALKS && early_ok != {WALK_ENTRIES{1'b0}}) || fe_wfree_vld);
+      a_free_fill : assert (!fe_wfree_vld || !ptw_fill_busy[fe_wfree_walk]);
     end
   end
 
   // walk age from its start, for the free bound
-  reg [WALKS*AGE_W-1:0] busy_age_q;
+  reg [WALK_ENTRIES*AGE_W-1:0] busy_age_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      busy_age_q <= {(WALKS * AGE_W) {1'b0}};
+      busy_age_q <= {(WALK_ENTRIES * AGE_W) {1'b0}};
     end else begin
-      for (w = 0; w < WALKS; w = w + 1) begin
+      for (w = 0; w < WALK_ENTRIES; w = w + 1) begin
         if (fe_wst_vld && fe_wst_walk == w) busy_age_q[w*AGE_W+:AGE_W] <= {AGE_W{1'b0}};
         else if (busy_age_q[w*AGE_W+:AGE_W] != {AGE_W{1'b1}})
           busy_age_q[w*AGE_W+:AGE_W] <= busy_age_q[w*AGE_W+:AGE_W] + 1'b1;
@@ -553,7 +600,7 @@ module vt_fe_formal (
 
   generate
     genvar g;
-    for (g = 0; g < WALKS; g = g + 1) begin : g_walk
+    for (g = 0; g < WALK_ENTRIES; g = g + 1) begin : g_walk
       always @(posedge clk) begin
         if (rst_n && LIVENESS != 0 && FREE != 0) begin
           a_walk_free : assert (!walk_busy_q[g] || busy_age_q[g*AGE_W+:AGE_W] <= WALK_MAX);

@@ -10,17 +10,18 @@ module vt_ptw_equiv (
     ctx_key_all,
     ctx_kill,
     fe_wst_vld,
+    ptw_start_rdy,
     fe_wst_walk,
     fe_wst_page,
     fe_wst_slot,
     fe_wst_epoch,
     fe_wst_ws,
     ptw_rd_vld,
-    ptw_rd_walk,
+    ptw_rd_id,
     ptw_rd_addr,
     axi_rd_rdy,
     axi_rsp_vld,
-    axi_rsp_walk,
+    axi_rsp_id,
     axi_rsp_data,
     axi_rsp_err,
     ptw_fin_vld,
@@ -35,6 +36,7 @@ module vt_ptw_equiv (
     fe_walk_cancel,
     ptw_fill_vld,
     fill_rdy,
+    ptw_fill_busy,
     ptw_fill_walk,
     ptw_fill_page,
     ptw_fill_size,
@@ -63,31 +65,33 @@ module vt_ptw_equiv (
   input [KEY_W*SLOTS-1:0] ctx_key_all;
   input [SLOTS-1:0] ctx_kill;
   input fe_wst_vld;
+  output ptw_start_rdy;
   input [WALK_W-1:0] fe_wst_walk;
   input [PAGE_W-1:0] fe_wst_page;
   input [SLOT_W-1:0] fe_wst_slot;
   input [EPOCH_W-1:0] fe_wst_epoch;
   input [WS_W-1:0] fe_wst_ws;
   output ptw_rd_vld;
-  output [WALK_W-1:0] ptw_rd_walk;
+  output [AXI_ID_W-1:0] ptw_rd_id;
   output [PA_W-1:0] ptw_rd_addr;
   input axi_rd_rdy;
   input axi_rsp_vld;
-  input [WALK_W-1:0] axi_rsp_walk;
+  input [AXI_ID_W-1:0] axi_rsp_id;
   input [PTE_W-1:0] axi_rsp_data;
   input axi_rsp_err;
   output ptw_fin_vld;
   output [WALK_W-1:0] ptw_fin_walk;
   output [RS_W-1:0] ptw_fin_res;
-  output [RS_W*WALKS-1:0] ptw_res_all;
-  output [WALKS-1:0] ptw_filled;
+  output [RS_W*WALK_ENTRIES-1:0] ptw_res_all;
+  output [WALK_ENTRIES-1:0] ptw_filled;
   input fe_wfree_vld;
   input [WALK_W-1:0] fe_wfree_walk;
-  output [LEVEL_W*WALKS-1:0] ptw_lvl_all;
-  output [WALKS-1:0] ptw_s1_all;
-  input [WALKS-1:0] fe_walk_cancel;
+  output [LEVEL_W*WALK_ENTRIES-1:0] ptw_lvl_all;
+  output [WALK_ENTRIES-1:0] ptw_s1_all;
+  input [WALK_ENTRIES-1:0] fe_walk_cancel;
   output ptw_fill_vld;
   input fill_rdy;
+  output [WALK_ENTRIES-1:0] ptw_fill_busy;
   output [WALK_W-1:0] ptw_fill_walk;
   output [PAGE_W-1:0] ptw_fill_page;
   output [SIZE_W-1:0] ptw_fill_size;
@@ -128,17 +132,18 @@ module vt_ptw_equiv (
       .ctx_key_all(ctx_key_all),
       .ctx_kill(ctx_kill),
       .fe_wst_vld(fe_wst_vld),
+      .ptw_start_rdy(ptw_start_rdy),
       .fe_wst_walk(fe_wst_walk),
       .fe_wst_page(fe_wst_page),
       .fe_wst_slot(fe_wst_slot),
       .fe_wst_epoch(fe_wst_epoch),
       .fe_wst_ws(fe_wst_ws),
       .ptw_rd_vld(ptw_rd_vld),
-      .ptw_rd_walk(ptw_rd_walk),
+      .ptw_rd_id(ptw_rd_id),
       .ptw_rd_addr(rd_addr),
       .axi_rd_rdy(axi_rd_rdy),
       .axi_rsp_vld(axi_rsp_vld),
-      .axi_rsp_walk(axi_rsp_walk),
+      .axi_rsp_id(axi_rsp_id),
       .axi_rsp_data(axi_rsp_data),
       .axi_rsp_err(axi_rsp_err),
       .ptw_fin_vld(ptw_fin_vld),
@@ -153,6 +158,7 @@ module vt_ptw_equiv (
       .fe_walk_cancel(fe_walk_cancel),
       .ptw_fill_vld(ptw_fill_vld),
       .fill_rdy(fill_rdy),
+      .ptw_fill_busy(ptw_fill_busy),
       .ptw_fill_walk(ptw_fill_walk),
       .ptw_fill_page(ptw_fill_page),
       .ptw_fill_size(ptw_fill_size),

@@ -16,7 +16,7 @@ module vt_ptw_formal (
     fe_wst_ws,
     axi_rd_rdy,
     axi_rsp_vld,
-    axi_rsp_walk,
+    axi_rsp_id,
     axi_rsp_data,
     axi_rsp_err,
     fe_wfree_vld,
@@ -55,7 +55,7 @@ module vt_ptw_formal (
   input [WS_W-1:0] fe_wst_ws;
   input axi_rd_rdy;
   input axi_rsp_vld;
-  input [WALK_W-1:0] axi_rsp_walk;
+  input [AXI_ID_W-1:0] axi_rsp_id;
   input [PTE_W-1:0] axi_rsp_data;
   input axi_rsp_err;
   input fe_wfree_vld;
@@ -65,20 +65,22 @@ module vt_ptw_formal (
   input [WALK_W-1:0] arr_fill_done_walk;
   input spa_fill_done;
   input [WALK_W-1:0] spa_fill_done_walk;
-  input [WALKS-1:0] fe_walk_cancel;
+  input [WALK_ENTRIES-1:0] fe_walk_cancel;
   input fnc_gfl_vld;
   input fnc_gfl_all;
   input [VMID_W-1:0] fnc_gfl_vmid;
 
   wire [WS_W-1:0] ptw_ws_l3;
   wire ptw_rd_vld;
-  wire [WALK_W-1:0] ptw_rd_walk;
+  wire [AXI_ID_W-1:0] ptw_rd_id;
+  wire ptw_start_rdy;
   wire [PA_W-1:0] ptw_rd_addr;
   wire ptw_fin_vld;
   wire [WALK_W-1:0] ptw_fin_walk;
   wire [RS_W-1:0] ptw_fin_res;
-  wire [RS_W*WALKS-1:0] ptw_res_all;
-  wire [WALKS-1:0] ptw_filled;
+  wire [RS_W*WALK_ENTRIES-1:0] ptw_res_all;
+  wire [WALK_ENTRIES-1:0] ptw_filled;
+  wire [WALK_ENTRIES-1:0] ptw_fill_busy;
   wire ptw_fill_vld;
   wire [WALK_W-1:0] ptw_fill_walk;
   wire [PAGE_W-1:0] ptw_fill_page;
@@ -88,8 +90,8 @@ module vt_ptw_formal (
   wire [EPOCH_W-1:0] ptw_fill_epoch;
   wire ptw_fill_glob;
   wire ptw_fill_splinter;
-  wire [LEVEL_W*WALKS-1:0] ptw_lvl_all;
-  wire [WALKS-1:0] ptw_s1_all;
+  wire [LEVEL_W*WALK_ENTRIES-1:0] ptw_lvl_all;
+  wire [WALK_ENTRIES-1:0] ptw_s1_all;
 
   vt_ptw #(
       .DEDUP(DEDUP),
@@ -111,6 +113,7 @@ module vt_ptw_formal (
       .ptw_ws_l3(ptw_ws_l3),
       .ctx_key_all(ctx_key_all),
       .ctx_kill(ctx_kill),
+      .ptw_start_rdy(ptw_start_rdy),
       .fe_wst_vld(fe_wst_vld),
       .fe_wst_walk(fe_wst_walk),
       .fe_wst_page(fe_wst_page),
@@ -118,11 +121,11 @@ module vt_ptw_formal (
       .fe_wst_epoch(fe_wst_epoch),
       .fe_wst_ws(fe_wst_ws),
       .ptw_rd_vld(ptw_rd_vld),
-      .ptw_rd_walk(ptw_rd_walk),
+      .ptw_rd_id(ptw_rd_id),
       .ptw_rd_addr(ptw_rd_addr),
       .axi_rd_rdy(axi_rd_rdy),
       .axi_rsp_vld(axi_rsp_vld),
-      .axi_rsp_walk(axi_rsp_walk),
+      .axi_rsp_id(axi_rsp_id),
       .axi_rsp_data(axi_rsp_data),
       .axi_rsp_err(axi_rsp_err),
       .ptw_fin_vld(ptw_fin_vld),
@@ -145,6 +148,7 @@ module vt_ptw_formal (
       .ptw_fill_epoch(ptw_fill_epoch),
       .ptw_fill_glob(ptw_fill_glob),
       .ptw_fill_splinter(ptw_fill_splinter),
+      .ptw_fill_busy(ptw_fill_busy),
       .arr_fill_done(arr_fill_done),
       .arr_fill_done_walk(arr_fill_done_walk),
       .spa_fill_done(spa_fill_done),
@@ -166,6 +170,7 @@ module vt_ptw_formal (
   end
 
   integer w;
+  integer c;
   integer s;
 
   // handshakes
@@ -194,37 +199,50 @@ module vt_ptw_formal (
       (cached_levels * (g_levels + 6'd1) + g_levels) : cached_levels;
   wire [CNT_W-1:0] start_bound = start_cached ? cached_bound + root_bound : root_bound;
 
-  // walk bookkeeping
-  reg [WALKS-1:0] busy_q;
-  reg [WALKS-1:0] running_q;
-  reg [WALKS-1:0] wait_filled_q;
-  reg [WALKS-1:0] fill_owed_q;
-  reg [WALKS-1:0] fill_taken_q;
+  // Walker contexts as the specification gives them: a start takes the
+  // lowest free one, and a finish frees it for the next cycle.
+  reg [WALKS-1:0] ctx_busy_q;
+  reg [WALKS*WALK_W-1:0] ctx_walk_q;
+  reg [AXI_ID_W-1:0] start_ctx;
+
+  always @* begin
+    start_ctx = {AXI_ID_W{1'b0}};
+    for (c = WALKS - 1; c >= 0; c = c - 1) begin
+      if (!ctx_busy_q[c]) start_ctx = c[AXI_ID_W-1:0];
+    end
+  end
+
+  wire [WALK_W-1:0] rsp_walk = ctx_walk_q[axi_rsp_id*WALK_W+:WALK_W];
+  wire [WALK_W-1:0] chk_entry = ctx_walk_q[u_ptw.chk_id*WALK_W+:WALK_W];
+
+  // walk entries, from start to free
+  reg [WALK_ENTRIES-1:0] busy_q;
+  reg [WALK_ENTRIES-1:0] running_q;
+  reg [WALK_ENTRIES-1:0] wait_filled_q;
+  reg [WALK_ENTRIES-1:0] fill_owed_q;
+  reg [WALK_ENTRIES-1:0] fill_taken_q;
+  reg [WALK_ENTRIES-1:0] filled_once_q;
+  reg [WALK_ENTRIES-1:0] killed_q;
+  reg [WALK_ENTRIES*SLOT_W-1:0] slot_q;
+  reg [WALK_ENTRIES*EPOCH_W-1:0] epoch_q;
+  reg [WALK_ENTRIES*CNT_W-1:0] fin_reads_q;
+
+  // per context: the read in flight, the reads issued and the bound
   reg [WALKS-1:0] outstanding_q;
-  reg [WALKS-1:0] killed_q;
-  reg [WALKS*SLOT_W-1:0] slot_q;
-  reg [WALKS*EPOCH_W-1:0] epoch_q;
   reg [WALKS*CNT_W-1:0] reads_q;
   reg [WALKS*CNT_W-1:0] bound_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      busy_q <= {WALKS{1'b0}};
-      running_q <= {WALKS{1'b0}};
-      wait_filled_q <= {WALKS{1'b0}};
-      fill_owed_q <= {WALKS{1'b0}};
-      fill_taken_q <= {WALKS{1'b0}};
-      outstanding_q <= {WALKS{1'b0}};
-      killed_q <= {WALKS{1'b0}};
-      reads_q <= {(WALKS * CNT_W) {1'b0}};
-      bound_q <= {(WALKS * CNT_W) {1'b0}};
+      busy_q <= {WALK_ENTRIES{1'b0}};
+      running_q <= {WALK_ENTRIES{1'b0}};
+      wait_filled_q <= {WALK_ENTRIES{1'b0}};
+      fill_owed_q <= {WALK_ENTRIES{1'b0}};
+      fill_taken_q <= {WALK_ENTRIES{1'b0}};
+      filled_once_q <= {WALK_ENTRIES{1'b0}};
+      killed_q <= {WALK_ENTRIES{1'b0}};
     end else begin
-      for (w = 0; w < WALKS; w = w + 1) begin
-        if (rd_taken && ptw_rd_walk == w) begin
-          outstanding_q[w] <= 1'b1;
-          reads_q[w*CNT_W+:CNT_W] <= reads_q[w*CNT_W+:CNT_W] + 1'b1;
-        end
-        if (axi_rsp_vld && axi_rsp_walk == w) outstanding_q[w] <= 1'b0;
+      for (w = 0; w < WALK_ENTRIES; w = w + 1) begin
         if (ptw_fin_vld && ptw_fin_walk == w) begin
           running_q[w] <= 1'b0;
           wait_filled_q[w] <= 1'b1;
@@ -233,6 +251,7 @@ module vt_ptw_formal (
         if (fill_take && ptw_fill_walk == w) begin
           fill_owed_q[w]  <= 1'b0;
           fill_taken_q[w] <= 1'b1;
+          filled_once_q[w] <= 1'b1;
         end
         if ((arr_fill_done && arr_fill_done_walk == w) ||
             (spa_fill_done && spa_fill_done_walk == w)) begin
@@ -243,35 +262,71 @@ module vt_ptw_formal (
           fill_owed_q[w]   <= 1'b0;
         end
         if (ctx_kill[slot_q[w*SLOT_W+:SLOT_W]] || fe_walk_cancel[w]) killed_q[w] <= 1'b1;
-        if (fe_wfree_vld && fe_wfree_walk == w) busy_q[w] <= 1'b0;
+        if (fe_wfree_vld && fe_wfree_walk == w) begin
+          busy_q[w] <= 1'b0;
+          wait_filled_q[w] <= 1'b0;
+          fill_owed_q[w] <= 1'b0;
+        end
         if (fe_wst_vld && fe_wst_walk == w) begin
           busy_q[w] <= 1'b1;
           running_q[w] <= 1'b1;
+          wait_filled_q[w] <= 1'b0;
+          fill_owed_q[w] <= 1'b0;
+          filled_once_q[w] <= 1'b0;
           killed_q[w] <= ctx_kill[fe_wst_slot];
-          reads_q[w*CNT_W+:CNT_W] <= (rd_taken && ptw_rd_walk == w) ? 6'd1 : 6'd0;
-          bound_q[w*CNT_W+:CNT_W] <= start_bound;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctx_busy_q <= {WALKS{1'b0}};
+      outstanding_q <= {WALKS{1'b0}};
+      reads_q <= {(WALKS * CNT_W) {1'b0}};
+      bound_q <= {(WALKS * CNT_W) {1'b0}};
+    end else begin
+      for (c = 0; c < WALKS; c = c + 1) begin
+        if (rd_taken && ptw_rd_id == c) begin
+          outstanding_q[c] <= 1'b1;
+          reads_q[c*CNT_W+:CNT_W] <= reads_q[c*CNT_W+:CNT_W] + 1'b1;
+        end
+        if (axi_rsp_vld && axi_rsp_id == c) outstanding_q[c] <= 1'b0;
+        if (ptw_fin_vld && u_ptw.chk_id == c) ctx_busy_q[c] <= 1'b0;
+        if (fe_wst_vld && start_ctx == c) begin
+          ctx_busy_q[c] <= 1'b1;
+          reads_q[c*CNT_W+:CNT_W] <= (rd_taken && ptw_rd_id == c) ? 6'd1 : 6'd0;
+          bound_q[c*CNT_W+:CNT_W] <= start_bound;
         end
       end
     end
   end
 
   always @(posedge clk) begin
-    for (w = 0; w < WALKS; w = w + 1) begin
+    for (c = 0; c < WALKS; c = c + 1) begin
+      if (fe_wst_vld && start_ctx == c) ctx_walk_q[c*WALK_W+:WALK_W] <= fe_wst_walk;
+    end
+    for (w = 0; w < WALK_ENTRIES; w = w + 1) begin
       if (fe_wst_vld && fe_wst_walk == w) begin
         slot_q[w*SLOT_W+:SLOT_W] <= fe_wst_slot;
         epoch_q[w*EPOCH_W+:EPOCH_W] <= fe_wst_epoch;
       end
+      if (ptw_fin_vld && ptw_fin_walk == w) begin
+        fin_reads_q[w*CNT_W+:CNT_W] <= reads_q[u_ptw.chk_id*CNT_W+:CNT_W];
+      end
     end
   end
 
-  // Front end: a walk starts only once freed, at the earliest in the cycle
-  // of its free, and is freed only after its end and its filled pulse. It
-  // starts only for a context with a translation stage, since the response
-  // unit answers the others. A start from the walk caches names a table
-  // below the root, or the root itself for a nested context.
+  // Front end: a walk starts on a free walker context in a free entry,
+  // only for a context with a translation stage, since the response unit
+  // answers the others. A start from the walk caches names a table below
+  // the root, or the root itself for a nested context. An entry is freed
+  // after its end and its filled pulse, or early while its fill is neither
+  // in the arrays nor presented.
   always @* begin
     if (fe_wst_vld) begin
-      assume (fe_wst_walk < WALKS);
+      assume (ptw_start_rdy);
+      assume (fe_wst_walk < WALK_ENTRIES);
       assume (start_s1_mode != MODE_BARE || start_s2_mode != MODE_BARE);
       assume (!busy_q[fe_wst_walk] || (fe_wfree_vld && fe_wfree_walk == fe_wst_walk));
       if (fe_wst_ws[WS_HIT_BIT] && start_s1_mode != MODE_BARE) begin
@@ -279,18 +334,20 @@ module vt_ptw_formal (
       end
     end
     if (fe_wfree_vld) begin
-      assume (fe_wfree_walk < WALKS);
-      assume (busy_q[fe_wfree_walk] && !running_q[fe_wfree_walk] && !wait_filled_q[fe_wfree_walk]);
+      assume (fe_wfree_walk < WALK_ENTRIES);
+      assume (busy_q[fe_wfree_walk] && !running_q[fe_wfree_walk] &&
+              (!wait_filled_q[fe_wfree_walk] || !ptw_fill_busy[fe_wfree_walk]));
     end
   end
 
   // Front end: a walk is cancelled only while busy and not in its start
   // cycle, and the cancel is held until the walk is freed.
-  wire [WALKS-1:0] start_hot = fe_wst_vld ? ({{(WALKS - 1) {1'b0}}, 1'b1} << fe_wst_walk) : '0;
-  reg  [WALKS-1:0] cancel_held_q;
+  wire [WALK_ENTRIES-1:0] start_hot =
+      fe_wst_vld ? ({{(WALK_ENTRIES - 1) {1'b0}}, 1'b1} << fe_wst_walk) : '0;
+  reg [WALK_ENTRIES-1:0] cancel_held_q;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) cancel_held_q <= {WALKS{1'b0}};
+    if (!rst_n) cancel_held_q <= {WALK_ENTRIES{1'b0}};
     else cancel_held_q <= (cancel_held_q | fe_walk_cancel) & ~start_hot;
   end
 
@@ -310,10 +367,11 @@ module vt_ptw_formal (
   // AXI master: one beat for every read taken, at the earliest in the next
   // cycle
   always @* begin
-    if (axi_rsp_vld) assume (axi_rsp_walk < WALKS && outstanding_q[axi_rsp_walk]);
+    if (axi_rsp_vld) assume (axi_rsp_id < WALKS && outstanding_q[axi_rsp_id]);
   end
 
-  // walk and read ages, zero in the cycle after the start or the read
+  // walk and read ages per context, zero in the cycle after the start or
+  // the read
   localparam AGE_W = $clog2((R_MAX + 2) * 64);
   localparam [AGE_W-1:0] STEP = R_MAX + 2;
 
@@ -327,28 +385,28 @@ module vt_ptw_formal (
       read_age_q  <= {(WALKS * AGE_W) {1'b0}};
       read_time_q <= {(WALKS * AGE_W) {1'b0}};
     end else begin
-      for (w = 0; w < WALKS; w = w + 1) begin
-        if (fe_wst_vld && fe_wst_walk == w) walk_age_q[w*AGE_W+:AGE_W] <= {AGE_W{1'b0}};
-        else if (walk_age_q[w*AGE_W+:AGE_W] != {AGE_W{1'b1}})
-          walk_age_q[w*AGE_W+:AGE_W] <= walk_age_q[w*AGE_W+:AGE_W] + 1'b1;
-        if (rd_taken && ptw_rd_walk == w) read_age_q[w*AGE_W+:AGE_W] <= {AGE_W{1'b0}};
-        else if (read_age_q[w*AGE_W+:AGE_W] != {AGE_W{1'b1}})
-          read_age_q[w*AGE_W+:AGE_W] <= read_age_q[w*AGE_W+:AGE_W] + 1'b1;
-        if (fe_wst_vld && fe_wst_walk == w)
-          read_time_q[w*AGE_W+:AGE_W] <= (rd_taken && ptw_rd_walk == w) ? STEP : {AGE_W{1'b0}};
-        else if (rd_taken && ptw_rd_walk == w)
-          read_time_q[w*AGE_W+:AGE_W] <= read_time_q[w*AGE_W+:AGE_W] + STEP;
+      for (c = 0; c < WALKS; c = c + 1) begin
+        if (fe_wst_vld && start_ctx == c) walk_age_q[c*AGE_W+:AGE_W] <= {AGE_W{1'b0}};
+        else if (walk_age_q[c*AGE_W+:AGE_W] != {AGE_W{1'b1}})
+          walk_age_q[c*AGE_W+:AGE_W] <= walk_age_q[c*AGE_W+:AGE_W] + 1'b1;
+        if (rd_taken && ptw_rd_id == c) read_age_q[c*AGE_W+:AGE_W] <= {AGE_W{1'b0}};
+        else if (read_age_q[c*AGE_W+:AGE_W] != {AGE_W{1'b1}})
+          read_age_q[c*AGE_W+:AGE_W] <= read_age_q[c*AGE_W+:AGE_W] + 1'b1;
+        if (fe_wst_vld && start_ctx == c)
+          read_time_q[c*AGE_W+:AGE_W] <= (rd_taken && ptw_rd_id == c) ? STEP : {AGE_W{1'b0}};
+        else if (rd_taken && ptw_rd_id == c)
+          read_time_q[c*AGE_W+:AGE_W] <= read_time_q[c*AGE_W+:AGE_W] + STEP;
       end
     end
   end
 
-  // The AR queue always has room with one read per walk, and the slave
+  // The AR queue always has room with one read per context, and the slave
   // answers every read within R_MAX cycles of taking it.
   always @* begin
     if (LIVENESS != 0) begin
       assume (axi_rd_rdy);
-      for (w = 0; w < WALKS; w = w + 1) begin
-        if (outstanding_q[w]) assume (read_age_q[w*AGE_W+:AGE_W] < R_MAX);
+      for (c = 0; c < WALKS; c = c + 1) begin
+        if (outstanding_q[c]) assume (read_age_q[c*AGE_W+:AGE_W] < R_MAX);
       end
     end
   end
@@ -356,9 +414,9 @@ module vt_ptw_formal (
   // Arrays: a fill is done once, after it was taken, and the superpage array
   // reports it in the cycle it takes it.
   always @* begin
-    if (arr_fill_done) assume (arr_fill_done_walk < WALKS && fill_taken_q[arr_fill_done_walk]);
+    if (arr_fill_done) assume (arr_fill_done_walk < WALK_ENTRIES && fill_taken_q[arr_fill_done_walk]);
     if (spa_fill_done) begin
-      assume (spa_fill_done_walk < WALKS);
+      assume (spa_fill_done_walk < WALK_ENTRIES);
       assume (fill_taken_q[spa_fill_done_walk] ||
               (fill_take && ptw_fill_walk == spa_fill_done_walk));
     end
@@ -366,20 +424,20 @@ module vt_ptw_formal (
   end
 
   // read bound at issue, the walk's first read leaving in its start cycle
-  wire rd_starting = fe_wst_vld && fe_wst_walk == ptw_rd_walk;
-  wire [CNT_W-1:0] rd_count = rd_starting ? 6'd0 : reads_q[ptw_rd_walk*CNT_W+:CNT_W];
-  wire [CNT_W-1:0] rd_bound = rd_starting ? start_bound : bound_q[ptw_rd_walk*CNT_W+:CNT_W];
+  wire rd_starting = fe_wst_vld && start_ctx == ptw_rd_id;
+  wire [CNT_W-1:0] rd_count = rd_starting ? 6'd0 : reads_q[ptw_rd_id*CNT_W+:CNT_W];
+  wire [CNT_W-1:0] rd_bound = rd_starting ? start_bound : bound_q[ptw_rd_id*CNT_W+:CNT_W];
 
-  // A running walk is in exactly one place: its read in flight, a read
-  // waiting for issue, a check without a read, or the check stage.
+  // A running walk's context is in exactly one place: its read in flight, a
+  // read waiting for issue, a check without a read, or the check stage.
   reg [WALKS-1:0] placed_once;
   reg [2:0] places;
 
   always @* begin
-    for (w = 0; w < WALKS; w = w + 1) begin
-      places = {2'b00, outstanding_q[w]} + u_ptw.wk_rd_pend[w] + u_ptw.wk_self[w] +
-          (u_ptw.chk_vld && u_ptw.chk_walk == w);
-      placed_once[w] = places == {2'b00, running_q[w]};
+    for (c = 0; c < WALKS; c = c + 1) begin
+      places = {2'b00, outstanding_q[c]} + u_ptw.wk_rd_pend[c] + u_ptw.wk_self[c] +
+          (u_ptw.chk_vld && u_ptw.chk_id == c);
+      placed_once[c] = places == {2'b00, ctx_busy_q[c]};
     end
   end
 
@@ -387,12 +445,17 @@ module vt_ptw_formal (
   always @(posedge clk) begin
     if (rst_n) begin
       a_end_once :
-      assert (!ptw_fin_vld || (running_q[ptw_fin_walk] && !outstanding_q[ptw_fin_walk]));
+      assert (!ptw_fin_vld || (running_q[ptw_fin_walk] && ctx_busy_q[u_ptw.chk_id] &&
+                               chk_entry == ptw_fin_walk && !outstanding_q[u_ptw.chk_id]));
       a_placed : assert (&placed_once);
       a_one_read :
-      assert (!rd_taken || (!outstanding_q[ptw_rd_walk] && (running_q[ptw_rd_walk] || rd_starting)));
+      assert (!rd_taken || (!outstanding_q[ptw_rd_id] && (ctx_busy_q[ptw_rd_id] || rd_starting)));
       a_read_bound : assert (!rd_taken || rd_count < rd_bound);
+      a_context_free : assert (!fe_wst_vld || (!ctx_busy_q[start_ctx] && u_ptw.start_id == start_ctx));
+      a_start_rdy : assert (ptw_start_rdy == (ctx_busy_q != {WALKS{1'b1}}));
       a_fill_owed : assert (!ptw_fill_vld || fill_owed_q[ptw_fill_walk]);
+      a_fill_once : assert (!fill_take || !filled_once_q[ptw_fill_walk]);
+      a_fill_after_cancel : assert (!ptw_fill_vld || !killed_q[ptw_fill_walk]);
       a_fill_live :
       assert (!ptw_fill_vld || (!killed_q[ptw_fill_walk] &&
                                 ptw_fill_slot == slot_q[ptw_fill_walk*SLOT_W+:SLOT_W] &&
@@ -407,13 +470,13 @@ module vt_ptw_formal (
     end
   end
 
-  // Induction strengthening. The state of a running walk is well formed,
-  // the bookkeeping here agrees with the walker's own, and the reads a
-  // running walk has issued plus the most it can still issue from its state
-  // stay within its bound. From a VS-stage read at level L of a walk whose
-  // G stage has G levels, at most 1 + L * (G + 1) + G reads remain, and a
-  // G-stage read at level K adds K + 1 to what follows it. A start from the
-  // walk caches may walk once more from the root.
+  // Induction strengthening. The state of a running walk's context is well
+  // formed, the bookkeeping here agrees with the walker's own, and the reads
+  // a running walk has issued plus the most it can still issue from its
+  // state stay within its bound. From a VS-stage read at level L of a walk
+  // whose G stage has G levels, at most 1 + L * (G + 1) + G reads remain,
+  // and a G-stage read at level K adds K + 1 to what follows it. A start
+  // from the walk caches may walk once more from the root.
   function automatic [CNT_W-1:0] stage_levels(input [MODE_W-1:0] mode);
     stage_levels = (mode == MODE_SV48) ? 6'd4 : (mode == MODE_SV39) ? 6'd3 : 6'd0;
   endfunction
@@ -421,6 +484,8 @@ module vt_ptw_formal (
   reg [WALKS-1:0] within_budget;
   reg [WALKS-1:0] well_formed;
   reg [WALKS-1:0] same_walk;
+  reg [WALK_ENTRIES-1:0] same_entry;
+  reg [WALK_W-1:0] entry;
   reg [1:0] g_top;
   reg [CNT_W-1:0] g_count;
   reg [CNT_W-1:0] s1_count;
@@ -430,70 +495,102 @@ module vt_ptw_formal (
   reg [CNT_W-1:0] spent;
 
   always @* begin
-    for (w = 0; w < WALKS; w = w + 1) begin
-      g_count  = stage_levels(u_ptw.wk_s2_mode[w]);
-      s1_count = u_ptw.wk_has_s1[w] ? {4'd0, u_ptw.wk_s1_top[w]} + 6'd1 : 6'd0;
-      vs_rest  = 6'd1 + {4'd0, u_ptw.wk_s1_lvl[w]} * (g_count + 6'd1) + g_count;
-      if (!u_ptw.wk_gstep[w]) rest = vs_rest;
-      else if (u_ptw.wk_gfinal[w]) rest = {4'd0, u_ptw.wk_g_lvl[w]} + 6'd1;
-      else rest = {4'd0, u_ptw.wk_g_lvl[w]} + 6'd1 + vs_rest;
+    for (c = 0; c < WALKS; c = c + 1) begin
+      entry = ctx_walk_q[c*WALK_W+:WALK_W];
+      g_count  = stage_levels(u_ptw.wk_s2_mode[c]);
+      s1_count = u_ptw.wk_has_s1[c] ? {4'd0, u_ptw.wk_s1_top[c]} + 6'd1 : 6'd0;
+      vs_rest  = 6'd1 + {4'd0, u_ptw.wk_s1_lvl[c]} * (g_count + 6'd1) + g_count;
+      if (!u_ptw.wk_gstep[c]) rest = vs_rest;
+      else if (u_ptw.wk_gfinal[c]) rest = {4'd0, u_ptw.wk_g_lvl[c]} + 6'd1;
+      else rest = {4'd0, u_ptw.wk_g_lvl[c]} + 6'd1 + vs_rest;
       root_rest = (s1_count != 0 && g_count != 0) ? s1_count * (g_count + 6'd1) + g_count :
           s1_count + g_count;
-      if (u_ptw.wk_cached[w]) rest = rest + root_rest;
-      spent = reads_q[w*CNT_W+:CNT_W] - ((outstanding_q[w] ||
-          (u_ptw.chk_vld && !u_ptw.chk_self && u_ptw.chk_walk == w)) ? 6'd1 : 6'd0);
-      g_top = (u_ptw.wk_s2_mode[w] == MODE_SV48) ? 2'd3 : 2'd2;
-      well_formed[w] = !running_q[w] || (u_ptw.wk_s2_mode[w] != 2'd3 &&
-          (!u_ptw.wk_gstep[w] || u_ptw.wk_s2_mode[w] != MODE_BARE) &&
-          (!u_ptw.wk_gfinal[w] || u_ptw.wk_gstep[w]) && (u_ptw.wk_has_s1[w] || u_ptw.wk_gfinal[w]) &&
-          u_ptw.wk_s1_top[w] >= 2'd2 && (!u_ptw.wk_has_s1[w] || u_ptw.wk_s1_lvl[w] <= u_ptw.wk_s1_top[w]) &&
-          (!u_ptw.wk_gstep[w] || u_ptw.wk_g_lvl[w] <= g_top));
-      same_walk[w] = !busy_q[w] || (killed_q[w] == u_ptw.wk_stale[w] &&
-          slot_q[w*SLOT_W+:SLOT_W] == u_ptw.wk_slot[w] &&
-          epoch_q[w*EPOCH_W+:EPOCH_W] == u_ptw.wk_epoch[w]);
-      within_budget[w] = !running_q[w] || u_ptw.wk_self[w] ||
-          (u_ptw.chk_vld && u_ptw.chk_self && u_ptw.chk_walk == w) ||
-          ({1'b0, spent} + {1'b0, rest} <= {1'b0, bound_q[w*CNT_W+:CNT_W]});
+      if (u_ptw.wk_cached[c]) rest = rest + root_rest;
+      spent = reads_q[c*CNT_W+:CNT_W] - ((outstanding_q[c] ||
+          (u_ptw.chk_vld && !u_ptw.chk_self && u_ptw.chk_id == c)) ? 6'd1 : 6'd0);
+      g_top = (u_ptw.wk_s2_mode[c] == MODE_SV48) ? 2'd3 : 2'd2;
+      well_formed[c] = !ctx_busy_q[c] || (u_ptw.wk_s2_mode[c] != 2'd3 &&
+          (!u_ptw.wk_gstep[c] || u_ptw.wk_s2_mode[c] != MODE_BARE) &&
+          (!u_ptw.wk_gfinal[c] || u_ptw.wk_gstep[c]) && (u_ptw.wk_has_s1[c] || u_ptw.wk_gfinal[c]) &&
+          u_ptw.wk_s1_top[c] >= 2'd2 && (!u_ptw.wk_has_s1[c] || u_ptw.wk_s1_lvl[c] <= u_ptw.wk_s1_top[c]) &&
+          (!u_ptw.wk_gstep[c] || u_ptw.wk_g_lvl[c] <= g_top));
+      same_walk[c] = !ctx_busy_q[c] || (u_ptw.wk_busy[c] && u_ptw.wk_walk[c] == entry &&
+          running_q[entry] && killed_q[entry] == u_ptw.wk_stale[c] &&
+          slot_q[entry*SLOT_W+:SLOT_W] == u_ptw.wk_slot[c] &&
+          u_ptw.ent_s1_lvl[entry] == u_ptw.wk_s1_lvl[c] && u_ptw.ent_has_s1[entry] == u_ptw.wk_has_s1[c]);
+      within_budget[c] = !ctx_busy_q[c] || u_ptw.wk_self[c] ||
+          (u_ptw.chk_vld && u_ptw.chk_self && u_ptw.chk_id == c) ||
+          ({1'b0, spent} + {1'b0, rest} <= {1'b0, bound_q[c*CNT_W+:CNT_W]});
+    end
+    for (w = 0; w < WALK_ENTRIES; w = w + 1) begin
+      same_entry[w] = !busy_q[w] || (slot_q[w*SLOT_W+:SLOT_W] == u_ptw.ent_slot[w] &&
+          epoch_q[w*EPOCH_W+:EPOCH_W] == u_ptw.ent_epoch[w]);
     end
   end
 
-  wire [WALKS-1:0] lock_hot = {{(WALKS - 1) {1'b0}}, u_ptw.fill_lock} << u_ptw.fill_lock_walk;
-  wire books_ok = (running_q & ~busy_q) == '0 && (wait_filled_q & (running_q | ~busy_q)) == '0 &&
-      (fill_owed_q & ~wait_filled_q) == '0 && (fill_taken_q & (~wait_filled_q | fill_owed_q)) == '0 &&
-      (outstanding_q & ~running_q) == '0 && (u_ptw.wk_fill_pend & ~fill_owed_q) == '0 &&
-      (lock_hot & ~u_ptw.wk_fill_pend) == '0 && (u_ptw.wk_fill_pend & u_ptw.wk_stale) == '0;
+  // Every running entry has exactly one context, and the check stage holds
+  // the entry of its context.
+  reg [WALK_ENTRIES-1:0] run_ctx;
+  reg [WALK_ENTRIES-1:0] run_twice;
+
+  always @* begin
+    run_ctx = {WALK_ENTRIES{1'b0}};
+    run_twice = {WALK_ENTRIES{1'b0}};
+    for (c = 0; c < WALKS; c = c + 1) begin
+      if (ctx_busy_q[c]) begin
+        run_twice = run_twice | (run_ctx & ({{(WALK_ENTRIES - 1) {1'b0}}, 1'b1} <<
+            ctx_walk_q[c*WALK_W+:WALK_W]));
+        run_ctx = run_ctx | ({{(WALK_ENTRIES - 1) {1'b0}}, 1'b1} << ctx_walk_q[c*WALK_W+:WALK_W]);
+      end
+    end
+  end
+
+  wire [9:0] books = {
+    (running_q & ~busy_q) == '0 && (wait_filled_q & (running_q | ~busy_q)) == '0,
+    (fill_owed_q & ~wait_filled_q) == '0,
+    (fill_taken_q & (~wait_filled_q | fill_owed_q)) == '0,
+    (u_ptw.ent_fill_pend & ~fill_owed_q) == '0 && (u_ptw.ent_fill_pend & killed_q) == '0,
+    u_ptw.ent_fill_out == fill_taken_q,
+    run_ctx == running_q && run_twice == '0,
+    (filled_once_q & (fill_owed_q | u_ptw.ent_fill_pend)) == '0,
+    (filled_once_q & running_q) == '0,
+    u_ptw.wk_busy == ctx_busy_q,
+    !u_ptw.chk_vld || u_ptw.chk_walk == chk_entry
+  };
 
   always @(posedge clk) begin
     if (rst_n) begin
       a_read_budget : assert (&within_budget);
       a_well_formed : assert (&well_formed);
       a_same_walk : assert (&same_walk);
-      a_books : assert (books_ok);
+      a_same_entry : assert (&same_entry);
+      a_books : assert (&books);
     end
   end
 
-  // First-stage level. It is set at the start and then changes only two
-  // cycles after an R beat of its walk: down by one for a first-stage
-  // non-leaf PTE, or back to the top for a walk from the root after a
-  // cached start. A walk without a first stage keeps its level.
-  reg [WALKS-1:0] started_q;
-  reg [WALKS-1:0] beat_q;
-  reg [WALKS-1:0] beat_qq;
-  reg [WALKS-1:0] seen_q;
-  reg [WALKS-1:0] s1_q;
-  reg [WALKS-1:0] cached_q;
-  reg [LEVEL_W*WALKS-1:0] lvl_q;
-  reg [LEVEL_W*WALKS-1:0] top_q;
+  // First-stage level of an entry. It is set at the start and then changes
+  // only two cycles after an R beat of its walk: down by one for a
+  // first-stage non-leaf PTE, or back to the top for a walk from the root
+  // after a cached start. A walk without a first stage keeps its level.
+  reg [WALK_ENTRIES-1:0] started_q;
+  reg [WALK_ENTRIES-1:0] beat_q;
+  reg [WALK_ENTRIES-1:0] beat_qq;
+  reg [WALK_ENTRIES-1:0] seen_q;
+  reg [WALK_ENTRIES-1:0] s1_q;
+  reg [WALK_ENTRIES-1:0] cached_q;
+  reg [LEVEL_W*WALK_ENTRIES-1:0] lvl_q;
+  reg [LEVEL_W*WALK_ENTRIES-1:0] top_q;
   reg [1:0] lvl_first_q;
 
-  wire [WALKS-1:0] beat_hot = axi_rsp_vld ? ({{(WALKS - 1) {1'b0}}, 1'b1} << axi_rsp_walk) : '0;
+  wire [WALK_ENTRIES-1:0] beat_hot =
+      axi_rsp_vld ? ({{(WALK_ENTRIES - 1) {1'b0}}, 1'b1} << rsp_walk) : '0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      started_q <= {WALKS{1'b0}};
-      beat_q <= {WALKS{1'b0}};
-      beat_qq <= {WALKS{1'b0}};
-      seen_q <= {WALKS{1'b0}};
+      started_q <= {WALK_ENTRIES{1'b0}};
+      beat_q <= {WALK_ENTRIES{1'b0}};
+      beat_qq <= {WALK_ENTRIES{1'b0}};
+      seen_q <= {WALK_ENTRIES{1'b0}};
     end else begin
       started_q <= start_hot;
       beat_q <= beat_hot;
@@ -506,7 +603,7 @@ module vt_ptw_formal (
     lvl_q <= ptw_lvl_all;
     s1_q <= ptw_s1_all;
     lvl_first_q <= start_cached ? start_lvl : start_top;
-    for (w = 0; w < WALKS; w = w + 1) begin
+    for (w = 0; w < WALK_ENTRIES; w = w + 1) begin
       if (start_hot[w]) begin
         top_q[w*LEVEL_W+:LEVEL_W] <= start_top;
         cached_q[w] <= start_cached;
@@ -514,13 +611,13 @@ module vt_ptw_formal (
     end
   end
 
-  reg [WALKS-1:0] level_ok;
+  reg [WALK_ENTRIES-1:0] level_ok;
   reg [1:0] lvl_now;
   reg [1:0] lvl_past;
   reg [1:0] lvl_top;
 
   always @* begin
-    for (w = 0; w < WALKS; w = w + 1) begin
+    for (w = 0; w < WALK_ENTRIES; w = w + 1) begin
       lvl_now  = ptw_lvl_all[w*LEVEL_W+:LEVEL_W];
       lvl_past = lvl_q[w*LEVEL_W+:LEVEL_W];
       lvl_top  = top_q[w*LEVEL_W+:LEVEL_W];
@@ -535,14 +632,15 @@ module vt_ptw_formal (
     end
   end
 
-  // The walker's view of a busy walk agrees with its start, and a check
+  // The walker's view of a running walk agrees with its start, and a check
   // cycle with a read follows an R beat of its walk.
   reg [WALKS-1:0] level_books;
 
   always @* begin
-    for (w = 0; w < WALKS; w = w + 1) begin
-      level_books[w] = !busy_q[w] || ((!u_ptw.wk_cached[w] || cached_q[w]) &&
-          (!u_ptw.wk_has_s1[w] || u_ptw.wk_s1_top[w] == top_q[w*LEVEL_W+:LEVEL_W]));
+    for (c = 0; c < WALKS; c = c + 1) begin
+      entry = ctx_walk_q[c*WALK_W+:WALK_W];
+      level_books[c] = !ctx_busy_q[c] || ((!u_ptw.wk_cached[c] || cached_q[entry]) &&
+          (!u_ptw.wk_has_s1[c] || u_ptw.wk_s1_top[c] == top_q[entry*LEVEL_W+:LEVEL_W]));
     end
   end
 
@@ -563,35 +661,36 @@ module vt_ptw_formal (
   reg [AGE_W-1:0] read_base;
 
   always @* begin
-    for (w = 0; w < WALKS; w = w + 1) begin
-      walk_age  = walk_age_q[w*AGE_W+:AGE_W];
-      read_base = read_time_q[w*AGE_W+:AGE_W] - STEP;
-      if (!running_q[w]) time_ok[w] = 1'b1;
-      else if (outstanding_q[w])
-        time_ok[w] = reads_q[w*CNT_W+:CNT_W] != 0 &&
-            walk_age <= read_base + read_age_q[w*AGE_W+:AGE_W];
-      else if (u_ptw.wk_rd_pend[w])
-        time_ok[w] = reads_q[w*CNT_W+:CNT_W] != 0 && walk_age <= read_base + R_MAX + 1;
-      else if (u_ptw.wk_self[w])
-        time_ok[w] = reads_q[w*CNT_W+:CNT_W] == 0 &&
+    for (c = 0; c < WALKS; c = c + 1) begin
+      walk_age  = walk_age_q[c*AGE_W+:AGE_W];
+      read_base = read_time_q[c*AGE_W+:AGE_W] - STEP;
+      if (!ctx_busy_q[c]) time_ok[c] = 1'b1;
+      else if (outstanding_q[c])
+        time_ok[c] = reads_q[c*CNT_W+:CNT_W] != 0 &&
+            walk_age <= read_base + read_age_q[c*AGE_W+:AGE_W];
+      else if (u_ptw.wk_rd_pend[c])
+        time_ok[c] = reads_q[c*CNT_W+:CNT_W] != 0 && walk_age <= read_base + R_MAX + 1;
+      else if (u_ptw.wk_self[c])
+        time_ok[c] = reads_q[c*CNT_W+:CNT_W] == 0 &&
             (walk_age == 0 || (walk_age == 1 && u_ptw.chk_vld));
-      else if (u_ptw.chk_vld && u_ptw.chk_self && u_ptw.chk_walk == w)
-        time_ok[w] = reads_q[w*CNT_W+:CNT_W] == 0 && walk_age <= 2;
-      else time_ok[w] = reads_q[w*CNT_W+:CNT_W] != 0 && walk_age <= read_base + R_MAX;
+      else if (u_ptw.chk_vld && u_ptw.chk_self && u_ptw.chk_id == c)
+        time_ok[c] = reads_q[c*CNT_W+:CNT_W] == 0 && walk_age <= 2;
+      else time_ok[c] = reads_q[c*CNT_W+:CNT_W] != 0 && walk_age <= read_base + R_MAX;
     end
   end
 
   reg [WALKS-1:0] time_reads;
 
   always @* begin
-    for (w = 0; w < WALKS; w = w + 1) begin
-      time_reads[w] = read_time_q[w*AGE_W+:AGE_W] ==
-          {{(AGE_W - CNT_W) {1'b0}}, reads_q[w*CNT_W+:CNT_W]} * STEP;
+    for (c = 0; c < WALKS; c = c + 1) begin
+      time_reads[c] = read_time_q[c*AGE_W+:AGE_W] ==
+          {{(AGE_W - CNT_W) {1'b0}}, reads_q[c*CNT_W+:CNT_W]} * STEP;
     end
   end
 
-  wire [AGE_W-1:0] fin_age = walk_age_q[ptw_fin_walk*AGE_W+:AGE_W];
-  wire [AGE_W-1:0] fin_bound = {{(AGE_W - CNT_W) {1'b0}}, bound_q[ptw_fin_walk*CNT_W+:CNT_W]} * STEP;
+  wire [AGE_W-1:0] fin_age = walk_age_q[u_ptw.chk_id*AGE_W+:AGE_W];
+  wire [AGE_W-1:0] fin_bound =
+      {{(AGE_W - CNT_W) {1'b0}}, bound_q[u_ptw.chk_id*CNT_W+:CNT_W]} * STEP;
 
   always @(posedge clk) begin
     if (rst_n && LIVENESS != 0) begin
@@ -602,12 +701,15 @@ module vt_ptw_formal (
   end
 
   // A walk of three reads or more can end with a fill that the array takes,
-  // and a cancelled walk can end after two reads.
+  // a cancelled walk can end after two reads, and a walk can start on the
+  // context of a walk whose fill is still held.
   always @(posedge clk) begin
     if (rst_n) begin
-      c_fill : cover (fill_take && reads_q[ptw_fill_walk*CNT_W+:CNT_W] >= 6'd3);
+      c_fill : cover (fill_take && fin_reads_q[ptw_fill_walk*CNT_W+:CNT_W] >= 6'd3);
       c_cancel :
-      cover (ptw_fin_vld && fe_walk_cancel[ptw_fin_walk] && reads_q[ptw_fin_walk*CNT_W+:CNT_W] >= 6'd2);
+      cover (ptw_fin_vld && fe_walk_cancel[ptw_fin_walk] &&
+             reads_q[u_ptw.chk_id*CNT_W+:CNT_W] >= 6'd2);
+      c_reuse : cover (fe_wst_vld && (u_ptw.ent_fill_pend != '0) && ctx_busy_q == '0);
     end
   end
 

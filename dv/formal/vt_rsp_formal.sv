@@ -54,7 +54,7 @@ module vt_rsp_formal (
   input ptw_fin_vld;
   input [WALK_W-1:0] ptw_fin_walk;
   input [RS_W-1:0] ptw_fin_res;
-  input [RS_W*WALKS-1:0] ptw_res_all;
+  input [RS_W*WALK_ENTRIES-1:0] ptw_res_all;
 
   wire rsp_miss_l3;
   wire irsp_hit_valid;

@@ -47,7 +47,7 @@ module vt_spa_formal (
   input [SLOTS-1:0] ctx_kill;
   input ptw_fill_vld;
   input [WALK_W-1:0] ptw_fill_walk;
-  input [WALKS-1:0] fe_walk_cancel;
+  input [WALK_ENTRIES-1:0] fe_walk_cancel;
   input [PAGE_W-1:0] ptw_fill_page;
   input [SIZE_W-1:0] ptw_fill_size;
   input [TR_W-1:0] ptw_fill_tr;

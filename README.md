@@ -117,8 +117,8 @@ The bare-metal programs are built with Debian's `gcc-riscv64-unknown-elf`.
 | hit answer, any traffic, sweeps included | at most 5 cycles | at most 5, checked on every hit presented after the init pass (36,152 at 3, 11,316 at 4 and 7,702 at 5 cycles). `hit_latency_busy` had 4,565 hits at 4 or 5 cycles during 7 sweep passes | `make test-top` (every test) |
 | hit throughput with six walks in flight | one accepted request a cycle | 200 accepted in 200 cycles, each answered OK on the hit lane 3 cycles later, with the six walks unanswered in every cycle of the window (default and `DEDUP=0` builds) | `make test-top` (`hit_latency`) |
 | walker overhead beyond the AXI round trips, one walk | at most 3 cycles a read | 2n+1 cycles for n reads (3, 7, 9, 11, 31 and 49 cycles for 1, 3, 4, 5, 15 and 24 reads) | `make test-top` (`walk_overhead`) |
-| walker overhead, six walks | at most 3 cycles a read | 2.01 cycles a read on average over 12,502 reads at the walker, and one more for the lane register. The check leaves out the cycles a read waits for the AR channel behind another walk, and one walk of 2 reads that waited took 6 cycles at the walker (`HYP=0`) | `make test-ptw` |
-| walker overhead, six walks at once at the top level | at most 3 cycles a read | at most 2n+1 cycles for n reads with AR waits counted, in waves of six walks with ARREADY high and with 25% ARREADY stalls and R gaps (default and `HYP=0` builds). Missed when walks are started as a stream: up to 13 cycles for 3 reads (see Known issues) | `make test-top` (`walk_overhead_six`, `walk_overhead_stream`) |
+| walker overhead, six walks | at most 3 cycles a read | 2.01 cycles a read on average over 12,085 reads at the walker (2.02 over 7,388 with `HYP=0`), and one more for the lane register. The check leaves out the cycles a read waits for the AR channel behind another walk, and counts the 135 walks (125 with `HYP=0`) that waited apart | `make test-ptw` |
+| walker overhead, six walks at once at the top level | at most 3 cycles a read | at most 2n+1 cycles for n reads with AR waits counted, in waves of six walks with ARREADY high and with 25% ARREADY stalls and R gaps, and in a stream that presents a new miss whenever one of six answers (default and `HYP=0` builds, seeds 1 and 2) | `make test-top` (`walk_overhead_six`, `walk_overhead_stream`) |
 | reads of one walk from the root | 24 for Sv48 over Sv48x4 | 24 in every cold walk of that kind, and no walk reads past its bound (proof at 2 walks) | `make test-top` (`walk_overhead`, `fence_storm_sv48`), `make formal` |
 | reads outstanding on AXI | at most 6, one per ID | 6 reached, at most 6 and one per ID checked by the AXI checker, one per ID proven at 3 walks | `make test-top` (every test), `make formal` |
 | walks saved by deduplication, 8 contexts of 400 pages, 300 of them identical | at least 40% fewer | 52% fewer (3,371 walks against 7,041 with `DEDUP=0`) | `make dedup-compare` |
@@ -133,9 +133,9 @@ The bare-metal programs are built with Debian's `gcc-riscv64-unknown-elf`.
 | superpage array | 32 entries | every entry and victim checked against a 32-entry model (8,748 allocations with seed 1). At the top level, every hit and miss of a full array checked against the replacement rule (397 allocations and 243 evictions with seed 1) | `make test-arr`, `make test-top` (`super_array_full`) |
 | G-stage TLB and VS-stage non-leaf cache | 64 and 32 entries | not measured, no test checks their capacity | none |
 | RTL line and branch coverage, test-plan cover points | 90% each, every cover point | 99.6% of lines (254 of 255) and 99.3% of branches (448 of 451) over the four builds, every cover point seen | `make coverage` |
-| planted RTL faults | 30, at most two waived | 37 rows, 35 killed, 2 waived, 0 not killed (3,447 s with two jobs beside two layout runs). The two waived rows proved equivalent at reduced sizes (280 s and 606 s) | `make mutants`, `make mutants-eqy` |
+| planted RTL faults | 30, at most two waived | 37 rows, 2 waived. In the last full run (3,447 s with two jobs beside two layout runs) 35 were killed and none survived. Rows m01, m17, m36 and m37 then left the table with their walker lines, and m38 to m41 took their places on the new lines and have not been run. The two waived rows proved equivalent at reduced sizes (280 s and 606 s) before the walker change | `make mutants`, `make mutants-eqy` |
 | CI run time | about 10 minutes for lint, test and elab, 30 for all six targets | not measured on a quiet machine. The previous release took 1,729 s on a clean checkout. Beside the vt_arr layout in detailed routing, `.ci/run` on this release took 2,588 s (lint 126 s, elab 51 s, formal 72 s, test 1,041 s, coverage 1,475 s), and its mutants step was stopped under that load and run again with `make mutants` | `.ci/run` |
-| Murphi model run | at most 5 minutes each | 115 s for the longest (`protocol`) on a host running a layout job, 11 minutes for all 19 runs | `make model` |
+| Murphi model run | at most 5 minutes each | 115 s for the longest message-model run (`protocol`) on a host running a layout job, 11 minutes for the 19 runs before the pipeline model got its second walk entry. The six pipeline runs of the changed model took up to 211 s each, run one at a time by hand; the whole target was not rerun | `make model` |
 | slow-corner slack at 320 MHz, before placement | 0 ps or more | +867 ps (the worst path ends at an output port; the worst inside a unit is +1,004 ps in vt_ctx) | `make synth` |
 | cells, full size | layout limit 40,000 | 178,008 (35,260 um2), over the limit, so the layout is unit by unit | `make synth` |
 | layout, every unit | every net routed, no router DRC violation | met by the 8 of 10 units that finished. The walker and vt_gtlb did not finish (see Layout and Known issues) | `make pnr` |
@@ -344,28 +344,32 @@ gl-reset`, and only through reset and idle, not under traffic.
   format only, and m11 on vt_ptw at 2 walks with `ptw_rd_addr` and
   `ptw_fin_res` compared only under their valids. The tag format of m15 was
   not run. The m11 proof sends its hardest partition to k-induction by the
-  name eqy gives it, so a walker change that renames it will time out.
+  name eqy gives it, so a walker change that renames it will time out. It
+  was not rerun after walker contexts were split from walk entries, which
+  changed the walker's ports and state.
 - The Spike cross-check (272 cases, 390 runs, all agreeing with the model)
   runs no misaligned access, because neither the interface specification
   nor the model defines one, and of the AMOs it runs only `amoswap.d`.
   Access faults are compared only for PTE reads where Spike has no memory,
   which stand in for the SLVERR and DECERR answers of the model.
 - `dv/mutants.tsv` has no row on vt_spa, vt_gtlb, vt_nlc or vt_ptw_cache.
-- The walker misses its overhead of 3 cycles a read when misses arrive as a
-  stream. `walk_overhead_stream` starts a new walk as soon as one of six
-  answers, and 36 of 144 walks of 3 or 4 reads took more than 3 cycles a
-  read, 13 cycles for 3 reads at worst (default and `HYP=0` builds, listed
-  in `dv/tests/known_failures.txt`). A walk is freed only after its fill
-  is written and three more cycles have passed (`doc/microarchitecture.rst`,
-  walk interface), so a miss accepted just after another walk answers can
-  wait up to 6 cycles for a free walk before its first read. In waves of six
-  (`walk_overhead_six`) every walk met the bound. The overhead counts a
-  read's wait for the AR channel behind reads of other walks as part of its
-  round trip (`doc/interface.rst`, timing). The ports do not show when a
-  read was ready, so the test counts the whole busy run of the AR channel
-  before each handshake, which can hide a few cycles. One 2-read walk of
-  `make test-ptw` in the `HYP=0` build took 6 cycles at the walker with
-  such a wait.
+- The walker overhead of 3 cycles a read is given for a request accepted
+  while at most five others are outstanding (`doc/interface.rst`, timing).
+  Two waits remain inside that condition. A walk that a fence or a slot
+  retirement cancels keeps its walker context and AXI ID until its read
+  returns, so for up to one round trip after a walk-lane RETRY a miss can
+  find all six contexts busy. A queued miss whose slot goes LIVE at the end
+  of a sweep pass takes the start of that cycle, and a miss that reaches L3
+  in the same cycle starts one cycle later. No test measures either case.
+  The overhead counts a read's wait for the AR channel behind reads of other
+  walks as part of its round trip. The ports do not show when a read was
+  ready, so the test counts the whole busy run of the AR channel before each
+  handshake, which can hide a few cycles.
+- To keep a walk entry free for every free walker context, the front end
+  drops the fill of a finished walk early while six or more finished walks
+  hold entries (`doc/microarchitecture.rst`, early free), for example behind
+  address fences presented back to back. Such a page misses again and is
+  walked again. No test counts how often this happens.
 - `super_array_full` fills the superpage array far past its 32 entries and
   checks every hit and miss against its replacement rule (empty entries
   first, then the rotating pointer). Fills whose places the specification
@@ -386,9 +390,11 @@ gl-reset`, and only through reset and idle, not under traffic.
   changes the tests make.
 - `make elab` reads the three reduced builds only at 16 sets; only the
   default build is elaborated at full size.
-- The address-fence lines carry seven hand-written mutants (m31 to m37).
-  All but m36 are caught first by a bound checker (vt_fe_chk, vt_fnc_chk or
+- The address-fence lines carried seven hand-written mutants (m31 to m37).
+  All but m36 were caught first by a bound checker (vt_fe_chk, vt_fnc_chk or
   vt_ptw_chk), and m36 by the scoreboard as a RETRY that no fence allows.
+  m36 and m37 left the table with their walker lines, and m38 and m39 plant
+  the same faults in the walk-entry lines; they have not been run.
   The checkers restate the RTL's region compare, fence timing and level
   rules, so a mistake made in both would go unseen. m31 (a level-2 walk
   compared as level 1) was caught only by the compare assertion of

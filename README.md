@@ -118,7 +118,7 @@ The bare-metal programs are built with Debian's `gcc-riscv64-unknown-elf`.
 | hit throughput with six walks in flight | one accepted request a cycle | 200 accepted in 200 cycles, each answered OK on the hit lane 3 cycles later, with the six walks unanswered in every cycle of the window (default and `DEDUP=0` builds) | `make test-top` (`hit_latency`) |
 | walker overhead beyond the AXI round trips, one walk | at most 3 cycles a read | 2n+1 cycles for n reads (3, 7, 9, 11, 31 and 49 cycles for 1, 3, 4, 5, 15 and 24 reads) | `make test-top` (`walk_overhead`) |
 | walker overhead, six walks | at most 3 cycles a read | 2.01 cycles a read on average over 12,085 reads at the walker (2.02 over 7,388 with `HYP=0`), and one more for the lane register. The check leaves out the cycles a read waits for the AR channel behind another walk, and counts the 135 walks (125 with `HYP=0`) that waited apart | `make test-ptw` |
-| walker overhead, six walks at once at the top level | at most 3 cycles a read | at most 2n+1 cycles for n reads with AR waits counted, in waves of six walks with ARREADY high and with 25% ARREADY stalls and R gaps, and in a stream that presents a new miss whenever one of six answers (default and `HYP=0` builds, seeds 1 and 2) | `make test-top` (`walk_overhead_six`, `walk_overhead_stream`) |
+| walker overhead, six walks at once at the top level | at most 3 cycles a read | at most 2n+1 cycles for n reads with AR waits counted, in waves of six walks with ARREADY high and with 25% ARREADY stalls and R gaps, and in a stream that presents a new miss whenever one of six answers, where all 144 walks of four runs met 2n+1 (7 cycles for 3 reads, against 13 before walker contexts were freed at the finish) (default and `HYP=0` builds, seeds 1 and 2) | `make test-top` (`walk_overhead_six`, `walk_overhead_stream`) |
 | reads of one walk from the root | 24 for Sv48 over Sv48x4 | 24 in every cold walk of that kind, and no walk reads past its bound (proof at 2 walks) | `make test-top` (`walk_overhead`, `fence_storm_sv48`), `make formal` |
 | reads outstanding on AXI | at most 6, one per ID | 6 reached, at most 6 and one per ID checked by the AXI checker, one per ID proven at 3 walks | `make test-top` (every test), `make formal` |
 | walks saved by deduplication, 8 contexts of 400 pages, 300 of them identical | at least 40% fewer | 52% fewer (3,371 walks against 7,041 with `DEDUP=0`) | `make dedup-compare` |
@@ -153,7 +153,13 @@ the RTL before the last slot-table change (design review row 29), and
 (12 cycles) were the same. In the last `.ci/run`, the top-level tests passed
 in 97 runs of the default build and 154 of the other three, apart from the
 four known failures of `walk_overhead_stream`, and `make coverage` ran the
-same 255 runs. Latencies count from
+same 255 runs. After walker contexts were split from walk entries, 56 tests
+of walks, merges, fences, faults, resets and random traffic (64 runs with
+their seeds, `walk_overhead_stream` included) were run with `make test-top`
+and `make test-top-h0`, and `make test-ptw`, `make lint`, `make elab` and
+every proof of `make formal` (one or two at a time with sby) were rerun. The
+`DEDUP=0` builds, the other top-level tests, `make coverage`, `make mutants`
+and `.ci/run` were not. Latencies count from
 the cycle in which a request or fence is first presented, and walker overhead
 from 3 cycles after the acceptance. The proofs of `make formal` are at the
 small sizes that `dv/formal/README.rst` gives. The synthesis figures are for

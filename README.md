@@ -133,7 +133,7 @@ The bare-metal programs are built with Debian's `gcc-riscv64-unknown-elf`.
 | superpage array | 32 entries | every entry and victim checked against a 32-entry model (8,748 allocations with seed 1). At the top level, every hit and miss of a full array checked against the replacement rule (397 allocations and 243 evictions with seed 1) | `make test-arr`, `make test-top` (`super_array_full`) |
 | G-stage TLB and VS-stage non-leaf cache | 64 and 32 entries | not measured, no test checks their capacity | none |
 | RTL line and branch coverage, test-plan cover points | 90% each, every cover point | 99.6% of lines (254 of 255) and 99.3% of branches (448 of 451) over the four builds, every cover point seen | `make coverage` |
-| planted RTL faults | 30, at most two waived | 37 rows, 2 waived. In the last full run (3,447 s with two jobs beside two layout runs) 35 were killed and none survived. Rows m01, m17, m36 and m37 then left the table with their walker lines, and m38 to m41 took their places on the new lines and have not been run. The two waived rows proved equivalent at reduced sizes (280 s and 606 s) before the walker change | `make mutants`, `make mutants-eqy` |
+| planted RTL faults | 30, at most two waived | 37 rows, 2 waived. In the last full run (3,447 s with two jobs beside two layout runs) 35 were killed and none survived. Rows m01, m17, m36 and m37 then left the table with their walker lines, and m38 to m41 took their places on the new lines. m39, m40 and m41 were killed by their tests (`make mutants UNITS=ptw IDS="m38 m39 m40 m41"`), and m38 survived `afence_piece_written`, since the arrays also drop a cancelled walk's fill at its write, and is killed by `make test-ptw` (a walker checker assertion), which its row now names. The other rows were not rerun. The two waived rows proved equivalent at reduced sizes (280 s and 606 s) before the walker change | `make mutants`, `make mutants-eqy` |
 | CI run time | about 10 minutes for lint, test and elab, 30 for all six targets | not measured on a quiet machine. The previous release took 1,729 s on a clean checkout. Beside the vt_arr layout in detailed routing, `.ci/run` on this release took 2,588 s (lint 126 s, elab 51 s, formal 72 s, test 1,041 s, coverage 1,475 s), and its mutants step was stopped under that load and run again with `make mutants` | `.ci/run` |
 | Murphi model run | at most 5 minutes each | 115 s for the longest message-model run (`protocol`) on a host running a layout job, 11 minutes for the 19 runs before the pipeline model got its second walk entry. The six pipeline runs of the changed model took up to 211 s each, run one at a time by hand; the whole target was not rerun | `make model` |
 | slow-corner slack at 320 MHz, before placement | 0 ps or more | +867 ps (the worst path ends at an output port; the worst inside a unit is +1,004 ps in vt_ctx) | `make synth` |
@@ -154,12 +154,13 @@ the RTL before the last slot-table change (design review row 29), and
 in 97 runs of the default build and 154 of the other three, apart from the
 four known failures of `walk_overhead_stream`, and `make coverage` ran the
 same 255 runs. After walker contexts were split from walk entries, 56 tests
-of walks, merges, fences, faults, resets and random traffic (64 runs with
-their seeds, `walk_overhead_stream` included) were run with `make test-top`
-and `make test-top-h0`, and `make test-ptw`, `make lint`, `make elab` and
-every proof of `make formal` (one or two at a time with sby) were rerun. The
-`DEDUP=0` builds, the other top-level tests, `make coverage`, `make mutants`
-and `.ci/run` were not. Latencies count from
+of walks, merges, fences, faults, resets and random traffic passed in every
+build that the test list gives them among the default (64 runs, with
+`walk_overhead_stream`), `HYP=0` (37 runs) and `DEDUP=0` (54 runs) builds,
+and `make test-ptw`, `make lint`, `make elab` and every proof of `make
+formal` (one or two at a time with sby) were rerun and passed. The
+`DEDUP=0 HYP=0` build, the other top-level tests, `make coverage`, the
+mutant rows other than m38 to m41, and `.ci/run` were not rerun. Latencies count from
 the cycle in which a request or fence is first presented, and walker overhead
 from 3 cycles after the acceptance. The proofs of `make formal` are at the
 small sizes that `dv/formal/README.rst` gives. The synthesis figures are for
@@ -400,7 +401,9 @@ gl-reset`, and only through reset and idle, not under traffic.
   All but m36 were caught first by a bound checker (vt_fe_chk, vt_fnc_chk or
   vt_ptw_chk), and m36 by the scoreboard as a RETRY that no fence allows.
   m36 and m37 left the table with their walker lines, and m38 and m39 plant
-  the same faults in the walk-entry lines; they have not been run.
+  the same faults in the walk-entry lines. m39 is killed by `smoke`. m38
+  survived `afence_piece_written`, because the arrays drop a cancelled
+  walk's fill at its write as well, and is killed by `make test-ptw`.
   The checkers restate the RTL's region compare, fence timing and level
   rules, so a mistake made in both would go unseen. m31 (a level-2 walk
   compared as level 1) was caught only by the compare assertion of

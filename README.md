@@ -140,7 +140,7 @@ The bare-metal programs are built with Debian's `gcc-riscv64-unknown-elf`.
 | cells, full size | layout limit 40,000 | 178,008 (35,260 um2), over the limit, so the layout is unit by unit | `make synth` |
 | layout, every unit | every net routed, no router DRC violation | met by the 8 of 10 units that finished. The walker and vt_gtlb did not finish (see Layout and Known issues) | `make pnr` |
 | layout slack at 3,125 ps, slow and fast corners | 0 ps or more, setup and hold | met by the 8 units that finished, worst +370.8 ps setup and +5.4 ps hold (see Layout) | `make pnr` |
-| block past 40,000 cells | laid out at reduced sizes or unit by unit | unit by unit, every unit at full size except vt_gtlb (44,971 cells) and the walker with its caches (84,052), which are configured at reduced sizes | `make synth-units` |
+| block past 40,000 cells | laid out at reduced sizes or unit by unit | unit by unit, every unit at full size except vt_gtlb (44,971 cells) and the walker with its caches (94,355), which are configured at reduced sizes | `make synth-units` |
 | synthesized netlist, one top-level test | passes | `random` seed 21 passed, 1,350,879 cycles on the full-size netlist (see Gate-level runs) | `make gl-test` |
 | synthesized netlist from unknown state in Icarus | every control output known after reset | known from the first reset cycle on, ready 258 cycles after the release (see Gate-level runs) | `make gl-reset` |
 
@@ -189,13 +189,14 @@ a negative slack.
 | vt_nlc | 18,819 | full | |
 | vt_arr | 30,690 | full | |
 | vt_spa | 25,073 | full | |
-| vt_fe | 15,861 | full | |
+| vt_fe | 21,178 (15,861 before walker contexts were split from walk entries) | full | |
 | vt_ctx | 15,904 | full | |
 | vt_fnc | 903 | full | |
-| vt_ptw with both walk caches | 84,052 | `GTLB_ENTRIES` 16, `NLC_ENTRIES` 8 | the G-stage TLB alone is over the budget, and at these sizes the walker synthesizes to 38,845 cells |
+| vt_ptw with both walk caches | 94,355 (84,052 before the split) | `GTLB_ENTRIES` 16, `NLC_ENTRIES` 8 | the G-stage TLB alone is over the budget, and at these sizes the walker synthesized to 38,845 cells before the split |
 
 The cell counts are from `make synth-units` on the final RTL (Yosys, before
-placement). The walker is laid out with its walk caches inside it, as in the
+placement). After the split, only vt_fe and vt_ptw were synthesized again
+(`make synth-unit-vt_fe`, `make synth-unit-vt_ptw`), and no layout was run. The walker is laid out with its walk caches inside it, as in the
 block, and the two caches are also laid out alone. The two caches get a core
 utilization of 25% and a placement density of 0.40, because at 40% and 0.55
 their detailed routing was still clearing thousands of violations after an

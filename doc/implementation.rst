@@ -56,7 +56,7 @@ a negative slack.
      - full
      -
    * - vt_fe
-     - 15,861
+     - 21,178 (15,861 before walker contexts were split from walk entries)
      - full
      -
    * - vt_ctx
@@ -68,13 +68,16 @@ a negative slack.
      - full
      -
    * - vt_ptw with both walk caches
-     - 84,052
+     - 94,355 (84,052 before the split)
      - ``GTLB_ENTRIES`` 16, ``NLC_ENTRIES`` 8
-     - the G-stage TLB alone is over the budget, and at these sizes the walker synthesizes to 38,845 cells
+     - the G-stage TLB alone is over the budget, and at these sizes the walker synthesized to 38,845 cells before the split
 
 
-The cell counts are from ``make synth-units`` on the final RTL (Yosys, before
-placement). The walker is laid out with its walk caches inside it, as in the
+The cell counts are from ``make synth-units`` (Yosys, before placement).
+After the split, only vt_fe and vt_ptw were synthesized again
+(``make synth-unit-vt_fe``, ``make synth-unit-vt_ptw``), and neither has been
+laid out on the new RTL, so the vt_fe row of the layout table below is of the
+RTL before the split. The walker is laid out with its walk caches inside it, as in the
 block, and the two caches are also laid out alone. The two caches get a core
 utilization of 25% and a placement density of 0.40, because at 40% and 0.55
 their detailed routing was still clearing thousands of violations after an

@@ -105,31 +105,26 @@ model defines one, and of the AMOs it runs only ``amoswap.d``. Access faults
 are compared only for PTE reads where Spike has no memory, which stand in for
 the SLVERR and DECERR answers of the model.
 
-Walker overhead under a stream of misses
-----------------------------------------
+Walker overhead and walker contexts
+-----------------------------------
 
-The walker misses its overhead of 3 cycles a read when misses arrive as a
-stream. ``walk_overhead_stream`` starts a new walk as soon as one of six
-answers, and 36 of 144 walks of 3 or 4 reads took more than 3 cycles a read,
-13 cycles for 3 reads at worst (default and ``HYP=0`` builds, listed in
-``dv/tests/known_failures.txt``). A walk is freed only after its fill is
-written and three more cycles have passed (``doc/microarchitecture.rst``, walk
-interface), so a miss accepted just after another walk answers can wait up to
-6 cycles for a free walk before its first read. In waves of six
-(``walk_overhead_six``) every walk met the bound. The overhead counts a read's
-wait for the AR channel behind reads of other walks as part of its round trip
-(``doc/interface.rst``, timing). The ports do not show when a read was ready,
-so the test counts the whole busy run of the AR channel before each handshake,
-which can hide a few cycles. One 2-read walk of ``make test-ptw`` in the
-``HYP=0`` build took 6 cycles at the walker with such a wait.
-``walk_overhead_stream_fence`` and ``walk_overhead_stream_stall`` add address
-fences and slot kills 1 to 3 cycles after a walk's finish (the second with
-ARREADY stalls and R gaps) and miss the bound the same way, by up to 15 cycles
-for 3 reads and 18 for 4, because set operations and sweeps go before fills in
-the main array and so hold back the free. They are listed in
-``dv/tests/known_failures.txt`` too. In all eight of their runs every walk
-over the bound was within it once the wait before its first read was left
-out, and the tests fail on a walk that is not.
+The walker overhead of 3 cycles a read is given for a request accepted while
+at most five others are outstanding (``doc/interface.rst``, timing). Two
+waits remain inside that condition. A walk that a fence or a slot retirement
+cancels keeps its walker context and AXI ID until its read returns, so for up
+to one round trip after a walk-lane RETRY a miss can find all six contexts
+busy. A queued miss whose slot goes LIVE at the end of a sweep pass takes the
+start of that cycle, and a miss that reaches L3 in the same cycle starts one
+cycle later. No test measures either case. The overhead counts a read's wait
+for the AR channel behind reads of other walks as part of its round trip. The
+ports do not show when a read was ready, so the test counts the whole busy
+run of the AR channel before each handshake, which can hide a few cycles.
+
+To keep a walk entry free for every free walker context, the front end drops
+the fill of a finished walk early while six or more finished walks hold
+entries (``doc/microarchitecture.rst``, early free), for example behind
+address fences presented back to back. Such a page misses again and is
+walked again. No test counts how often this happens.
 
 Walk-cache replacement at the top level
 ---------------------------------------
@@ -175,9 +170,13 @@ build is elaborated at full size.
 Hand-written address-fence mutants
 ----------------------------------
 
-The address-fence lines carry seven hand-written mutants (m31 to m37). All but
-m36 are caught first by a bound checker (vt_fe_chk, vt_fnc_chk or vt_ptw_chk),
-and m36 by the scoreboard as a RETRY that no fence allows. The checkers
+The address-fence lines carried seven hand-written mutants (m31 to m37). All
+but m36 were caught first by a bound checker (vt_fe_chk, vt_fnc_chk or
+vt_ptw_chk), and m36 by the scoreboard as a RETRY that no fence allows. m36
+and m37 left the table with their walker lines, and m50 and m51 plant the
+same faults in the walk-entry lines. m51 is killed by ``smoke``. m50 survived
+``afence_piece_written``, because the arrays drop a cancelled walk's fill at
+its write as well, and is killed by ``make test-ptw``. The checkers
 restate the RTL's region compare, fence timing and level rules, so a mistake
 made in both would go unseen. m31 (a level-2 walk compared as level 1) was
 caught only by the compare assertion of vt_fe_chk in ``fence_walks_random``.

@@ -174,8 +174,8 @@ The bare-metal programs are built with Debian's `gcc-riscv64-unknown-elf`.
 | hit answer, any traffic, sweeps included | at most 5 cycles | at most 5, checked on every hit presented after the init pass (36,152 at 3, 11,316 at 4 and 7,702 at 5 cycles). `hit_latency_busy` had 4,565 hits at 4 or 5 cycles during 7 sweep passes | `make test-top` (every test) |
 | hit throughput with six walks in flight | one accepted request a cycle | 200 accepted in 200 cycles, each answered OK on the hit lane 3 cycles later, with the six walks unanswered in every cycle of the window (default and `DEDUP=0` builds) | `make test-top` (`hit_latency`) |
 | walker overhead beyond the AXI round trips, one walk | at most 3 cycles a read | 2n+1 cycles for n reads (3, 7, 9, 11, 31 and 49 cycles for 1, 3, 4, 5, 15 and 24 reads) | `make test-top` (`walk_overhead`) |
-| walker overhead, six walks | at most 3 cycles a read | 2.01 cycles a read on average over 12,502 reads at the walker, and one more for the lane register. The check leaves out the cycles a read waits for the AR channel behind another walk, and one walk of 2 reads that waited took 6 cycles at the walker (`HYP=0`) | `make test-ptw` |
-| walker overhead, six walks at once at the top level | at most 3 cycles a read | at most 2n+1 cycles for n reads with AR waits counted, in waves of six walks with ARREADY high and with 25% ARREADY stalls and R gaps (default and `HYP=0` builds). Missed when walks are started as a stream: up to 13 cycles for 3 reads, and with address fences and slot kills between a walk's finish and its free up to 15 cycles for 3 reads and 18 for 4, with ARREADY high or with stalls. Every walk over the bound was within it once the wait before its first read is left out (see Known issues) | `make test-top` (`walk_overhead_six`, `walk_overhead_stream`, `walk_overhead_stream_fence`, `walk_overhead_stream_stall`) |
+| walker overhead, six walks | at most 3 cycles a read | 2.01 cycles a read on average over 12,085 reads at the walker (2.02 over 7,388 with `HYP=0`), and one more for the lane register. The check leaves out the cycles a read waits for the AR channel behind another walk, and counts the 135 walks (125 with `HYP=0`) that waited apart | `make test-ptw` |
+| walker overhead, six walks at once at the top level | at most 3 cycles a read | at most 2n+1 cycles for n reads with AR waits counted, in waves of six walks with ARREADY high and with 25% ARREADY stalls and R gaps, and in a stream that presents a new miss whenever one of six answers, where all 144 walks of four runs met 2n+1 (7 cycles for 3 reads, against 13 before walker contexts were freed at the finish) (default and `HYP=0` builds, seeds 1 and 2) | `make test-top` (`walk_overhead_six`, `walk_overhead_stream`) |
 | reads of one walk from the root | 24 for Sv48 over Sv48x4 | 24 in every cold walk of that kind, and no walk reads past its bound (proof at 2 walks) | `make test-top` (`walk_overhead`, `fence_storm_sv48`), `make formal` |
 | reads outstanding on AXI | at most 6, one per ID | 6 reached (`hit_latency`, and `random_fastmem` with 0 to 3 cycles of latency and short slow stretches), at most 6 and one per ID checked by the AXI checker, one per ID proven at 3 walks | `make test-top` (every test, `random_fastmem`), `make formal` |
 | walks saved by deduplication, 8 contexts of 400 pages, 300 of them identical | at least 40% fewer | 52% fewer (3,371 walks against 7,041 with `DEDUP=0`) | `make dedup-compare` |
@@ -190,14 +190,14 @@ The bare-metal programs are built with Debian's `gcc-riscv64-unknown-elf`.
 | superpage array | 32 entries | every entry and victim checked against a 32-entry model (8,748 allocations with seed 1). At the top level, every hit and miss of a full array checked against the replacement rule (397 allocations and 243 evictions with seed 1) | `make test-arr`, `make test-top` (`super_array_full`) |
 | G-stage TLB and VS-stage non-leaf cache | 64 and 32 entries | the AXI reads of every walk were those of caches that keep their last 64 and 32 fills (`doc/interface.rst`, walk caches). With seed 1, 454 walks of ten address spaces made 678 non-leaf cache fills, 552 of them tables read again after eviction, and 496 walks of four VMs made 319 G-stage TLB fills, 199 of them translations walked again after eviction, with 201 hits (seeds 1 and 2, default, `DEDUP=0` and `HYP=0` builds, the last without a G-stage TLB) | `make test-top` (`wcache_capacity`) |
 | RTL line and branch coverage, test-plan cover points | 90% each, every cover point | 99.6% of lines (254 of 255) and 99.3% of branches (448 of 451) over the four builds, every cover point seen | `make coverage` |
-| planted RTL faults | 30, at most two waived | 49 rows. The last run of all rows had 37 rows, 35 killed, 2 waived, 0 not killed (3,447 s with two jobs beside two layout runs), and was not repeated after the build changes of this release. The 12 rows drawn on vt_gtlb, vt_nlc, vt_ptw_cache and vt_spa (m38 to m49) were each run against their killing test and killed. The two waived rows proved equivalent at reduced sizes (280 s and 606 s) | `make mutants`, `make mutants-eqy` |
+| planted RTL faults | 30, at most two waived | 49 rows, 2 waived. The last run of all rows before this release had 37 rows, 35 killed, 2 waived, 0 not killed (3,447 s with two jobs beside two layout runs). The 12 rows drawn on vt_gtlb, vt_nlc, vt_ptw_cache and vt_spa (m38 to m49) were each run against their killing test and killed. Rows m01, m17, m36 and m37 left the table with their walker lines when walker contexts were freed at the finish, and m50 to m53 put faults on the new lines; each was killed by its test (m50 survived `afence_piece_written`, since the arrays also drop a cancelled walk's fill at its write, and is killed by `make test-ptw`). The two waived rows proved equivalent at reduced sizes (280 s and 606 s) before the walker change | `make mutants`, `make mutants-eqy` |
 | CI run time | about 10 minutes for lint, test and elab, 30 for all six targets | not measured for this release. Estimated from its parts, timed on a shared machine, at about 23 minutes on 8 cores and about 80 minutes pinned to two cores (`taskset -c 0,1`), about 148 CPU-minutes in all. A clean run of the previous CI, which built every top-level mutant from scratch and ran the top-level tests twice, took 31 minutes on 8 cores (1,861 s for the mutants) and 195 CPU-minutes. Beside the vt_arr layout in detailed routing, that CI took 2,588 s (lint 126 s, elab 51 s, formal 72 s, test 1,041 s, coverage 1,475 s), and its mutants step was stopped under that load and run again with `make mutants`. The release before took 1,729 s on a clean checkout | `.ci/run` |
-| Murphi model run | at most 5 minutes each | 115 s for the longest TLB run (`protocol`) on a host running a layout job, 11 minutes for those 19 runs. Shootdown agent: 54 s for the longest (`sda_reset`) at a load average of 15 to 24, 19 minutes for its 19 runs, most of it compiling | `make model`, `make model-sda` |
+| Murphi model run | at most 5 minutes each | 115 s for the longest TLB message-model run (`protocol`) on a host running a layout job. The six runs of the pipeline model with its second walk entry took up to 211 s each, run one at a time by hand. Shootdown agent: 54 s for the longest (`sda_reset`) at a load average of 15 to 24, 19 minutes for its 19 runs, most of it compiling | `make model`, `make model-sda` |
 | slow-corner slack at 320 MHz, before placement | 0 ps or more | +867 ps (the worst path ends at an output port; the worst inside a unit is +1,004 ps in vt_ctx) | `make synth` |
 | cells, full size | layout limit 40,000 | 178,008 (35,260 um2), over the limit, so the layout is unit by unit | `make synth` |
 | layout, every unit | every net routed, no router DRC violation | met by the 9 of 10 units that finished. The walker did not finish (see doc/implementation.rst) | `make pnr` |
 | layout slack at 3,125 ps, slow and fast corners | 0 ps or more, setup and hold | met by the 9 units that finished, worst +370.8 ps setup and +3.2 ps hold (see doc/implementation.rst) | `make pnr` |
-| block past 40,000 cells | laid out at reduced sizes or unit by unit | unit by unit, every unit at full size except vt_gtlb (44,971 cells) and the walker with its caches (84,052), which are configured at reduced sizes | `make synth-units` |
+| block past 40,000 cells | laid out at reduced sizes or unit by unit | unit by unit, every unit at full size except vt_gtlb (44,971 cells) and the walker with its caches (94,355), which are configured at reduced sizes | `make synth-units` |
 | synthesized netlist, one top-level test | passes | `random` seed 21 passed, 1,350,879 cycles on the full-size netlist (see doc/implementation.rst) | `make gl-test` |
 | synthesized netlist from unknown state in Icarus | every control output known after reset | known from the first reset cycle on, ready 258 cycles after the release (see doc/implementation.rst) | `make gl-reset` |
 
@@ -210,7 +210,14 @@ the RTL before the last slot-table change (design review row 29), and
 (12 cycles) were the same. In the last `.ci/run`, the top-level tests passed
 in 97 runs of the default build and 154 of the other three, apart from the
 four known failures of `walk_overhead_stream`, and `make coverage` ran the
-same 255 runs. Latencies count from
+same 255 runs. After walker contexts were split from walk entries, 56 tests
+of walks, merges, fences, faults, resets and random traffic passed in every
+build that the test list gives them among the default (64 runs, with
+`walk_overhead_stream`), `HYP=0` (37 runs) and `DEDUP=0` (54 runs) builds,
+and `make test-ptw`, `make lint`, `make elab` and every proof of `make
+formal` (one or two at a time with sby) were rerun and passed. The
+`DEDUP=0 HYP=0` build, the other top-level tests, `make coverage`, the
+mutant rows other than m38 to m41, and `.ci/run` were not rerun. Latencies count from
 the cycle in which a request or fence is first presented, and walker overhead
 from 3 cycles after the acceptance. The proofs of `make formal` are at the
 small sizes that `dv/formal/README.rst` gives. The synthesis figures are for
@@ -243,13 +250,14 @@ The whole case behind each line is in [doc/known_issues.rst](doc/known_issues.rs
 - The seed sweeps of this release, whose failures were fixed, are not part of `make test`, and they ran before the corner-case monitor was added.
 - Two mutants (m11, m15) stay waived, because they are equivalent to the design, which `make mutants-eqy` proves only at reduced sizes.
 - The Spike cross-check runs no misaligned access and of the AMOs only `amoswap.d`, because neither the interface specification nor the model defines a misaligned access.
-- `walk_overhead_stream`, `walk_overhead_stream_fence` and `walk_overhead_stream_stall` fail (listed in `dv/tests/known_failures.txt`), because a walk is freed only three cycles after its fill is written, so a miss accepted just after another walk answers can wait up to 6 cycles for a free walk, and longer behind fences and sweeps.
+- The walker overhead of 3 cycles a read is given for a request accepted while at most five others are outstanding, and two waits remain inside that condition with no test (a cancelled walk keeps its context until its read returns, and a queued miss woken at the end of a sweep pass takes the start a miss in L3 wanted), because both come from when a walker context is free.
+- The front end drops the fill of a finished walk early while six or more finished walks hold entries, so such a page is walked again, and no test counts how often, because the ports do not show a dropped fill.
 - The walk caches' replacement is checked only for walks one at a time after a reset, with no fence, retirement or fault between them, because only that case is specified exactly.
 - `super_array_full` does not check a fill whose place the specification leaves open (after reset, after a fence empties several entries, fills that finish together) until the pointer has passed it, because any place is then correct.
 - A cover point taken from a measured figure counts as seen when any run has that figure above zero, so it can be met without the extreme case in its name.
 - The scoreboard does not model a walk that reads some levels before a page-table change and some after it, so the page-table builder avoids such walks.
 - `make elab` reads the three reduced builds only at 16 sets, to keep them short, and only the default build at full size.
-- The seven hand-written address-fence mutants (m31 to m37) are caught first by bound checkers that restate the RTL's rules, so a mistake made in both would go unseen.
+- The hand-written address-fence mutants (m31 to m35, m50 and m51) are caught first by bound checkers that restate the RTL's rules, so a mistake made in both would go unseen.
 - The scoreboard allows RETRY anywhere in the largest first-stage leaf of the fenced address, so a walk cancelled needlessly inside that block is caught only by the directed tests that expect no RETRY or by the compare assertion.
 - `make model` does not check a second miss of the same page and slot meeting a queued miss, because `case3_queue_keeps_desc` is cut to one request to stay well inside five minutes.
 - `rtl/vt_tlb.v` has about 840 non-comment lines and is not split, because nearly all of them are wire declarations and instance connections.

@@ -340,8 +340,10 @@ every walk taken as a 1-read walk, whose budget has no cycle to spare.
        cycle in which six or more finished walks hold entries and one can
        go) and ``p_entry_for_context`` (a free walker context finds an entry
        while at most six finished walks hold entries), in every top-level
-       test, the front-end proof's ``a_early_free``, and
-       ``walk_overhead_stream``
+       test, the front-end proof's ``a_early_free``, ``walk_overhead_stream``,
+       and ``walk_overhead_stream_fence`` and ``walk_overhead_stream_stall``,
+       which present address fences and slot kills 1 to 3 cycles after a
+       walk's finish
    * - 33
      - A walk that reads nothing (a root out of the guest-physical range)
        finishes two cycles after its start and holds its entry for five

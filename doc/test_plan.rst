@@ -184,10 +184,11 @@ the block still shows.
      - As ``walk_overhead_stream``, with fences beside the stream. When the
        last R beat of a walk arrives and no fence is in progress, a fence is
        presented 2 to 4 cycles later, which is 1 to 3 cycles after the walk's
-       finish and before it can be freed. Two in three are address fences of the
-       walk's own context (with and without the ASID) in a 512 GiB region
-       where no walk runs, and the rest are sfence.vma of a bystander V=0
-       context, which kills its slot. The bystander then sends a request
+       finish and before it can be freed. Every second fence, where the
+       bystander holds a slot, is an sfence.vma of a bystander V=0 context,
+       which kills its slot, and the others are address fences of the walk's
+       own context (with and without the ASID) in a 512 GiB region where no
+       walk runs. The bystander then sends a request
        again, which counts as one of the six walks. At least 10 address
        fences and 3 kills must land, every measured walk must end OK, and
        the 3-cycle check applies to the measured walks.

@@ -500,8 +500,9 @@
         if (walk < 0 || core.in_progress() || core.requests.size() != 0) continue;
 
         // A kill needs the bystander to hold a slot, which its answered
-        // request shows
-        kill = $urandom_range(2) == 0 && stream_extra_open() == 0;
+        // request shows. Every second fence is a kill where it can be, so
+        // that a stream of short walks still meets a few.
+        kill = $urandom_range(1) == 0 && stream_extra_open() == 0;
         far = (VPN_W'($urandom_range(1, 200)) << 27) + VPN_W'($urandom_range(511));
         if (kill) f = make_fence(FT_SFENCE, 0, 0, 1, stream_bystander.asid);
         else if (hyp != 0 && ctxs[walk].v)

@@ -196,7 +196,7 @@ module tb_sys
     vt_rsp_t drsp_walk;
     logic m_axi_arvalid;
     logic m_axi_arready;
-    logic [WALK_W-1:0] m_axi_arid;
+    logic [AXI_ID_W-1:0] m_axi_arid;
     logic [PA_W-1:0] m_axi_araddr;
     logic [7:0] m_axi_arlen;
     logic [2:0] m_axi_arsize;
@@ -269,7 +269,7 @@ module tb_sys
         .dreq_s2_ppn(dreq.ctx.s2_ppn),
         .m_axi_arready(m_axi_arready),
         .m_axi_rvalid(m_axi_rvalid),
-        .m_axi_rid(m_axi_rid[WALK_W-1:0]),
+        .m_axi_rid(m_axi_rid[AXI_ID_W-1:0]),
         .m_axi_rdata(m_axi_rdata),
         .m_axi_rresp(m_axi_rresp),
         .m_axi_rlast(m_axi_rlast),
@@ -348,7 +348,7 @@ module tb_sys
         .rst_n(rst_n),
         .m_axi_arvalid(m_axi_arvalid),
         .m_axi_arready(m_axi_arready),
-        .m_axi_arid({{(3 - WALK_W) {1'b0}}, m_axi_arid}),
+        .m_axi_arid({{(3 - AXI_ID_W) {1'b0}}, m_axi_arid}),
         .m_axi_araddr(m_axi_araddr),
         .m_axi_arlen(m_axi_arlen),
         .m_axi_arsize(m_axi_arsize),

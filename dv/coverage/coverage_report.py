@@ -272,7 +272,12 @@ def plan_cover_points(plan):
     if len(section) != 2:
         problem(f"{plan}: no Cover points section")
         return []
-    rows = re.findall(r"^   \* - (.+?)\n     - (.+?)\n     - (.+?)\n", section[1], re.M | re.S)
+    # The section ends at the next heading of its level, where the parts of
+    # the shootdown agent begin.
+    cover = section[1].split("\n", 1)[1]
+    end = re.search(r"\n[^\n]+\n-{3,}\n", cover)
+    cover = cover[: end.start()] if end else cover
+    rows = re.findall(r"^   \* - (.+?)\n     - (.+?)\n     - (.+?)\n", cover, re.M | re.S)
     points = []
     for name, _, tests in rows[1:]:
         points.append((" ".join(name.split()), re.findall(r"``([^`]+)``", tests)))

@@ -191,7 +191,7 @@ The bare-metal programs are built with Debian's `gcc-riscv64-unknown-elf`.
 | G-stage TLB and VS-stage non-leaf cache | 64 and 32 entries | the AXI reads of every walk were those of caches that keep their last 64 and 32 fills (`doc/interface.rst`, walk caches). With seed 1, 454 walks of ten address spaces made 678 non-leaf cache fills, 552 of them tables read again after eviction, and 496 walks of four VMs made 319 G-stage TLB fills, 199 of them translations walked again after eviction, with 201 hits (seeds 1 and 2, default, `DEDUP=0` and `HYP=0` builds, the last without a G-stage TLB) | `make test-top` (`wcache_capacity`) |
 | RTL line and branch coverage, test-plan cover points | 90% each, every cover point | 99.6% of lines (254 of 255) and 99.3% of branches (448 of 451) over the four builds, every cover point seen | `make coverage` |
 | planted RTL faults | 30, at most two waived | 49 rows, 2 waived. The last run of all rows before this release had 37 rows, 35 killed, 2 waived, 0 not killed (3,447 s with two jobs beside two layout runs). The 12 rows drawn on vt_gtlb, vt_nlc, vt_ptw_cache and vt_spa (m38 to m49) were each run against their killing test and killed. Rows m01, m17, m36 and m37 left the table with their walker lines when walker contexts were freed at the finish, and m50 to m53 put faults on the new lines; each was killed by its test (m50 survived `afence_piece_written`, since the arrays also drop a cancelled walk's fill at its write, and is killed by `make test-ptw`). The two waived rows proved equivalent at reduced sizes (280 s and 606 s) before the walker change | `make mutants`, `make mutants-eqy` |
-| CI run time | about 10 minutes for lint, test and elab, 30 for all six targets | not measured for this release. Estimated from its parts, timed on a shared machine, at about 23 minutes on 8 cores and about 80 minutes pinned to two cores (`taskset -c 0,1`), about 148 CPU-minutes in all. A clean run of the previous CI, which built every top-level mutant from scratch and ran the top-level tests twice, took 31 minutes on 8 cores (1,861 s for the mutants) and 195 CPU-minutes. Beside the vt_arr layout in detailed routing, that CI took 2,588 s (lint 126 s, elab 51 s, formal 72 s, test 1,041 s, coverage 1,475 s), and its mutants step was stopped under that load and run again with `make mutants`. The release before took 1,729 s on a clean checkout | `.ci/run` |
+| CI run time | about 10 minutes for lint, test and elab, 30 for all six targets | 1,920 s (32 minutes) for the final RTL, pinned to six of the eight cores (`taskset -c 2-7`) while a run pinned to the other two used them: lint 28 s, elab 12 s, formal 67 s, build 419 s, test 304 s (991 runs), coverage 8 s, and the mutants step 1,434 s beside the tests, which is the critical path. Pinned to two cores (`taskset -c 0,1`), an earlier commit of this release, before the walker change, took 4,462 s (74 minutes: build 1,148 s, test 873 s, mutants 3,184 s), and its coverage step failed on a test-plan parsing fault fixed since. A clean run of the previous CI, which built every top-level mutant from scratch and ran the top-level tests twice, took 31 minutes on 8 cores and 195 CPU-minutes | `.ci/run` |
 | Murphi model run | at most 5 minutes each | 115 s for the longest TLB message-model run (`protocol`) on a host running a layout job. The six runs of the pipeline model with its second walk entry took up to 211 s each, run one at a time by hand. Shootdown agent: 54 s for the longest (`sda_reset`) at a load average of 15 to 24, 19 minutes for its 19 runs, most of it compiling | `make model`, `make model-sda` |
 | slow-corner slack at 320 MHz, before placement | 0 ps or more | +867 ps (the worst path ends at an output port; the worst inside a unit is +1,004 ps in vt_ctx) | `make synth` |
 | cells, full size | layout limit 40,000 | 178,008 (35,260 um2), over the limit, so the layout is unit by unit | `make synth` |
@@ -207,17 +207,10 @@ most tests. The counts of the `make test-top` rows are sums over 85 runs on
 the RTL before the last slot-table change (design review row 29), and
 `make coverage` ran the same tests with the same checks on all four builds
 (213 runs), where the largest hit latency (5 cycles) and fence acknowledge
-(12 cycles) were the same. In the last `.ci/run`, the top-level tests passed
-in 97 runs of the default build and 154 of the other three, apart from the
-four known failures of `walk_overhead_stream`, and `make coverage` ran the
-same 255 runs. After walker contexts were split from walk entries, 56 tests
-of walks, merges, fences, faults, resets and random traffic passed in every
-build that the test list gives them among the default (64 runs, with
-`walk_overhead_stream`), `HYP=0` (37 runs) and `DEDUP=0` (54 runs) builds,
-and `make test-ptw`, `make lint`, `make elab` and every proof of `make
-formal` (one or two at a time with sby) were rerun and passed. The
-`DEDUP=0 HYP=0` build, the other top-level tests, `make coverage`, the
-mutant rows other than m38 to m41, and `.ci/run` were not rerun. Latencies count from
+(12 cycles) were the same. In the last `.ci/run`, on the final RTL of this release, the top-level
+tests passed in 106 runs of the default build and 166 of the other three with
+no known failure, `make coverage` read the same 272 runs, every mutant row
+was run against its test (47 killed, 2 waived) and every proof passed. Latencies count from
 the cycle in which a request or fence is first presented, and walker overhead
 from 3 cycles after the acceptance. The proofs of `make formal` are at the
 small sizes that `dv/formal/README.rst` gives. The synthesis figures are for

@@ -191,7 +191,7 @@ The bare-metal programs are built with Debian's `gcc-riscv64-unknown-elf`.
 | G-stage TLB and VS-stage non-leaf cache | 64 and 32 entries | the AXI reads of every walk were those of caches that keep their last 64 and 32 fills (`doc/interface.rst`, walk caches). With seed 1, 454 walks of ten address spaces made 678 non-leaf cache fills, 552 of them tables read again after eviction, and 496 walks of four VMs made 319 G-stage TLB fills, 199 of them translations walked again after eviction, with 201 hits (seeds 1 and 2, default, `DEDUP=0` and `HYP=0` builds, the last without a G-stage TLB) | `make test-top` (`wcache_capacity`) |
 | RTL line and branch coverage, test-plan cover points | 90% each, every cover point | 99.6% of lines (254 of 255) and 99.3% of branches (448 of 451) over the four builds, every cover point seen | `make coverage` |
 | planted RTL faults | 30, at most two waived | 49 rows, 2 waived. The last run of all rows before this release had 37 rows, 35 killed, 2 waived, 0 not killed (3,447 s with two jobs beside two layout runs). The 12 rows drawn on vt_gtlb, vt_nlc, vt_ptw_cache and vt_spa (m38 to m49) were each run against their killing test and killed. Rows m01, m17, m36 and m37 left the table with their walker lines when walker contexts were freed at the finish, and m50 to m53 put faults on the new lines; each was killed by its test (m50 survived `afence_piece_written`, since the arrays also drop a cancelled walk's fill at its write, and is killed by `make test-ptw`). The two waived rows proved equivalent at reduced sizes (280 s and 606 s) before the walker change | `make mutants`, `make mutants-eqy` |
-| CI run time | about 10 minutes for lint, test and elab, 30 for all six targets | 1,920 s (32 minutes) for the final RTL, pinned to six of the eight cores (`taskset -c 2-7`) while a run pinned to the other two used them: lint 28 s, elab 12 s, formal 67 s, build 419 s, test 304 s (991 runs), coverage 8 s, and the mutants step 1,434 s beside the tests, which is the critical path. Pinned to two cores (`taskset -c 0,1`), an earlier commit of this release, before the walker change, took 4,462 s (74 minutes: build 1,148 s, test 873 s, mutants 3,184 s), and its coverage step failed on a test-plan parsing fault fixed since. A clean run of the previous CI, which built every top-level mutant from scratch and ran the top-level tests twice, took 31 minutes on 8 cores and 195 CPU-minutes | `.ci/run` |
+| CI run time | about 10 minutes for lint, test and elab, 30 for all six targets | 1,621 s (27 minutes) for the final RTL on eight cores with nothing else running: lint 29 s, elab 9 s, formal 72 s, build 383 s, test 225 s (991 runs), coverage 9 s, and the mutants step 1,166 s beside the tests, which is the critical path. Pinned to six cores (`taskset -c 2-7`) beside a two-core run, the same RTL took 1,920 s. Pinned to two cores (`taskset -c 0,1`), an earlier commit of this release, before the walker change, took 4,462 s (74 minutes: build 1,148 s, test 873 s, mutants 3,184 s), and its coverage step failed on a test-plan parsing fault fixed since. A clean run of the previous CI, which built every top-level mutant from scratch and ran the top-level tests twice, took 31 minutes on 8 cores and 195 CPU-minutes | `.ci/run` |
 | Murphi model run | at most 5 minutes each | 115 s for the longest TLB message-model run (`protocol`) on a host running a layout job. The six runs of the pipeline model with its second walk entry took up to 211 s each, run one at a time by hand. Shootdown agent: 54 s for the longest (`sda_reset`) at a load average of 15 to 24, 19 minutes for its 19 runs, most of it compiling | `make model`, `make model-sda` |
 | slow-corner slack at 320 MHz, before placement | 0 ps or more | +867 ps (the worst path ends at an output port; the worst inside a unit is +1,004 ps in vt_ctx) | `make synth` |
 | cells, full size | layout limit 40,000 | 178,008 (35,260 um2), over the limit, so the layout is unit by unit | `make synth` |

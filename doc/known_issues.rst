@@ -1,174 +1,256 @@
 Veldt-TLB known issues
 ======================
 
-Each section gives the whole case behind one line of the README's known
-issues, with what was run and what was not.
+Release 1.0 of Veldt-TLB and its shootdown agent has the known issues below.
+Each section opens with the issue and its reason, as the README gives them,
+and then says what was run and what was not.
+
+Veldt-TLB
+---------
 
 Layout of the whole block
--------------------------
+~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The full-size design is 4.5 times the 40,000-cell layout limit, so it is laid
-out only unit by unit, and the G-stage TLB and the walker only at reduced
-sizes (see ``doc/implementation.rst``). No layout of the whole block has been
-run.
+No layout of the whole block has been run. The full-size design is 4.5 times
+the 40,000-cell layout limit, so it is laid out only unit by unit, and the
+G-stage TLB and the walker only at reduced sizes (see
+``doc/implementation.rst``).
 
 Layout of the walker
---------------------
+~~~~~~~~~~~~~~~~~~~~
+
+The layout targets are not shown to be met for the walker. Its detailed
+routing was stopped in the first pass in both of its runs, for lack of memory
+and then of time.
 
 ``make pnr`` finished for nine of the ten units (vt_axi, vt_rsp, vt_fnc,
 vt_spa, vt_ctx, vt_fe, vt_arr, vt_nlc and vt_gtlb at 32 entries), with every
 net routed, no DRC violation and no negative slack at either corner. The
-walker (``GTLB_ENTRIES`` 16, ``NLC_ENTRIES`` 8) was stopped in the first pass
-of detailed routing in both of its runs, for lack of memory and then of time.
-Its best figures are those after global routing: +249.1 ps of setup and
-+10.6 ps of hold slack with estimated parasitics. The layout targets are not
-shown to be met for the walker. The detailed routing of the main array peaked
-at 17.1 GB, and the walker's is expected to need as much, so it must run alone
-on a 23 GB machine.
+walker was run with ``GTLB_ENTRIES`` 16 and ``NLC_ENTRIES`` 8. Its best
+figures are those after global routing: +249.1 ps of setup and +10.6 ps of
+hold slack with estimated parasitics. The detailed routing of the main array
+peaked at 17.1 GB, and the walker's is expected to need as much, so it must
+run alone on a 23 GB machine.
+
+The vt_fe layout in ``doc/implementation.rst`` is of the RTL before walker
+contexts were split from walk entries. Neither vt_fe nor the walker has been
+laid out on the RTL of this release.
+
+Synthesis and gate-level runs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The full-size synthesis and the gate-level runs are of the RTL before walker
+contexts were freed at the finish. Only vt_fe and vt_ptw were synthesized
+again after that change, each alone.
+
+The README figures of ``make synth`` (178,008 cells, +867 ps before
+placement), ``make gl-test`` and ``make gl-reset`` come from that earlier
+RTL. After the change vt_fe grew from 15,861 to 21,178 cells and the walker
+with its caches from 84,052 to 94,355 at full size
+(``doc/implementation.rst``), and the full design was not synthesized
+again. Neither gate-level run has been repeated on a netlist of the released
+RTL.
 
 Formal proofs
--------------
+~~~~~~~~~~~~~
 
-The formal proofs are bounded or small. The front end's 17-cycle answer bound
-is checked to depth 24 from reset and fails in a 40-cycle check, at cycle 26,
-with a request answered 19 cycles after acceptance. No answer bound is proved
-without a depth; only the bound on how long a walk stays busy in the front end
-is. The main array is proved at 4 ways and the superpage array at 4 entries.
-The walker's cycle bound per read holds at two walks only, with the AR queue
-never full. The front-end proof takes the walker's levels as free inputs, and
-no proof covers end to end that an old leaf is never filled after an address
-fence. The top-level tests check that.
+The formal proofs are bounded or at small sizes. Larger sizes and answer
+bounds without a depth did not finish within their time-outs.
+
+The front end's 17-cycle answer bound is checked to depth 24 from reset and
+fails in a 40-cycle check. At cycle 26 a request queued behind two busy walks
+is answered 19 cycles after acceptance, which the specification allows,
+since it sets no answer bound. PDR did not decide the 17-cycle bound in seven
+minutes. The bound that is proved without a depth is that every walk is freed
+within 13 cycles of its start.
+
+The main array is proved at 4 ways and the superpage array at 4 entries. The
+walker's cycle bound per read holds at two walks only, with the AR queue
+never full. The front-end proof takes the walker's levels as free inputs,
+and no proof covers end to end that an old leaf is never filled after an
+address fence. The top-level tests check that.
+
+The agent's units are proved at small sizes as well: the sequencer with a
+2-bit page count, the target with 2 entries and a 3-bit ``TIMEOUT``, and the
+initiator with 4 nodes, 2 operations, a queue of 2 and a 2-bit generation.
+The register interface has no proof. ``dv/formal/README.rst`` gives every
+size, depth and assumption.
 
 New context in the cycle of an address fence
---------------------------------------------
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The review case in which a new context's first request is accepted in the
-cycle an address fence is accepted cannot be reached at the ports, because the
-fence's set operation takes that SRAM cycle. ``afence_global_new_slot`` covers
-the cycles on either side.
+A new context's first request accepted in the cycle an address fence is
+accepted is not tested. The fence's set operation takes that SRAM cycle, so
+the ports cannot reach the case.
+
+``afence_global_new_slot`` covers the cycles on either side. In a run of the
+default build with seed 1, the new context's first request was accepted in
+P-1 or P+1 and never in P (0 of 21 cases in each mode).
 
 RETRY from slot pressure
-------------------------
+~~~~~~~~~~~~~~~~~~~~~~~~
 
 With 15 or more contexts on slots, the scoreboard accepts a RETRY from slot
-pressure where the slot table may have retired the context, not only where it
-did. A context may hold a slot from its first accepted request until a fence
-without an address or an hfence.gvma covers it with no request outstanding. A
-hit-lane RETRY is accepted for a request accepted while 16 other contexts may
-hold slots. A walk-lane RETRY to a request of context C is accepted if,
+pressure where the slot table may have retired the context, not only where
+it did. The ports do not show when a context that waits on a reserved slot
+is used at the end of a sweep pass.
+
+A context may hold a slot from its first accepted request until a fence
+without an address or an hfence.gvma covers it with no request outstanding.
+A hit-lane RETRY is accepted for a request accepted while 16 other contexts
+may hold slots. A walk-lane RETRY to a request of context C is accepted if,
 between its acceptance and its answer, a request of another context was
-accepted while 16 others may hold slots, or 15 or more contexts may hold slots
-and 14 of the others may have been used since C's last accepted request. A
-context counts as used in every cycle in which it has a request outstanding
-and at each walk-lane answer it gets. The ports cannot tell more, because a
-context is also used when the slot that it waits for becomes ready at the end
-of a sweep pass. Event 7 shows that a pass ended, but not which contexts were
-waiting on a reserved slot rather than holding a FREE one, since the start of
-a pass (which decides when a retired slot is FREE again) is not visible, and
-neither is the cycle in which retire-ahead acts. With 14 or fewer contexts on
-slots every slot-pressure RETRY is an error.
+accepted while 16 others may hold slots, or 15 or more contexts may hold
+slots and 14 of the others may have been used since C's last accepted
+request. A context counts as used in every cycle in which it has a request
+outstanding and at each walk-lane answer it gets.
+
+The ports cannot tell more, because a context is also used when the slot
+that it waits for becomes ready at the end of a sweep pass. Event 7 shows
+that a pass ended, but not which contexts were waiting on a reserved slot
+rather than holding a FREE one. The start of a pass, which decides when a
+retired slot is FREE again, is not visible, and neither is the cycle in
+which retire-ahead acts. With 14 or fewer contexts on slots every
+slot-pressure RETRY is an error.
 
 Seed sweeps
------------
+~~~~~~~~~~~
+
+The seed sweeps of this release are not part of ``make test``, and none of
+them ran on the released RTL. They ran before walker contexts were freed at
+the finish and before the corner-case monitor was added.
 
 A seed sweep of ``super_slot_mix`` (18 seeds on three builds) against the RTL
 before the slot-recency fix (design review row 29) failed 10, 10 and 17 of
-them, and it fired ``a_fill_stable`` (design review row 30) in five ``random``
-and ``random_fastmem`` runs of the ``HYP=0`` builds. On this release all of
-those runs pass again (seeds 32 and 201 to 211 on three builds, ``random``
-204, ``random_fastmem`` 302, 303, 309 and 305). A further sweep of 825 runs on
-the four builds (``random`` and ``random_fastmem`` seeds 400 to 411, more
-``super_slot_mix``, ``random_fastmem`` and directed-test seeds) had no
-scoreboard, checker or assertion error. Its only failures were 12 of 40
-``mc_fence_storm`` seeds of the ``HYP=0`` build, which ended below the test's
-own count of sweep passes. The test now fences whole address spaces in that
-build, and seeds 9 and 500 to 539 pass. These sweeps are not part of ``make
-test``, and they ran before the corner-case monitor was added.
+them, and it fired ``a_fill_stable`` (design review row 30) in five
+``random`` and ``random_fastmem`` runs of the ``HYP=0`` builds. After both
+fixes all of those runs passed (seeds 32 and 201 to 211 on three builds,
+``random`` 204, ``random_fastmem`` 302, 303, 309 and 305). A further sweep
+of 825 runs on the four builds (``random`` and ``random_fastmem`` seeds 400
+to 411, more ``super_slot_mix``, ``random_fastmem`` and directed-test seeds)
+had no scoreboard, checker or assertion error. Its only failures were 12 of
+40 ``mc_fence_storm`` seeds of the ``HYP=0`` build, which ended below the
+test's own count of sweep passes. The test now fences whole address spaces
+in that build, and seeds 9 and 500 to 539 pass.
 
 Waived mutants
---------------
+~~~~~~~~~~~~~~
 
-Two mutants (m11, m15) stay waived. ``make mutants-eqy`` (outside CI, about 15
-minutes) proves both equivalent with eqy at their unit's ports at reduced
-sizes: m15 on vt_arr at 4 sets, 4 ways and 4 slots in the sharer format only,
-and m11 on vt_ptw at 2 walks with ``ptw_rd_addr`` and ``ptw_fin_res`` compared
-only under their valids. The tag format of m15 was not run. The m11 proof
-sends its hardest partition to k-induction by the name eqy gives it, so a
-walker change that renames it will time out.
+Two mutants (m11, m15) stay waived, because they are equivalent to the
+design. ``make mutants-eqy`` proves that only at reduced sizes, and both
+proofs ran on the RTL before walker contexts were freed at the finish.
+
+``make mutants-eqy`` (outside CI, about 15 minutes) proves both equivalent
+with eqy at their unit's ports: m15 on vt_arr at 4 sets, 4 ways and 4 slots
+in the sharer format only (280 s), and m11 on vt_ptw at 2 walks with
+``ptw_rd_addr`` and ``ptw_fin_res`` compared only under their valids
+(606 s). The tag format of m15 was not run.
+
+The m11 proof sends its hardest partition to k-induction by the name eqy
+gives it, ``vt_ptw_equiv.u_ptw.wk_res.0`` in ``dv/formal/m11.eqy``. The
+walker no longer has ``wk_res`` (the walk results are now held in
+``ent_res``), so that partition falls back to PDR, which did not finish it in
+600 seconds before. We expect the m11 run to fail at its time-out until the
+pin names the new partition, and it has not been run on the present RTL.
 
 Spike cross-check
------------------
+~~~~~~~~~~~~~~~~~
 
-The Spike cross-check (272 cases, 390 runs, all agreeing with the model) runs
-no misaligned access, because neither the interface specification nor the
-model defines one, and of the AMOs it runs only ``amoswap.d``. Access faults
-are compared only for PTE reads where Spike has no memory, which stand in for
-the SLVERR and DECERR answers of the model.
+The Spike cross-check runs no misaligned access, and of the AMOs only
+``amoswap.d``. Neither the interface specification nor the model defines a
+misaligned access.
 
-Walker overhead and walker contexts
------------------------------------
+The cross-check had 272 cases in 390 runs, all agreeing with the model.
+Access faults are compared only for PTE reads where Spike has no memory,
+which stand in for the SLVERR and DECERR answers of the model.
 
-The walker overhead of 3 cycles a read is given for a request accepted while
-at most five others are outstanding (``doc/interface.rst``, timing). Two
-waits remain inside that condition. A walk that a fence or a slot retirement
-cancels keeps its walker context and AXI ID until its read returns, so for up
-to one round trip after a walk-lane RETRY a miss can find all six contexts
-busy. A queued miss whose slot goes LIVE at the end of a sweep pass takes the
-start of that cycle, and a miss that reaches L3 in the same cycle starts one
-cycle later. No test measures either case. The overhead counts a read's wait
-for the AR channel behind reads of other walks as part of its round trip. The
-ports do not show when a read was ready, so the test counts the whole busy
-run of the AR channel before each handshake, which can hide a few cycles.
+Walker overhead inside its condition
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-To keep a walk entry free for every free walker context, the front end drops
-the fill of a finished walk early while six or more finished walks hold
-entries (``doc/microarchitecture.rst``, early free), for example behind
-address fences presented back to back. Such a page misses again and is
-walked again. No test counts how often this happens.
+Two waits inside the condition of the walker-overhead figure have no test.
+Both come from when a walker context is free, which the ports do not show.
+
+The figure of 3 cycles a read holds for a request accepted while at most
+five others are outstanding (``doc/interface.rst``, timing). A walk that a
+fence or a slot retirement cancels keeps its walker context and AXI ID until
+its read returns, so for up to one round trip after a walk-lane RETRY a miss
+can find all six contexts busy. A queued miss whose slot goes LIVE at the
+end of a sweep pass takes the start of that cycle, and a miss that reaches
+L3 in the same cycle starts one cycle later.
+
+The overhead counts a read's wait for the AR channel behind reads of other
+walks as part of its round trip. The ports do not show when a read was
+ready, so the test counts the whole busy run of the AR channel before each
+handshake, which can hide a few cycles.
+
+Early free of finished walks
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The front end drops the fill of a finished walk early while six or more
+finished walks hold entries, so such a page is walked again. No test counts
+how often, because the ports do not show a dropped fill.
+
+The early free keeps a walk entry free for every free walker context
+(``doc/microarchitecture.rst``, early free). It happens, for example, behind
+address fences presented back to back.
 
 Walk-cache replacement at the top level
----------------------------------------
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The walk caches' rule is checked only where it is specified exactly: walks
-one at a time after a reset, with no fence, retirement or fault in between
-(``doc/interface.rst``, walk caches). Where an entry emptied by a retirement
-or a flush goes, two fills of one key by concurrent walks, the order of one
-walk's fills, fills by faulting walks and G-only walks are not specified, and
+The walk caches' replacement is checked only for walks made one at a time
+after a reset, with no fence, retirement or fault between them. Only that
+case is specified exactly (``doc/interface.rst``, walk caches).
+
+Where an entry emptied by a retirement or a flush goes, two fills of one key
+by concurrent walks, the order of one walk's fills, fills by faulting walks
+and G-only walks are left open by the specification, and
 ``wcache_capacity`` does not test them.
 
 Superpage array replacement at the top level
---------------------------------------------
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``super_array_full`` fills the superpage array far past its 32 entries and
-checks every hit and miss against its replacement rule (empty entries first,
-then the rotating pointer). Fills whose places the specification leaves open
-(after reset, after a fence empties several entries, and fills that finish
-together) are not checked until the pointer has passed them. It passed with
-seeds 1 to 23 in all four builds.
+``super_array_full`` does not check a fill whose place the specification
+leaves open until the pointer has passed it. Any place is correct for such a
+fill.
+
+The open cases are fills after reset, fills after a fence empties several
+entries, and fills that finish together. Apart from those, the test checks
+every hit and miss of a full array against the replacement rule (empty
+entries first, then the rotating pointer). It passed with seeds 1 to 23 in
+all four builds.
 
 Cover points from measured figures
-----------------------------------
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The cover points taken from a measured figure count as seen when any run has
-that figure above zero, so such a point can be met without the extreme case in
-its name (``doc/test_plan.rst``).
+A cover point taken from a measured figure counts as seen when any run has
+that figure above zero, so it can be met without the extreme case in its
+name. The coverage report reads only the end-of-test summary, which shows
+that the event happened somewhere.
+
+For example, ``fence acknowledge at its largest`` is seen once any fence was
+acknowledged. The 14-cycle worst case is a cover point of its own
+(``doc/test_plan.rst``, cover points).
 
 Page-table changes during a walk
---------------------------------
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The scoreboard does not model a walk that reads some levels before a
-page-table change and some after it, which can give a translation that matches
-no single image. The page-table builder avoids such walks for the changes the
-tests make.
+page-table change and some after it. Such a walk can give a translation that
+matches no single image, so the page-table builder avoids such walks for the
+changes the tests make.
 
 Elaboration at reduced size
----------------------------
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make elab`` reads the three reduced builds only at 16 sets; only the default
-build is elaborated at full size.
+``make elab`` reads the three reduced builds only at 16 sets, and only the
+default build at full size. This keeps the target short.
 
 Hand-written address-fence mutants
-----------------------------------
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The hand-written address-fence mutants (m31 to m35, m50 and m51) are caught
+first by bound checkers that restate the RTL's own rules. A mistake made in
+both would go unseen.
 
 The address-fence lines carried seven hand-written mutants (m31 to m37). All
 but m36 were caught first by a bound checker (vt_fe_chk, vt_fnc_chk or
@@ -176,35 +258,145 @@ vt_ptw_chk), and m36 by the scoreboard as a RETRY that no fence allows. m36
 and m37 left the table with their walker lines, and m50 and m51 plant the
 same faults in the walk-entry lines. m51 is killed by ``smoke``. m50 survived
 ``afence_piece_written``, because the arrays drop a cancelled walk's fill at
-its write as well, and is killed by ``make test-ptw``. The checkers
-restate the RTL's region compare, fence timing and level rules, so a mistake
-made in both would go unseen. m31 (a level-2 walk compared as level 1) was
-caught only by the compare assertion of vt_fe_chk in ``fence_walks_random``.
-With that assertion removed it passed the 13 earlier ``afence_`` tests,
-``fence_walks_random``, ``fence_around_miss``, ``splinter_fence``,
-``mc_fence_storm`` and both ``fence_storm_`` tests (default build), so
-``afence_gigapage`` was added, which fails on it in its own checks and in the
-scoreboard.
+its write as well, and is killed by ``make test-ptw``. The checkers restate
+the RTL's region compare, fence timing and level rules.
+
+m31 (a level-2 walk compared as level 1) was caught only by the compare
+assertion of vt_fe_chk in ``fence_walks_random``. With that assertion
+removed it passed the 13 earlier ``afence_`` tests, ``fence_walks_random``,
+``fence_around_miss``, ``splinter_fence``, ``mc_fence_storm`` and both
+``fence_storm_`` tests (default build), so ``afence_gigapage`` was added,
+which fails on it in its own checks and in the scoreboard.
 
 RETRY inside the fenced leaf
-----------------------------
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The scoreboard allows RETRY anywhere in the largest first-stage leaf of the
-fenced address (1 GiB or 512 GiB), so a walk cancelled needlessly inside that
-block is caught only where a directed test expects no RETRY
-(``afence_spare_walk``, ``afence_nlc_start``, ``afence_gonly``,
-``fence_storm_sv39``, ``fence_storm_sv48``) or by the compare assertion.
+fenced address (1 GiB or 512 GiB). The level a walk has reached when the
+fence arrives is not visible at the ports.
+
+A walk cancelled needlessly inside that block is therefore caught only where
+a directed test expects no RETRY (``afence_spare_walk``, ``afence_nlc_start``,
+``afence_gonly``, ``fence_storm_sv39``, ``fence_storm_sv48``) or by the
+compare assertion of vt_fe_chk.
 
 Murphi run of a queued miss
----------------------------
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The Murphi run in which a queued miss keeps its descriptor
+``make model`` does not check a second miss of the same page and slot
+meeting a queued miss. The run in which a queued miss keeps its descriptor
 (``case3_queue_keeps_desc``) is cut to one request to stay well inside five
-minutes on a loaded host. A second miss of the same page and slot meeting that
-queued miss is not checked by ``make model``.
+minutes on a loaded host.
+
+With two requests the run explored 2,676,621 states in 93 seconds once, and
+283 seconds in an earlier run on a busier host. A cover in the one-request
+run shows that it still reaches the case (``doc/protocol_model.rst``).
 
 Size of the top module
-----------------------
+~~~~~~~~~~~~~~~~~~~~~~
 
-``rtl/vt_tlb.v`` has about 840 non-comment lines, nearly all wire declarations
-and instance connections. It is not split.
+``rtl/vt_tlb.v`` has about 840 non-comment lines and is not split. Nearly all
+of them are wire declarations and instance connections, with no logic to
+move into a unit of its own.
+
+Shootdown agent
+---------------
+
+Hart fence acknowledge through the agent
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The hart's own fence is acknowledged within 34 cycles through the agent,
+against the 16 cycles of the requirements. The agent shares the TLB's one
+fence port with remote fences, so the hart's fence can wait for one
+sequencer fence that takes the TLB the full 16 cycles (design review S2).
+
+The 16-cycle figure still holds at the TLB's own port and is measured there.
+The arbiter lets neither side wait for more than one fence of the other. The
+sequencer proof of ``make formal`` bounds the hart's acknowledge at 33 cycles
+once the TLB has left its init pass, and the measured worst case is in the
+README's results.
+
+Agent runs still to come
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The agent has no mutant rows, ``make coverage`` does not measure its RTL, and
+it has no layout. Its RTL came late in this release, and these runs have not
+been made yet.
+
+The agent's testbench counts its own cover points from the port traffic
+(the ``cover:`` line of each run), which is not line or branch coverage of
+the RTL.
+
+Agent timing unit by unit
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The agent has been synthesized and timed only unit by unit, not as a whole.
+Each unit was run alone with ``make sta-unit-<unit>``, and no run took
+``vt_sda`` with its units joined.
+
+Every unit has over a nanosecond of slack at the slow corner before
+placement. The paths that cross units, such as ``ini_timeout_node`` into the
+register interface and the abort path from the ``TIMEOUT`` flop through the
+target's compare and the sequencer's grant to the TLB fence port, are
+estimated in ``doc/sda_microarchitecture.rst`` and not timed.
+
+Commands behind a hung node
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A command to healthy nodes waits behind a request to a hung node, although
+it does not time out. The initiator has one request output and starts a
+command only after the fan-out before it has finished.
+
+A request to a hung node waits for room in that node's queue, and a hung
+node frees an entry only when the entry reaches its limit, ``TIMEOUT``
+cycles after its acceptance. While the request waits, it holds the output
+and every command queued behind it. The waiting commands have no running count, because an
+operation's age starts at its first request, so they are delayed and never
+timed out by the hang. That is why one ``TIMEOUT`` value can serve both the
+operation and the entry (``doc/interface.rst``, time-out). The same holds
+after a time-out, whose request stays presented until the fabric takes it.
+
+``s4_hung_drain`` checks that every command that does not name the hung node
+completes without error. No test or model run measures how long such a
+command is delayed.
+
+Liveness in the protocol model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The agent's protocol model shows that every operation can end, not that it
+must. Rumur has no fairness, and the three-node runs leave out the hang to
+stay inside five minutes.
+
+The two-node runs carry a hart whose drain or L1 flush never ends, and their
+operations and accepted requests can all end. The limits are events in the
+model, so it says nothing about the values of ``TIMEOUT``
+(``doc/protocol_model.rst``).
+
+Generation rule
+~~~~~~~~~~~~~~~
+
+Late answers are kept out only while firmware follows the generation rule
+and the fabric never starves requests to one target. Neither is checked in
+hardware, because the agent sees neither the values firmware keeps nor the
+fabric's arbitration.
+
+The rule is in ``doc/interface.rst`` (generations and fabric contract).
+Firmware keeps the last ``GEN`` value in memory that survives the node's
+reset, stores each new value there before writing it, and ``GEN_W`` must be
+wide enough that 2^``GEN_W`` writes cannot happen within the longest life of
+a message. That life is bounded only while every node has a nonzero
+``TIMEOUT``. If the rule is broken, a late answer can be counted for a new
+operation on the same index, which can then complete before its target has
+fenced, as in design review S1. The testbench's firmware model keeps the
+rule, and no test breaks it on purpose.
+
+System test of the agent
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The system test runs no reset, time-out or malformed command, and only two
+nodes. It was written for the fence guarantee at the TLB, and those cases
+are tested only against the TLB fence-port model of ``make test-sda``.
+
+Its TLBs are built at reduced sizes with at most five contexts each, so the
+slot table never retires a slot for lack of room (``doc/test_plan.rst``,
+system test).

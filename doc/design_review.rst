@@ -6,8 +6,9 @@ to address fences and to the walker contexts each once more before their
 RTL, each time by reading the plan or specification against the requirements
 and working concrete cases through it. Each finding below is a case that failed, with its fix and the test or
 run that checks it. Every top-level test of the TLB named below is in the test list and
-runs in ``make test`` (default build, and the other builds that the list
-gives it), and none of them is on the known-failure list. The
+runs in ``make test-top`` (default build) and ``make test-top-variants`` (the
+other builds that the list gives it), and none of them is on the known-failure
+list. The
 shootdown agent's plan had a review of its own, in the last table.
 
 First review
@@ -148,7 +149,8 @@ Second review
        the cycle it happens, and a stale walk fills neither array nor walk
        cache.
      - ``evict_walk_in_flight``, ``rev_evict_walk``, ``mc_evict_reuse``,
-       the walker unit test's kill phase and the Murphi message model
+       the kill phase of ``make test-ptw``, and the ``make model`` runs
+       ``protocol`` and ``case1_plan``
    * - 15
      - With every slot RETIRED or SWEEPING and none LIVE, a new context found
        nothing to retire, got no reservation, and was never restarted.
@@ -156,15 +158,16 @@ Second review
      - A new context first reserves an unreserved RETIRED or SWEEPING slot. If
        every such slot is reserved and none is LIVE, the request is answered
        RETRY.
-     - ``rev_no_live``, ``mc_no_slot`` and the Murphi message model
+     - ``rev_no_live``, ``mc_no_slot``, and the ``make model`` runs
+       ``protocol_one_slot`` and ``case2_plan``
    * - 16
      - hfence.gvma did not reach a request that waited on a reserved slot
        with a G-stage result taken earlier, which then walked an old table.
      - high
      - Fences match reserved keys too, and the requests waiting on a matching
        reservation get RETRY.
-     - ``rev_gvma_reserved``, ``mc_gvma_sweep_end`` and the Murphi message
-       model
+     - ``rev_gvma_reserved``, ``mc_gvma_sweep_end``, and the ``make model``
+       runs ``protocol`` and ``case3_plan``
    * - 17
      - A non-canonical address aliased a cached page, because entries hold
        only 38 page-number bits, and hit instead of faulting.
@@ -276,7 +279,7 @@ models page.
      - The descriptor level is the level of the first first-stage PTE the
        walk reads, with an example, and the level shown is never below the
        level of the next read.
-     - ``afence_nlc_start`` and the Murphi run ``protocol_pages``
+     - ``afence_nlc_start`` and the ``make model`` run ``protocol_pages``
    * - 27
      - The split rule spoke of a global leaf, while a mapping is global when
        any PTE on its path has G set, as the design's global fill assumes.
@@ -340,7 +343,8 @@ every walk taken as a 1-read walk, whose budget has no cycle to spare.
        cycle in which six or more finished walks hold entries and one can
        go) and ``p_entry_for_context`` (a free walker context finds an entry
        while at most six finished walks hold entries), in every top-level
-       test, the front-end proof's ``a_early_free``, ``walk_overhead_stream``,
+       test, the front-end proof's ``a_early_free`` (``make formal``),
+       ``walk_overhead_stream``,
        and ``walk_overhead_stream_fence`` and ``walk_overhead_stream_stall``,
        which present address fences and slot kills 1 to 3 cycles after a
        walk's finish
@@ -464,11 +468,11 @@ result.
        time-out no operation starts until ``GEN`` is written, and after
        reset every push is refused until it is. An answer of another
        generation is stray.
-     - ``make model``, agent model runs ``sda_reset`` and ``sda_two`` (lone
+     - ``make model-sda`` runs ``sda_reset`` and ``sda_two`` (lone
        reset, time-outs and late answers), and ``sda_no_gen_match``,
        ``sda_no_gen_after_timeout``, ``sda_no_gen_after_reset`` and
        ``sda_gen_from_register``, which fail with one generation rule
-       cleared each. Tests
+       cleared each. ``make test-sda`` tests
        ``s1_late_answer`` (time-out, lone reset of the initiator, late
        answer, next command to the same node), ``s1_wrap``,
        ``ce1_gen_match`` and ``ce2_gen_after_timeout`` (the same without a
@@ -483,9 +487,11 @@ result.
        was the hart's. The 16-cycle figure holds at the TLB's port. Through
        the agent the bound is 34 cycles, stated in the interface
        specification, measured, and carried as a known issue.
-     - ``s2_hart_sweep`` (hart fence presented in each cycle of a remote
-       range, every fence taking 16 cycles in the TLB) and ``measure_hart``,
-       both checking every acknowledge against 34 cycles
+     - ``make test-sda`` tests ``s2_hart_sweep`` (hart fence presented in
+       each cycle of a remote range, every fence taking 16 cycles in the TLB)
+       and ``measure_hart``, both checking every acknowledge against 34
+       cycles, the hart models of ``make test-sys``, which check the same
+       bound, and the sequencer proof of ``make formal`` (at most 33 cycles)
    * - S3
      - A range of size 0 at a nonzero address gave a count of 0, which the
        target never finished, so its in-order queue stopped. A ``RANGE_MAX``
@@ -495,7 +501,8 @@ result.
      - An empty range completes at push. ``RANGE_MAX`` is clamped to
        2^``PAGES_W``-1 when written, and a larger count is sent without an
        address. A target applies nothing for a count of 0 and answers it.
-     - ``range_empty``, ``range_limits`` (count 2^``PAGES_W``-1 and one
+     - ``make test-sda`` tests ``range_empty``, ``range_limits`` (count
+       2^``PAGES_W``-1 and one
        more, also named ``s3_range`` in the testbench), ``range_max_clamp`` and ``inject``
        (a count of 0 sent to a target)
    * - S4
@@ -507,10 +514,10 @@ result.
      - A target entry still unanswered ``TIMEOUT`` cycles after its
        acceptance is answered with an error and freed, so every target queue
        keeps emptying.
-     - ``make model``, agent model runs ``sda_two`` and ``sda_hung_only``
+     - ``make model-sda`` runs ``sda_two`` and ``sda_hung_only``
        (a hart whose drain or L1 flush never ends), and
        ``sda_no_target_timeout``, which deadlocks without the entry limit.
-       Tests ``ce8_hung_drain`` and
+       ``make test-sda`` tests ``timeout_tgt``, ``ce8_hung_drain`` and
        ``s4_hung_drain`` (one hart never acknowledges its drain while the
        others keep sending commands)
    * - S5
@@ -519,4 +526,6 @@ result.
        churned through sweeps.
      - medium
      - hfence.gvma is always sent without an address.
-     - ``gvma_range``, also named ``s5_gvma`` in the testbench (the TLB sees one fence)
+     - ``make test-sda`` test ``gvma_range``, also named ``s5_gvma`` in the testbench (the TLB sees one fence),
+       and ``make test-sys`` tests ``hgvma_vmid`` and ``hgvma`` (pushed with
+       an address and sent without one)

@@ -350,11 +350,12 @@ command only after the fan-out before it has finished.
 A request to a hung node waits for room in that node's queue, and a hung
 node frees an entry only when the entry reaches its limit, ``TIMEOUT``
 cycles after its acceptance. While the request waits, it holds the output
-and every command queued behind it. The waiting commands have no running count, because an
-operation's age starts at its first request, so they are delayed and never
-timed out by the hang. That is why one ``TIMEOUT`` value can serve both the
-operation and the entry (``doc/interface.rst``, time-out). The same holds
-after a time-out, whose request stays presented until the fabric takes it.
+and every command queued behind it. The waiting commands have no running
+count, because an operation's age starts at its first request, so they are
+delayed and never timed out by the hang. That is why one ``TIMEOUT`` value
+can serve both the operation and the entry (``doc/interface.rst``,
+time-out). An operation that has timed out holds the output in the same way,
+since its presented request stays until the fabric takes it.
 
 ``s4_hung_drain`` checks that every command that does not name the hung node
 completes without error. No test or model run measures how long such a

@@ -16,6 +16,12 @@ module vt_sda_tgt_formal (
 
   localparam TAG_W = NODE_W + GEN_W + OP_W;
 
+  // An entry at its limit is presented within this many cycles in which the
+  // fabric holds no answer back and no job at its limit, its own or an older
+  // one, is in the sequencer.
+  localparam LIMIT_WAIT = TQ_DEPTH;
+  localparam LATE_W = $clog2(LIMIT_WAIT + 2);
+
   input clk;
   input rst_n;
   input [NODE_W-1:0] node_id;
@@ -119,6 +125,10 @@ module vt_sda_tgt_formal (
   reg [TQ_DEPTH-1:0] sh_applied_q;
   reg [TQ_DEPTH-1:0] sh_batch_q;
   reg [TQ_DEPTH-1:0] sh_drained_q;
+  reg [TQ_DEPTH-1:0] sh_limit_q;
+  reg [TQ_DEPTH-1:0] sh_shown_q;
+  reg [TIMEOUT_W-1:0] sh_age_q[0:TQ_DEPTH-1];
+  reg [LATE_W-1:0] sh_late_q[0:TQ_DEPTH-1];
   reg [TQ_W:0] sh_count_q;
   reg [TQ_W-1:0] sh_head_q;
   reg [TQ_W-1:0] sh_tail_q;
@@ -152,9 +162,38 @@ module vt_sda_tgt_formal (
   wire [TQ_DEPTH-1:0] batch_now = drain_on_q ? sh_batch_q : sh_applied_q & ~sh_drained_q & valid;
   wire [TQ_DEPTH-1:0] applied_next = (sh_applied_q |
       ({TQ_DEPTH{seq_job_done && !tgt_job_abort}} & job_onehot)) & ~alloc;
-  wire [TQ_DEPTH-1:0] drained_next = (sh_drained_q | ({TQ_DEPTH{drain_done}} & batch_now)) & ~alloc;
+  wire [TQ_DEPTH-1:0] drained_now = sh_drained_q | ({TQ_DEPTH{drain_done}} & batch_now);
+  wire [TQ_DEPTH-1:0] drained_next = drained_now & ~alloc;
   wire [TQ_DEPTH-1:0] batch_next = (drain_done ? {TQ_DEPTH{1'b0}} :
       drain_req && !drain_on_q ? batch_now : sh_batch_q) & ~free;
+
+  // limits from the shadow ages, against the TIMEOUT of this cycle
+  reg [TQ_DEPTH-1:0] limit_now;
+  wire [TQ_DEPTH-1:0] shown_now = sh_shown_q | ({TQ_DEPTH{fab_rsp_tx_valid}} & head_onehot);
+  wire tx_held = fab_rsp_tx_valid && !fab_rsp_tx_ready;
+  wire job_at_limit = seq_busy_q && |(job_onehot & limit_now);
+  wire [TQ_W-1:0] job_distance = sh_job_q - sh_head_q;
+  reg [TQ_DEPTH-1:0] late_over;
+  reg [TQ_DEPTH-1:0] held;
+
+  always @* begin : p_limit
+    integer k;
+    for (k = 0; k < TQ_DEPTH; k = k + 1) begin
+      limit_now[k] = valid[k] && (sh_limit_q[k] || (!sh_shown_q[k] && !drained_now[k] &&
+          reg_timeout != 0 && sh_age_q[k] >= reg_timeout));
+      late_over[k] = sh_late_q[k] > LIMIT_WAIT;
+    end
+  end
+
+  // held by its own or an older job at its limit in the sequencer
+  always @* begin : p_held
+    integer k;
+    reg [TQ_W-1:0] distance;
+    for (k = 0; k < TQ_DEPTH; k = k + 1) begin
+      distance = TQ_W'(k) - sh_head_q;
+      held[k]  = job_at_limit && job_distance <= distance;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -163,6 +202,8 @@ module vt_sda_tgt_formal (
       sh_applied_q <= {TQ_DEPTH{1'b0}};
       sh_batch_q <= {TQ_DEPTH{1'b0}};
       sh_drained_q <= {TQ_DEPTH{1'b0}};
+      sh_limit_q <= {TQ_DEPTH{1'b0}};
+      sh_shown_q <= {TQ_DEPTH{1'b0}};
       sh_count_q <= {(TQ_W + 1) {1'b0}};
       sh_head_q <= {TQ_W{1'b0}};
       sh_tail_q <= {TQ_W{1'b0}};
@@ -188,6 +229,8 @@ module vt_sda_tgt_formal (
       sh_drained_q <= drained_next;
       sh_batch_q <= batch_next;
       sh_bad_q <= (sh_bad_q & ~alloc) | ({TQ_DEPTH{rx_bad}} & alloc);
+      sh_limit_q <= limit_now & ~alloc;
+      sh_shown_q <= shown_now & ~alloc;
       if (accept) begin
         sh_tag_q[sh_tail_q] <= rx_tag;
         sh_tail_q <= sh_tail_q + 1'b1;
@@ -197,6 +240,29 @@ module vt_sda_tgt_formal (
 
       rx_stalled_q <= fab_req_rx_valid && !fab_req_rx_ready;
       tx_stalled_q <= fab_rsp_tx_valid && !fab_rsp_tx_ready;
+    end
+  end
+
+  // Ages count from 1 in the cycle after acceptance and saturate. The late
+  // count of an entry runs while it is at its limit and not yet presented.
+  always @(posedge clk or negedge rst_n) begin : p_age
+    integer k;
+    if (!rst_n) begin
+      for (k = 0; k < TQ_DEPTH; k = k + 1) begin
+        sh_age_q[k]  <= {TIMEOUT_W{1'b0}};
+        sh_late_q[k] <= {LATE_W{1'b0}};
+      end
+    end else begin
+      for (k = 0; k < TQ_DEPTH; k = k + 1) begin
+        if (alloc[k]) begin
+          sh_age_q[k]  <= {{(TIMEOUT_W - 1) {1'b0}}, 1'b1};
+          sh_late_q[k] <= {LATE_W{1'b0}};
+        end else begin
+          if (valid[k] && !(&sh_age_q[k])) sh_age_q[k] <= sh_age_q[k] + 1'b1;
+          if (limit_now[k] && !shown_now[k] && !tx_held && !held[k] && !late_over[k])
+            sh_late_q[k] <= sh_late_q[k] + 1'b1;
+        end
+      end
     end
   end
 
@@ -226,6 +292,7 @@ module vt_sda_tgt_formal (
       // every accepted request is answered once, in order, by this node
       a_answer_queued : assert (!fab_rsp_tx_valid || sh_count_q != 0);
       a_answer_order : assert (!fab_rsp_tx_valid || tx_tag == sh_tag_q[sh_head_q]);
+      a_limit_answered : assert (late_over == {TQ_DEPTH{1'b0}});
       a_tx_hold :
       assert (!tx_stalled_q || (fab_rsp_tx_valid && fab_rsp_tx_msg == tx_stalled_msg_q));
       // a done answer only after a drain that covered the entry, an error

@@ -33,6 +33,11 @@ module vt_sda_tgt_chk (
   localparam JOB_W = FT_W + 1 + ASID_W + 1 + VMID_W + 1 + VPN_W + PAGES_W;
   localparam TAG_W = NODE_W + GEN_W + OP_W;
 
+  // An entry at its limit is presented within this many cycles in which the
+  // fabric holds no answer back and no job at its limit, its own or an older
+  // one, is in the sequencer.
+  localparam LIMIT_WAIT = TQ_DEPTH;
+
   input clk;
   input rst_n;
   input [NODE_W-1:0] node_id;
@@ -324,6 +329,39 @@ module vt_sda_tgt_chk (
 
   a_head_answered :
   assert property (@(posedge clk) disable iff (!check_on) head_wait <= 2'd2);
+
+  // cycles an entry at its limit waits for its answer
+  int late[TQ_DEPTH];
+  logic [TQ_DEPTH-1:0] late_over;
+  wire tx_held = fab_rsp_tx_valid && !fab_rsp_tx_ready;
+  wire job_at_limit = job_on && limit_now[job_pos];
+  logic [TQ_DEPTH-1:0] held;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int p = 0; p < TQ_DEPTH; p++) late[p] <= 0;
+    end else begin
+      for (int p = 0; p < TQ_DEPTH; p++) begin
+        if (accept && sh_tail == TQ_W'(p)) late[p] <= 0;
+        else if (limit_now[p] && !sh_shown[p] && !(fab_rsp_tx_valid && sh_head == TQ_W'(p)) &&
+                 !tx_held && !held[p])
+          late[p] <= late[p] + 1;
+      end
+    end
+  end
+
+  // held by its own or an older job at its limit in the sequencer
+  always_comb begin
+    for (int p = 0; p < TQ_DEPTH; p++) begin
+      late_over[p] = late[p] > LIMIT_WAIT;
+      held[p] = job_at_limit &&
+          (int'(job_pos) - int'(sh_head) + TQ_DEPTH) % TQ_DEPTH <=
+          (p - int'(sh_head) + TQ_DEPTH) % TQ_DEPTH;
+    end
+  end
+
+  a_limit_answered :
+  assert property (@(posedge clk) disable iff (!check_on) late_over == '0);
 
 endmodule
 

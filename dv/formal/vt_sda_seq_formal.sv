@@ -201,6 +201,7 @@ module vt_sda_seq_formal (
   reg seq_waiting_q;
   reg [1:0] seq_waits_for_q;
   reg [1:0] l1_credit_q;
+  reg [5:0] abort_wait_q;
 
   wire seq_ack = tlb_fence_ack && tlb_busy_q && !tlb_core_q;
   wire l1_new = l1_flush_valid && !l1_stalled_q;
@@ -227,6 +228,7 @@ module vt_sda_seq_formal (
       seq_waiting_q <= 1'b0;
       seq_waits_for_q <= 2'd0;
       l1_credit_q <= 2'd0;
+      abort_wait_q <= 6'd0;
     end else begin
       if (tlb_take) begin
         tlb_busy_q <= 1'b1;
@@ -248,6 +250,9 @@ module vt_sda_seq_formal (
       else if (seq_job_done) job_on_q <= 1'b0;
       job_stalled_q <= tgt_job_valid && !seq_job_ready;
       abort_q <= tgt_job_abort && !seq_job_done;
+      if (tgt_job_abort && !seq_job_done && abort_wait_q != 6'd63)
+        abort_wait_q <= abort_wait_q + 6'd1;
+      else if (!tgt_job_abort || seq_job_done) abort_wait_q <= 6'd0;
 
       // hart fence age from presentation to acknowledge
       if (core_fence_ack) core_age_q <= 6'd0;
@@ -303,7 +308,7 @@ module vt_sda_seq_formal (
   always @(posedge clk) begin
     if (rst_n && !first_q) begin
       // one fence on the TLB port, held until taken
-      a_one_fence : assert (!(tlb_fence_valid && tlb_busy_q));
+      a_tlb_one : assert (!(tlb_fence_valid && tlb_busy_q));
       a_tlb_hold :
       assert (!tlb_stalled_q || (tlb_fence_valid && tlb_fields == tlb_stalled_fields_q));
       // the hart's fence goes through unchanged, and its acknowledge comes back
@@ -324,6 +329,9 @@ module vt_sda_seq_formal (
       // jobs
       a_done_in_job : assert (!seq_job_done || job_on_q);
       a_ready_idle : assert (seq_job_ready == !job_on_q);
+      // An aborted job ends with the acknowledge of its fence on the port. That
+      // fence was presented before the abort, so the wait is one below the TLB's.
+      a_abort_ends : assert (abort_wait_q <= TLB_LIMIT - 1);
     end
   end
 

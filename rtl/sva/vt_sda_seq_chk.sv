@@ -438,6 +438,20 @@ module vt_sda_seq_chk (
       seq_job_done && !job_aborted && !tgt_job_abort |->
       job_sent == job_expect && job_flushed == job_expect && job_l1_acked_now == job_expect);
 
+  // An aborted job ends with the acknowledge of its fence on the port. That
+  // fence was presented before the abort, so the wait is one below the TLB's.
+  reg [AGE_W-1:0] abort_wait;
+  wire abort_open = tgt_job_abort && job_on && !seq_job_done && ready_seen;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) abort_wait <= {AGE_W{1'b0}};
+    else if (!abort_open) abort_wait <= {AGE_W{1'b0}};
+    else if (!(&abort_wait)) abort_wait <= abort_wait + 1'b1;
+  end
+
+  a_abort_ends :
+  assert property (@(posedge clk) disable iff (!check_on) abort_wait <= TLB_LIMIT - 1);
+
   a_done_no_fence :
   assert property (@(posedge clk) disable iff (!check_on)
       seq_job_done |-> !(seq_on_port && !seq_ack) && !(tlb_fence_valid && !seq_offer_core));

@@ -228,7 +228,8 @@ module vt_sda_ini_formal (
   always @(posedge clk) begin
     if (rst_n && !first_q) begin
       a_answer_for_request : assert (newly_ok == {OPS{1'b1}});
-      a_answer_once : assert ((newly_any & (newly_any - 1'b1)) == '0 && (newly & (newly - 1'b1)) == '0);
+      a_answer_once :
+      assert ((newly & (newly - 1'b1)) == '0 && (newly != '0) == (rsp_2_q && !stray_1_q));
       a_counted_or_stray :
       assert (rsp_2_q ? (newly != '0) != stray_1_q : newly == '0 && !stray_1_q);
       a_error_answer :

@@ -272,7 +272,7 @@ module vt_sda_ini_chk (
     // An answer is counted for the response accepted two cycles before, for a
     // request of the same operation and generation that was sent and not yet
     // answered.
-    a_answer_matches :
+    a_answer_for_request :
     assert property (@(posedge clk) disable iff (!check_on)
         newly[o*NODES+:NODES] != '0 |-> rsp2_valid && rsp2_op == OP_W'(o) && live1[o] &&
         rsp2_gen == gen[o*GEN_W+:GEN_W] && newly[o*NODES+:NODES] == NODES'(1) << rsp2_src &&

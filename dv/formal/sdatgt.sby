@@ -2,7 +2,7 @@
 
 [options]
 mode prove
-timeout 300
+timeout 120
 
 [engines]
 abc pdr

@@ -38,7 +38,7 @@ timeout 600
 # it writes in 600 seconds, and this closes it at depth 2.
 [strategy induction]
 use sby
-pin vt_ptw_equiv.u_ptw.wk_res.0
+pin vt_ptw_equiv.u_ptw.ent_res.0
 depth 2
 engine smtbmc --stbv bitwuzla
 timeout 900

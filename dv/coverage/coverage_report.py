@@ -171,13 +171,13 @@ def expected_runs(build, listing, variants, tests):
     return runs
 
 
-def stale_runs(build, runs):
+def stale_runs(build, runs, binary_name="Vtb_top"):
     """Runs without a result as new as their build, or passed without data.
 
     A run that stops on an error writes no data, and its result stands."""
     missing = []
     for variant, name, seed in runs:
-        binary = os.path.join(build, variant, "Vtb_top")
+        binary = os.path.join(build, variant, binary_name)
         result = os.path.join(build, "logs", variant, f"{name}_{seed}.log.result")
         data = os.path.join(build, "data", variant, f"{name}_{seed}.dat")
         if not os.path.exists(binary) or not os.path.exists(result):
@@ -307,6 +307,185 @@ def cover_points(plan, runs, out):
     return missed
 
 
+# Cover points of the shootdown agent
+
+COUNTER = re.compile(r"^\s*cover:(.*)$", re.M)
+
+
+def read_agent_runs(build, expected):
+    """Result and cover-line counters of every agent run."""
+    runs = []
+    for variant, test, seed in expected:
+        log = os.path.join(build, "logs", variant, f"{test}_{seed}.log")
+        try:
+            with open(log, encoding="utf-8", errors="replace") as text:
+                body = text.read()
+        except OSError:
+            body = ""
+        try:
+            with open(log + ".result", encoding="utf-8") as result:
+                passed = result.read().strip() == "PASS"
+        except OSError:
+            passed = False
+        counters = {}
+        lines = COUNTER.findall(body)
+        for item in (lines[-1].split() if lines else []):
+            key, _, value = item.partition("=")
+            if value.isdigit():
+                counters[key] = int(value)
+        if passed and not lines:
+            problem(f"{log}: no 'cover:' line in the summary")
+        runs.append({"run": f"{variant}/{test}_{seed}", "test": test, "passed": passed, "counters": counters})
+    return runs
+
+
+def agent_cover_points(plan):
+    """(point, counters, tests) of the table under the heading Agent cover points."""
+    with open(plan, encoding="utf-8") as text:
+        body = text.read()
+    section = body.split("\nAgent cover points\n", 1)
+    if len(section) != 2:
+        problem(f"{plan}: no Agent cover points section")
+        return []
+    table = section[1].split("\n", 1)[1]
+    end = re.search(r"\n[^\n]+\n[-~=^]{3,}\n", table)
+    table = table[: end.start()] if end else table
+    rows = re.findall(r"^   \* - (.+?)\n     - (.+?)\n     - (.+?)\n", table + "\n", re.M | re.S)
+    points = []
+    for name, seen, tests in rows[1:]:
+        counters = re.findall(r"``([^`]+)``", seen)
+        names = re.findall(r"``([^`]+)``", tests)
+        if not counters or not names:
+            problem(f"{plan}: agent cover point '{' '.join(name.split())}' names no counter or no test")
+            continue
+        points.append((" ".join(name.split()), counters, names))
+    if not points:
+        problem(f"{plan}: no agent cover point rows")
+    return points
+
+
+def agent_cover(plan, runs, out):
+    """A point is seen when every test it names has a passed run with each of its counters above zero."""
+    missed = 0
+    for name, counters, tests in agent_cover_points(plan):
+        for test in tests:
+            named = [r for r in runs if fnmatch.fnmatch(r["test"], test)]
+            shown = [r for r in named if all(r["counters"].get(c, 0) > 0 for c in counters)]
+            good = [r for r in shown if r["passed"]]
+            if good:
+                best = max(good, key=lambda r: min(r["counters"][c] for c in counters))
+                figures = " ".join(f"{c}={best['counters'][c]}" for c in counters)
+                out(f"  {name}, {test}: {len(good)} runs, {figures} in {best['run']}")
+                continue
+            state = "NOT RUN" if not named else "only in failed runs" if shown else "MISSED"
+            out(f"  {name}, {test}: {state}")
+            missed += 1
+    return missed
+
+
+# Figures of one part
+
+def measure(args, name, files, merged, annotate, selected, exclusions, out):
+    """Merge the data of one part, print its per-file table, exclusions and uncovered points."""
+    if not files:
+        problem(f"{name}: no data files")
+    merge_builds(args.tool, files, merged)
+    header, points = read_points(merged) if os.path.exists(merged) else (None, [])
+    subprocess.run([args.tool, "--annotate", os.path.abspath(annotate), "--annotate-min", "1",
+                    os.path.abspath(merged)],
+                   capture_output=True,
+                   cwd=args.root,
+                   check=False)
+    rtl_dir = os.path.realpath(os.path.join(args.root, "rtl"))
+    by_file = {}
+    for point in points:
+        path = os.path.realpath(os.path.join(args.root, point["f"]))
+        base = os.path.basename(path)
+        if os.path.dirname(path) == rtl_dir and selected(base):
+            by_file.setdefault(base, []).append(point)
+    for path in glob.glob(os.path.join(rtl_dir, "vt_*.v")):
+        if selected(os.path.basename(path)):
+            by_file.setdefault(os.path.basename(path), [])
+    if not any(by_file.values()):
+        problem(f"{merged}: no points in the files of the {name}")
+
+    # exclusions come out before the figures
+    exclusions = [entry for entry in exclusions if selected(entry["file"])]
+    for entry in exclusions:
+        points_before = len(by_file.get(entry["file"], []))
+        by_file[entry["file"]] = [p for p in by_file.get(entry["file"], []) if not excluded(entry, entry["file"], p)]
+        entry["points"] = points_before - len(by_file[entry["file"]])
+        if entry["points"] == 0:
+            problem(f"{entry['at']}: no coverage point on line {entry['line']} of rtl/{entry['file']}")
+
+    # per-file table
+    out(f"{'file':<16}{'lines':>16}{'':>9}{'branches':>16}")
+    part_points = []
+    for base in sorted(by_file):
+        if not by_file[base]:
+            out(f"{base:<16}{'no points':>16}")
+            continue
+        figures = tool_summary(args.tool, header, by_file[base])
+        part_points += by_file[base]
+        if figures:
+            (lh, lt), (bh, bt) = figures["line"], figures["branch"]
+            out(f"{base:<16}{lh:>7}/{lt:<6}{percent(lh, lt):6.1f}%{bh:>9}/{bt:<6}{percent(bh, bt):6.1f}%")
+    total = tool_summary(args.tool, header, part_points) if part_points else {}
+    if total:
+        (lh, lt), (bh, bt) = total["line"], total["branch"]
+        out(f"{name:<16}{lh:>7}/{lt:<6}{percent(lh, lt):6.1f}%{bh:>9}/{bt:<6}{percent(bh, bt):6.1f}%")
+    out()
+    out(f"excluded points ({os.path.basename(args.exclude)})")
+    for entry in exclusions:
+        out(f"  {entry['file']}:{entry['line']} {entry['arm']}, {entry.get('points', 0)} point(s)")
+        out(f"    {entry['reason']}")
+    if not exclusions:
+        out("  none")
+
+    # uncovered points, with the source line they sit on
+    out()
+    out("uncovered points (line, kind, lines spanned)")
+    for base in sorted(by_file):
+        with open(os.path.join(args.root, "rtl", base), encoding="utf-8") as design:
+            source = design.read().splitlines()
+        seen = {}
+        for point in by_file[base]:
+            key = (int(point["l"]), point["t"], point.get("o", ""), point.get("S", ""))
+            seen[key] = seen.get(key, 0) + point["count"]
+        missed = sorted(key for key, count in seen.items() if count == 0)
+        if not missed:
+            continue
+        out(f"  {base}")
+        for line, kind, comment, span in missed:
+            text = source[line - 1].strip() if line <= len(source) else ""
+            out(f"    {line:>5} {kind} {comment:<9} {span:<9} {text[:70]}")
+    return total
+
+
+def data_files(build, expected):
+    files = []
+    for variant, test, seed in expected:
+        data = os.path.join(build, "data", variant, f"{test}_{seed}.dat")
+        if os.path.exists(data):
+            files.append(data)
+    return files
+
+
+def below(name, total, minimum):
+    failed = []
+    if not total:
+        return [f"{name}: no figures"]
+    for kind in ("line", "branch"):
+        hit, count = total[kind]
+        if hit * 100 < minimum * count:
+            failed.append(f"{name} {kind} coverage {percent(hit, count):.1f}% is below {minimum:g}%")
+    return failed
+
+
+def is_agent(name):
+    return name.startswith("vt_sda")
+
+
 # Report
 
 def main():
@@ -316,6 +495,7 @@ def main():
     parser.add_argument("--list", required=True, help="list of top-level runs")
     parser.add_argument("--variants", required=True)
     parser.add_argument("--tests", default="")
+    parser.add_argument("--binary", default="Vtb_top", help="binary name of a build, for --check-runs")
     parser.add_argument("--check-runs", action="store_true", help="only list runs without current data")
     parser.add_argument("--merged")
     parser.add_argument("--annotate")
@@ -323,18 +503,29 @@ def main():
     parser.add_argument("--plan")
     parser.add_argument("--known", default="")
     parser.add_argument("--min", type=float, default=90.0)
+    parser.add_argument("--sda-build", help="agent build folder with data/ and logs/")
+    parser.add_argument("--sda-list")
+    parser.add_argument("--sda-variants", default="")
+    parser.add_argument("--sda-tests", default="")
+    parser.add_argument("--sda-merged")
+    parser.add_argument("--sda-annotate")
+    parser.add_argument("--sda-known", default="")
+    parser.add_argument("--sda-min", type=float, default=90.0)
     parser.add_argument("--out")
     parser.add_argument("--tool", default=os.environ.get("VERILATOR_COVERAGE", "verilator_coverage"))
     args = parser.parse_args()
 
     expected = expected_runs(args.build, args.list, args.variants.split(), args.tests.split())
-    stale = stale_runs(args.build, expected)
+    stale = stale_runs(args.build, expected, args.binary)
     if args.check_runs:
         for run in stale:
             print(run)
         return 1 if stale or not expected else 0
     if not all((args.merged, args.annotate, args.exclude, args.plan, args.out)):
         parser.error("--merged, --annotate, --exclude, --plan and --out are needed for the report")
+    agent = args.sda_build is not None
+    if agent and not all((args.sda_list, args.sda_variants, args.sda_merged, args.sda_annotate)):
+        parser.error("--sda-list, --sda-variants, --sda-merged and --sda-annotate are needed with --sda-build")
 
     lines = []
 
@@ -349,82 +540,9 @@ def main():
     for run in stale:
         problem(f"{run}: no result or no data newer than its build")
     known = read_known(args.known)
-    files = []
-    for variant, test, seed in expected:
-        data = os.path.join(args.build, "data", variant, f"{test}_{seed}.dat")
-        if os.path.exists(data):
-            files.append(data)
-    if not files:
-        problem(f"{args.build}/data: no data files")
-    merge_builds(args.tool, files, args.merged)
-    header, points = read_points(args.merged) if os.path.exists(args.merged) else (None, [])
-    subprocess.run([args.tool, "--annotate", os.path.abspath(args.annotate), "--annotate-min", "1",
-                    os.path.abspath(args.merged)],
-                   capture_output=True,
-                   cwd=args.root,
-                   check=False)
-    rtl_dir = os.path.realpath(os.path.join(args.root, "rtl"))
-    by_file = {}
-    for point in points:
-        path = os.path.realpath(os.path.join(args.root, point["f"]))
-        name = os.path.basename(path)
-        if os.path.dirname(path) == rtl_dir and fnmatch.fnmatch(name, "vt_*.v"):
-            by_file.setdefault(name, []).append(point)
-    for path in glob.glob(os.path.join(rtl_dir, "vt_*.v")):
-        by_file.setdefault(os.path.basename(path), [])
-    if not any(by_file.values()):
-        problem(f"{args.merged}: no points in rtl/vt_*.v")
-
-    # exclusions come out before the figures
     exclusions = read_exclusions(args.exclude, args.root)
-    for entry in exclusions:
-        points_before = len(by_file.get(entry["file"], []))
-        by_file[entry["file"]] = [p for p in by_file.get(entry["file"], []) if not excluded(entry, entry["file"], p)]
-        entry["points"] = points_before - len(by_file[entry["file"]])
-        if entry["points"] == 0:
-            problem(f"{entry['at']}: no coverage point on line {entry['line']} of rtl/{entry['file']}")
-
-    # per-file table
-    out(f"{'file':<16}{'lines':>16}{'':>9}{'branches':>16}")
-    rtl_points = []
-    for name in sorted(by_file):
-        if not by_file[name]:
-            out(f"{name:<16}{'no points':>16}")
-            continue
-        figures = tool_summary(args.tool, header, by_file[name])
-        rtl_points += by_file[name]
-        if figures:
-            (lh, lt), (bh, bt) = figures["line"], figures["branch"]
-            out(f"{name:<16}{lh:>7}/{lt:<6}{percent(lh, lt):6.1f}%{bh:>9}/{bt:<6}{percent(bh, bt):6.1f}%")
-    total = tool_summary(args.tool, header, rtl_points) if rtl_points else {}
-    if total:
-        (lh, lt), (bh, bt) = total["line"], total["branch"]
-        out(f"{'rtl/vt_*.v':<16}{lh:>7}/{lt:<6}{percent(lh, lt):6.1f}%{bh:>9}/{bt:<6}{percent(bh, bt):6.1f}%")
-    out()
-    out(f"excluded points ({os.path.basename(args.exclude)})")
-    for entry in exclusions:
-        out(f"  {entry['file']}:{entry['line']} {entry['arm']}, {entry.get('points', 0)} point(s)")
-        out(f"    {entry['reason']}")
-    if not exclusions:
-        out("  none")
-
-    # uncovered points, with the source line they sit on
-    out()
-    out("uncovered points (line, kind, lines spanned)")
-    for name in sorted(by_file):
-        with open(os.path.join(args.root, "rtl", name), encoding="utf-8") as design:
-            source = design.read().splitlines()
-        seen = {}
-        for point in by_file[name]:
-            key = (int(point["l"]), point["t"], point.get("o", ""), point.get("S", ""))
-            seen[key] = seen.get(key, 0) + point["count"]
-        missed = sorted(key for key, count in seen.items() if count == 0)
-        if not missed:
-            continue
-        out(f"  {name}")
-        for line, kind, comment, span in missed:
-            text = source[line - 1].strip() if line <= len(source) else ""
-            out(f"    {line:>5} {kind} {comment:<9} {span:<9} {text[:70]}")
+    total = measure(args, "rtl/vt_*.v", data_files(args.build, expected), args.merged, args.annotate,
+                    lambda base: fnmatch.fnmatch(base, "vt_*.v") and not is_agent(base), exclusions, out)
 
     # cover points
     out()
@@ -436,20 +554,40 @@ def main():
     out(f"runs: {len(runs)} read, {sum(r['passed'] for r in runs)} passed, "
         f"{len(runs) - sum(r['passed'] for r in runs) - len(failed_runs)} known failures, {len(failed_runs)} failed")
 
-    # verdict
-    out()
-    failed = []
-    if total:
-        for kind in ("line", "branch"):
-            hit, count = total[kind]
-            if hit * 100 < args.min * count:
-                failed.append(f"{kind} coverage {percent(hit, count):.1f}% is below {args.min:g}%")
-    else:
-        failed.append("no figures")
+    # the shootdown agent, a part of its own with its own minimum
+    failed = below("rtl/vt_*.v", total, args.min)
     if missed:
         failed.append(f"{missed} cover points missed or not passed")
     if failed_runs:
         failed.append(f"failed runs: {' '.join(failed_runs)}")
+    if agent:
+        sda_expected = expected_runs(args.sda_build, args.sda_list, args.sda_variants.split(), args.sda_tests.split())
+        if not sda_expected:
+            problem(f"{args.sda_list}: no runs for the builds {args.sda_variants}")
+        for run in stale_runs(args.sda_build, sda_expected, "Vtb_sda"):
+            problem(f"sda {run}: no result or no data newer than its build")
+        out()
+        out("shootdown agent")
+        sda_total = measure(args, "rtl/vt_sda*.v", data_files(args.sda_build, sda_expected), args.sda_merged,
+                            args.sda_annotate, lambda base: fnmatch.fnmatch(base, "vt_sda*.v"), exclusions, out)
+        out()
+        out("agent cover points")
+        sda_runs = read_agent_runs(args.sda_build, sda_expected)
+        sda_missed = agent_cover(args.plan, sda_runs, out)
+        sda_known = read_known(args.sda_known)
+        sda_failed = [r["run"] for r in sda_runs if not r["passed"] and r["run"] not in sda_known]
+        sda_passed = sum(r["passed"] for r in sda_runs)
+        out()
+        out(f"agent runs: {len(sda_runs)} read, {sda_passed} passed, "
+            f"{len(sda_runs) - sda_passed - len(sda_failed)} known failures, {len(sda_failed)} failed")
+        failed += below("rtl/vt_sda*.v", sda_total, args.sda_min)
+        if sda_missed:
+            failed.append(f"{sda_missed} agent cover points missed")
+        if sda_failed:
+            failed.append(f"failed agent runs: {' '.join(sda_failed)}")
+
+    # verdict
+    out()
     if problems:
         failed.append(f"{len(problems)} problems reading the inputs")
     for text in failed:

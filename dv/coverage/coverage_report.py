@@ -358,7 +358,7 @@ def agent_cover_points(plan):
         if not counters or not names:
             problem(f"{plan}: agent cover point '{' '.join(name.split())}' names no counter or no test")
             continue
-        points.append((" ".join(name.split()), counters, names))
+        points.append((" ".join(name.replace("``", "").split()), counters, names))
     if not points:
         problem(f"{plan}: no agent cover point rows")
     return points

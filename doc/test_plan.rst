@@ -1195,65 +1195,180 @@ many times.
    * - ``measure_fanout``, ``measure_latency``, ``measure_target``,
        ``measure_hart``
      - The measurements below, each checked against its bound.
+   * - ``cover_hart_types``
+     - The hart sends every type with every combination of ASID, VMID and
+       address valid, alone and while the sequencer applies a 40-page range
+       on the same TLB port. Each fence reaches the TLB unchanged and is
+       acknowledged.
+   * - ``cover_ranges``
+     - With ``RANGE_MAX`` 8, counts of 1 and 8 arrive as that many page
+       fences, and counts of 9 and 2^32-1 as one fence without address. Six
+       pages from 2^52-3 wrap to page 0. With ``RANGE_MAX`` 0 a one-page
+       command arrives without address.
+   * - ``cover_queues``
+     - One target holds its drain. Node 0 fills every operation and its
+       command queue (``STATUS`` shows ``CQ_DEPTH`` + ``OPS`` pending and
+       CQ_FULL, and one more push is refused), and the other nodes then fill
+       the target queue with requests waiting at its input. After the drain
+       is released every command completes without error.
+   * - ``cover_resets`` (n8)
+     - A lone reset of node 0 with every operation live and a command
+       queued: the commands are lost, ``DONE`` stays 0, and the answers that
+       come back are stray. A reset of node 3 with two entries and its drain
+       running, of node 5 with a TLB fence beside an open L1 flush, and of
+       node 7 while a request and an answer travel to it. The initiators of
+       the lost entries time out with the reset node in ``TIMEOUT_NODE``.
+       Afterwards every node serves every other.
 
 Agent cover points
 ~~~~~~~~~~~~~~~~~~
 
-Every run prints the cover points it reached on its ``cover:`` line. The
-table gives each point and the tests that reach it on their seeds. These
-points are counted by the testbench from the port traffic; the coverage of
-the agent's RTL in ``make coverage`` is not part of this testbench.
+Every run prints a ``cover:`` line with a counter for each cover point it
+reached. Most counters are kept by the testbench from the port traffic. The
+``cover_*`` tests count their own points, each after the check that shows
+the case. ``make coverage`` reads the table below. A point is seen when each
+test of its last column has a passed run, in any agent build, whose
+``cover:`` line shows every counter of the middle column above zero. A
+missed point fails the target.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 60
+   :widths: 40 30 30
 
-   * - point
-     - reached by
-   * - ``target_fence_type0_page``, ``..._whole``, ``target_fence_type1_page``,
-       ``..._whole``, ``target_fence_type2_whole``
-     - ``fence_types``, ``random``
-   * - ``range_count_at_limit``, ``range_count_zero_at_target``
-     - ``range_limits``, ``inject``
-   * - ``push_completed_empty``, ``push_refused_no_gen``,
-       ``push_refused_malformed``, ``push_refused_queue_full``
-     - ``range_empty``, ``push_no_gen``, ``malformed``, ``cq_full``
-   * - ``initiator_time_out``
-     - ``timeout_ini``, ``timeout_race``, ``s1_*``, ``ce1``, ``ce2``, ``ce11``,
-       ``reset_*``, ``random_timeouts``
-   * - ``time_out_during_fan_out``
-     - ``ce1_gen_match``, ``reset_tgt``, ``random_timeouts``
-   * - ``answer_in_time_out_cycle``
-     - ``timeout_race``, ``random_timeouts``
-   * - ``error_answer_counted``, ``limit_answer``
-     - ``timeout_tgt``, ``s4_hung_drain``, ``ce4``, ``ce5``, ``ce10``,
-       ``random_timeouts``
-   * - ``limit_in_mid_range``, ``limit_with_l1_flush_open``
-     - ``timeout_tgt``, ``ce5_limit_l1_inflight``, ``random_timeouts``
-   * - ``malformed_request_at_target``
+   * - cover point
+     - counter
+     - test
+   * - sfence.vma page fence at a target
+     - ``target_fence_type0_page``
+     - ``fence_types``
+   * - sfence.vma fence without address at a target
+     - ``target_fence_type0_whole``
+     - ``fence_types``
+   * - hfence.vvma page fence at a target
+     - ``target_fence_type1_page``
+     - ``fence_types``
+   * - hfence.vvma fence without address at a target
+     - ``target_fence_type1_whole``
+     - ``fence_types``
+   * - hfence.gvma at a target, also when pushed with a range
+     - ``target_fence_type2_whole``
+     - ``fence_types``, ``gvma_range``
+   * - hart fence of each type, with and without address, passed to the TLB
+     - ``hart_fence_type0_page``, ``hart_fence_type0_whole``,
+       ``hart_fence_type1_page``, ``hart_fence_type1_whole``,
+       ``hart_fence_type2_page``, ``hart_fence_type2_whole``
+     - ``cover_hart_types``
+   * - hart fence waiting behind a sequencer fence
+     - ``hart_fence_behind_sequencer_fence``
+     - ``s2_hart_sweep``
+   * - sequencer fence in the cycle after a hart fence's acknowledge
+     - ``sequencer_fence_right_after_hart_fence``
+     - ``s2_hart_sweep``
+   * - fence on the TLB port during a drain
+     - ``fence_during_drain``
+     - ``cross_initiators``
+   * - range of one page
+     - ``range_one_page``
+     - ``cover_ranges``
+   * - count equal to ``RANGE_MAX``
+     - ``range_at_range_max``
+     - ``cover_ranges``
+   * - count above ``RANGE_MAX``, sent without address
+     - ``range_over_range_max``
+     - ``cover_ranges``
+   * - count of 2^``PAGES_W``-1 sent as a range
+     - ``range_count_at_limit``
+     - ``range_limits``
+   * - range across page 2^52-1
+     - ``range_wraps``
+     - ``cover_ranges``
+   * - ``RANGE_MAX`` 0
+     - ``range_max_zero``
+     - ``cover_ranges``
+   * - empty command completed at push
+     - ``push_completed_empty``
+     - ``range_empty``
+   * - request with address and COUNT 0 at a target
+     - ``range_count_zero_at_target``
      - ``inject``
-   * - ``stray_response``
-     - ``s1_*``, ``ce1`` to ``ce3``, ``inject``, ``timeout_race``, ``reset_*``,
-       ``random_errors``, ``random_resets``, ``random_timeouts``
-   * - ``drain_batch_of_two_or_more``
-     - ``tq_full``, ``measure_target``, ``random``
-   * - ``drain_with_every_entry_gone``
-     - ``ce4``, ``ce5``, ``ce10_drain_clamp``, ``random_timeouts``
-   * - ``target_queue_full_request_waiting``, ``request_held_by_fabric``
-     - ``tq_full``, ``s4_hung_drain``, ``random``
-   * - ``hart_fence_behind_sequencer_fence``,
-       ``sequencer_fence_right_after_hart_fence``, ``fence_during_drain``
-     - ``s2_hart_sweep``, ``measure_hart``, ``random``
-   * - ``gen_write_with_operations_live``
-     - ``ce11_op_keeps_gen``, ``reset_*``, ``random_errors``,
-       ``random_timeouts``
-   * - ``reset_lone_node``
-     - ``s1_late_answer``, ``ce3``, ``ce7``, ``ce11``, ``timeout_*``,
-       ``reset_*``, ``random_errors``, ``random_resets``
-   * - ``reset_with_others``
-     - ``reset_system``, ``random_resets``
-   * - ``apb_access_first_cycle_out_of_reset``
-     - every test, after the power-on reset and after each later reset
+   * - ``PUSH`` refused with NO_GEN
+     - ``push_refused_no_gen``
+     - ``push_no_gen``
+   * - ``PUSH`` refused with MALFORMED
+     - ``push_refused_malformed``
+     - ``malformed``
+   * - ``PUSH`` refused with CQ_FULL
+     - ``push_refused_queue_full``
+     - ``cq_full``
+   * - operation timed out (TIMEOUT)
+     - ``initiator_time_out``
+     - ``timeout_ini``
+   * - time-out before the fan-out ended
+     - ``time_out_during_fan_out``
+     - ``ce1_gen_match``
+   * - answer counted in the cycle of the time-out
+     - ``answer_in_time_out_cycle``
+     - ``timeout_race``
+   * - error answer counted (ERR_ANSWER)
+     - ``error_answer_counted``
+     - ``timeout_tgt``
+   * - target entry answered at its limit (TGT_LIMIT)
+     - ``limit_answer``
+     - ``timeout_tgt``
+   * - limit in the middle of a range
+     - ``limit_in_mid_range``
+     - ``timeout_tgt``
+   * - limit with the entry's L1 flush outstanding
+     - ``limit_with_l1_flush_open``
+     - ``ce5_limit_l1_inflight``
+   * - malformed request answered with ERR
+     - ``malformed_request_at_target``
+     - ``inject``
+   * - stray response (STRAY)
+     - ``stray_response``
+     - ``s1_late_answer``
+   * - ``GEN`` written with operations in flight
+     - ``gen_write_with_operations_live``
+     - ``ce11_op_keeps_gen``
+   * - lone reset of one node
+     - ``reset_lone_node``
+     - ``reset_ini``
+   * - reset of every node at once
+     - ``reset_with_others``
+     - ``reset_system``
+   * - APB access in the first cycle out of reset
+     - ``apb_access_first_cycle_out_of_reset``
+     - ``reset_first_cycle``
+   * - reset with every operation live and commands queued
+     - ``reset_with_own_commands_live``
+     - ``cover_resets``
+   * - answer to a command lost in a reset, stray
+     - ``answer_to_lost_command_stray``
+     - ``cover_resets``
+   * - target reset with two entries and its drain running
+     - ``reset_with_entries_and_drain``
+     - ``cover_resets``
+   * - target reset with a TLB fence beside an open L1 flush
+     - ``reset_with_fence_and_flush_open``
+     - ``cover_resets``
+   * - request and answer dropped by the fabric at a reset
+     - ``message_dropped_in_reset``
+     - ``cover_resets``
+   * - every operation live and the command queue full
+     - ``initiator_operations_and_queue_full``
+     - ``cover_queues``
+   * - target queue full with a request waiting
+     - ``target_queue_full_request_waiting``
+     - ``tq_full``, ``cover_queues``
+   * - request held at the initiator's output by the fabric
+     - ``request_held_by_fabric``
+     - ``ce1_gen_match``
+   * - drain covering two or more entries
+     - ``drain_batch_of_two_or_more``
+     - ``tq_full``
+   * - drain whose entries all reached their limit
+     - ``drain_with_every_entry_gone``
+     - ``ce10_drain_clamp``
 
 Agent measurements
 ~~~~~~~~~~~~~~~~~~

@@ -45,6 +45,7 @@ package vt_sda_test_pkg;
     `include "vt_sda_tests_random.svh"
     `include "vt_sda_tests_measure.svh"
     `include "vt_sda_tests_model.svh"
+    `include "vt_sda_tests_cover.svh"
 
     task run();
       wait_out_of_reset();
@@ -94,6 +95,10 @@ package vt_sda_test_pkg;
         "ce9_drain_batch": test_ce9_drain_batch();
         "ce10_drain_clamp": test_ce10_drain_clamp();
         "ce11_op_keeps_gen": test_ce11_op_keeps_gen();
+        "cover_hart_types": test_cover_hart_types();
+        "cover_ranges": test_cover_ranges();
+        "cover_queues": test_cover_queues();
+        "cover_resets": test_cover_resets();
         default: begin
           fail($sformatf("unknown test %s", test_name));
           return;

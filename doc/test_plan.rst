@@ -1430,8 +1430,11 @@ Running the agent tests
 ``SDA_TESTS="name ..."`` selects tests. The run prints one line per test and
 seed and closes with ``N passed, N failed``. Runs listed in
 ``dv/sda/known_failures.txt`` (none at present) are reported but do not fail
-the target. On this machine the 91 runs of the list took about three minutes once the
-builds were done, and each build takes one to two minutes.
+the target. The three builds carry the coverage counters that ``make
+coverage`` reads. The list holds 98 runs. With one run and one build job at a
+time (``SDA_JOBS=1``), on this machine shared with other builds, the runs took
+about two minutes once the builds were done, and each build took two to three
+minutes.
 
 System test with the shootdown agent
 ------------------------------------

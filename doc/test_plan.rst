@@ -1354,6 +1354,10 @@ missed point fails the target.
    * - request and answer dropped by the fabric at a reset
      - ``message_dropped_in_reset``
      - ``cover_resets``
+   * - every command between every pair of nodes completed after those
+       resets
+     - ``served_after_reset``
+     - ``cover_resets``
    * - every operation live and the command queue full
      - ``initiator_operations_and_queue_full``
      - ``cover_queues``
@@ -1369,6 +1373,14 @@ missed point fails the target.
    * - drain whose entries all reached their limit
      - ``drain_with_every_entry_gone``
      - ``ce10_drain_clamp``
+
+With the ``cover_*`` tests in the list, ``make coverage-report`` read the 98
+runs of ``make test-sda`` in the three builds and found 93 of 93 line points
+and 178 of 178 branch points of ``rtl/vt_sda*.v`` covered, with the port
+arbiter's illegal state excluded, and every point of the table seen. The
+older tests alone had already covered every line and branch point but that
+one, because Verilator places few points in the agent's RTL. The table above
+therefore says more about what the tests reach than the figures do.
 
 Agent measurements
 ~~~~~~~~~~~~~~~~~~

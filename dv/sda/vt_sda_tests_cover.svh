@@ -121,7 +121,13 @@ task test_cover_queues();
   check(full, $sformatf("node %0d: target queue never full with a request waiting", env.ids[y]));
   wait_cycles(50);
   env.drain[y].hold = 0;
-  for (int a = 0; a < agents; a++) fw[a].wait_idle();
+  for (int a = 0; a < agents; a++) begin
+    bit [7:0] e;
+    fw[a].wait_idle();
+    fw[a].events(e);
+    check((e & ((8'h1 << EV_TIMEOUT) | (8'h1 << EV_ERR_ANSWER))) == 0, $sformatf(
+          "node %0d: EVENT %b after the held drain was released", env.ids[a], e));
+  end
   for (int a = 0; a < agents; a++) run_cmd(a, page_cmd(52'h400, 2, all_but(a)));
 endtask
 
@@ -145,6 +151,7 @@ task test_cover_resets();
   int p;
   int stray;
   int dropped;
+  int errors_before;
   longint stop_at;
   boot_all();
 
@@ -237,5 +244,7 @@ task test_cover_resets();
   set_delays(1, 20, 10, 10);
 
   // every node serves every other after the resets
+  errors_before = errors;
   for (int a = 0; a < agents; a++) run_cmd(a, page_cmd(52'h5000, 2, all_but(a)));
+  if (errors == errors_before) model.hit("served_after_reset");
 endtask

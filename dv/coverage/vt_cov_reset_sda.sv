@@ -18,6 +18,6 @@ module vt_cov_reset_sda (
 endmodule
 
 bind tb_sda vt_cov_reset_sda u_cov_reset (
-    .clk(clk),
+    .clk  (clk),
     .rst_n(rst_n[0])
 );

@@ -6,8 +6,14 @@ function bit fences_since(int y, int pages, int wholes, int want_pages, int want
   int got_pages = model.node[y].page_fences - pages;
   int got_wholes = model.node[y].whole_fences - wholes;
   check(got_pages == want_pages && got_wholes == want_wholes, $sformatf(
-        "%s: node %0d got %0d page and %0d whole fences, expected %0d and %0d", what, env.ids[y],
-        got_pages, got_wholes, want_pages, want_wholes));
+        "%s: node %0d got %0d page and %0d whole fences, expected %0d and %0d",
+        what,
+        env.ids[y],
+        got_pages,
+        got_wholes,
+        want_pages,
+        want_wholes
+        ));
   return got_pages == want_pages && got_wholes == want_wholes;
 endfunction
 
@@ -57,30 +63,30 @@ task test_cover_ranges();
   boot_all();
   fw[0].wr(A_RANGE_MAX, 8);
 
-  pages = model.node[y].page_fences;
+  pages  = model.node[y].page_fences;
   wholes = model.node[y].whole_fences;
   run_cmd(0, page_cmd(52'h5000, 1, node_bit(y)));
   if (fences_since(y, pages, wholes, 1, 0, "one page")) model.hit("range_one_page");
 
-  pages = model.node[y].page_fences;
+  pages  = model.node[y].page_fences;
   wholes = model.node[y].whole_fences;
   run_cmd(0, page_cmd(52'h6000, 8, node_bit(y)));
   if (fences_since(y, pages, wholes, 8, 0, "count equal to RANGE_MAX"))
     model.hit("range_at_range_max");
 
-  pages = model.node[y].page_fences;
+  pages  = model.node[y].page_fences;
   wholes = model.node[y].whole_fences;
   run_cmd(0, page_cmd(52'h7000, 9, node_bit(y)));
   run_cmd(0, page_cmd(52'h7000, 32'hffff_ffff, node_bit(y)));
   if (fences_since(y, pages, wholes, 0, 2, "count above RANGE_MAX"))
     model.hit("range_over_range_max");
 
-  pages = model.node[y].page_fences;
+  pages  = model.node[y].page_fences;
   wholes = model.node[y].whole_fences;
   run_cmd(0, make_cmd(T_HVVMA, 1, 16'h7, 1, 14'h9, 1, 52'hf_ffff_ffff_fffd, 6, node_bit(y)));
   if (fences_since(y, pages, wholes, 6, 0, "range across page 2^52-1")) model.hit("range_wraps");
 
-  pages = model.node[y].page_fences;
+  pages  = model.node[y].page_fences;
   wholes = model.node[y].whole_fences;
   fw[0].wr(A_RANGE_MAX, 0);
   run_cmd(0, page_cmd(52'h8000, 1, node_bit(y)));
@@ -134,13 +140,13 @@ endtask
 // initiator a ends its command with a time-out that names node y
 task expect_timeout(int a, int y);
   bit [31:0] v;
-  bit [7:0] e;
+  bit [ 7:0] e;
   fw[a].wait_idle();
   fw[a].events(e);
   fw[a].read(A_TIMEOUT_NODE, v);
   check(e[EV_TIMEOUT] && v == env.ids[y], $sformatf(
-        "node %0d: EVENT %b TIMEOUT_NODE %0d after node %0d was reset", env.ids[a], e, v,
-        env.ids[y]));
+        "node %0d: EVENT %b TIMEOUT_NODE %0d after node %0d was reset", env.ids[a], e, v, env.ids[y]
+        ));
 endtask
 
 // Resets of one node with its own commands live, with requests of others

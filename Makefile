@@ -45,7 +45,7 @@ help:
 	@echo "make mutants       run the dv/mutants.tsv rows of UNITS=\"<units>\" (or only IDS=\"<ids>\") against their tests"
 	@echo "make mutants-draw  append 30 newly drawn rows to dv/mutants.tsv, or three from each of FILES=\"<modules>\""
 	@echo "make mutants-eqy   eqy proofs that the waived mutants m11 and m15 are equivalent (not in CI)"
-	@echo "make coverage      line, branch and cover-point coverage of the top-level tests"
+	@echo "make coverage      line, branch and cover-point coverage of the TLB and agent tests"
 	@echo "make formal        SymbiYosys proofs of the units at small sizes"
 	@echo "make model         Murphi models of the fence, fill and sweep protocol and of the shootdown agent (not in CI)"
 	@echo "make model-sda     the shootdown agent model runs alone (not in CI)"

@@ -145,7 +145,7 @@ coverage` reads, and coverage runs no test again.
 | `make lint` | Verilator -Wall on the RTL and slang on the RTL with the bound checkers, in each of the four builds and on the shootdown agent | yes |
 | `make elab` | Yosys reads the four builds at 16 sets, the default build once more at full size, and the shootdown agent at full size and at 4 nodes, and fails on a latch, a combinational loop, or an undriven or multiply driven net | yes |
 | `make test` | the tests above | yes |
-| `make coverage` | line, branch and cover-point coverage of the top-level runs of `make test`, running first any run whose data is missing or older than its build | yes |
+| `make coverage` | line, branch and cover-point coverage of the TLB's top-level runs and of the shootdown agent's runs of `make test`, each part against its own minimum, running first any run whose data is missing or older than its build | yes |
 | `make formal` | SymbiYosys proofs of single units at reduced sizes (`dv/formal/README.rst` gives the sizes, depths and limits) | yes |
 | `make mutants UNITS="fe ctx arr spa ptw gtlb nlc axi rsp fnc"` | the one-line RTL faults of `dv/mutants.tsv` (deliberate test bugs), each applied to a copy of the tree and run against its killing test | yes |
 | `make model` | the Murphi models of the TLB and of the shootdown agent (Debian package `rumur`; `make model-sda` runs the agent's alone) | no |
@@ -238,9 +238,9 @@ change (see Known issues).
 | no command completes without error before every target applied and drained it | every command | checked on every command of 91 runs on three builds (8 agents at `NODES` 8, 9 agents at `NODES` 64, 4 agents with queues of two), with random fabric delay, reordering and backpressure, time-outs, errors and resets of single nodes and of the whole system | `make test-sda` |
 | no hit returns a translation that a completed remote fence removed | every fence type and range | checked on two agents in front of two TLBs sharing page tables, 11 runs (each fence type, page ranges, a range over `RANGE_MAX`, three random seeds) | `make test-sys` |
 | protocol model | no early completion, no stray answer counted, every operation can end | passes in 6 configurations, and each of 13 rules switched off gives its expected result | `make model-sda` |
-| RTL line and branch coverage of the agent | 90% each | (this release, pending) | `make coverage` |
+| RTL line and branch coverage of the agent, agent cover points | 90% each, every cover point | 100% of lines (93 of 93) and of branches (178 of 178) over the three builds, every one of the 45 cover points of `doc/test_plan.rst` seen. Verilator puts few points in the agent, since most of it is continuous assignments, so the cover points are the stronger measure | `make coverage` |
 | planted RTL faults in the agent | its share of the mutant rows, at most two waived | (this release, pending) | `make mutants` |
-| proofs of the agent's units | pass at their reduced sizes | (this release, pending) | `make formal` |
+| proofs of the agent's units | pass at their reduced sizes | `ini`, `sdatgt` and `sdaseq` prove by PDR, unbounded in depth, that an answer is counted once and only for its request, that the target answers each accepted request exactly once and within `TQ_DEPTH` free cycles of its limit, that an aborted job ends within 15 cycles, and that the TLB port carries one fence at a time with neither side waiting for more than one fence of the other (7 to 13 s each, sizes in `dv/formal/README.rst`). Each assertion has a twin of the same name in the bound checkers | `make formal` |
 | slow-corner slack of each unit alone, before placement | 0 ps or more at 3,125 ps | reg +1,353 ps (1,753 cells), ini +1,525 ps (9,897), tgt +1,342 ps (6,900), seq +1,479 ps (1,565), each at full size | `make sta-unit-vt_sda_reg` (and `_ini`, `_tgt`, `_seq`) |
 | layout of the agent | every net routed, no router DRC violation, no negative slack at either corner | (this release, pending) | `make pnr` |
 
@@ -279,5 +279,5 @@ The whole case behind each line is in [doc/known_issues.rst](doc/known_issues.rs
 - The agent is synthesized and timed only unit by unit, because no run has taken `vt_sda` with its units joined.
 - A command to healthy nodes waits behind a request to a hung node, though it does not time out, because the initiator has one request output and fans out one command at a time.
 - The agent's protocol model shows that every operation can end, not that it must, because Rumur has no fairness, and the three-node runs leave out the hang to stay inside five minutes.
-- Late answers are kept out only while firmware follows the generation rule and the fabric never starves a target, because the agent cannot check either.
+- The agent relies on firmware to keep the generation rule and on the fabric to keep its fairness contract (`doc/interface.rst`, Generations), because it cannot check either in hardware.
 - The system test runs no reset, time-out or malformed command and only two nodes, because it was written for the fence guarantee at the TLB, and the agent's testbench covers those cases.

@@ -57,6 +57,7 @@ package vt_test_pkg;
     `include "vt_tests_corner.svh"
     `include "vt_tests_superpage.svh"
     `include "vt_tests_capacity.svh"
+    `include "vt_tests_walker.svh"
 
   endclass
 

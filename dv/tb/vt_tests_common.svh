@@ -272,6 +272,9 @@
         "super_array_full": test_super_array_full();
         "wcache_capacity": test_wcache_capacity();
         "fence_ack_worst": test_fence_ack_worst();
+        "walk_wait_cancel": test_walk_wait_cancel();
+        "walk_wait_sweep_end": test_walk_wait_sweep_end();
+        "walk_again_early_free": test_walk_again_early_free();
         default: begin
           fail($sformatf("unknown test %s", name));
         end

@@ -1,0 +1,584 @@
+// Walker waits and early-freed fills, included in vt_test
+
+    // one acceptance of a request and the answer that ended it
+    typedef struct {
+      int port;
+      bit [ID_W-1:0] id;
+      bit [VPN_W-1:0] vpn;
+      longint unsigned accepted;
+      longint unsigned answered;
+      int lane;
+      bit [ST_W-1:0] status;
+    } attempt_t;
+
+    typedef struct {
+      int reads;
+      longint signed overhead;
+      longint signed raw;
+      longint signed first_read;
+    } walk_figure_t;
+
+    attempt_t attempts[$];
+
+    function void trace_ports(bit on);
+      foreach (l1[port]) begin
+        if (on) l1[port].trace_log.delete();
+        l1[port].trace = on;
+      end
+    endfunction
+
+    function void collect_attempts();
+      int open[int];
+      attempt_t item;
+      vt_l1_event_t e;
+      attempts.delete();
+      for (int port = 0; port < 2; port++) begin
+        open.delete();
+        foreach (l1[port].trace_log[k]) begin
+          e = l1[port].trace_log[k];
+          if (e.accept) begin
+            item.port = port;
+            item.id = e.id;
+            item.vpn = e.vpn;
+            item.accepted = e.cycle;
+            item.answered = 0;
+            item.lane = LANE_ANY;
+            item.status = ST_OK;
+            open[int'(e.id)] = attempts.size();
+            attempts.push_back(item);
+          end else if (open.exists(int'(e.id))) begin
+            attempts[open[int'(e.id)]].answered = e.cycle;
+            attempts[open[int'(e.id)]].lane = e.lane;
+            attempts[open[int'(e.id)]].status = e.status;
+            open.delete(int'(e.id));
+          end
+        end
+      end
+    endfunction
+
+    // A request answered in the cycle of the acceptance still counts as
+    // outstanding.
+    function int others_outstanding(int n);
+      int count;
+      count = 0;
+      foreach (attempts[k])
+        if (k != n && attempts[k].accepted <= attempts[n].accepted &&
+            (attempts[k].answered == 0 || attempts[k].answered >= attempts[n].accepted))
+          count++;
+      return count;
+    endfunction
+
+    // Walker figure of one attempt, with AR waits credited as in
+    // overhead_walks, and the raw figure over plain AR-to-R trips
+    function walk_figure_t walk_figure(attempt_t at, bit [PA_W-1:0] path[$]);
+      walk_figure_t figure;
+      bit on_path[bit [PA_W-4:0]];
+      int ar_id[longint unsigned];
+      vt_axi_read_t mine[$];
+      longint unsigned earliest;
+      longint unsigned start;
+      longint unsigned trips;
+      longint unsigned raw_trips;
+
+      foreach (path[j]) on_path[path[j][PA_W-1:3]] = 1;
+      foreach (st.axi_log[k]) begin
+        ar_id[st.axi_log[k].ar_cycle] = int'(st.axi_log[k].id);
+        if (st.axi_log[k].ar_cycle >= at.accepted && st.axi_log[k].r_cycle <= at.answered &&
+            on_path.exists(st.axi_log[k].addr[PA_W-1:3]))
+          mine.push_back(st.axi_log[k]);
+      end
+      mine.sort() with (item.ar_cycle);
+
+      trips = 0;
+      raw_trips = 0;
+      earliest = at.accepted + 3;
+      figure.first_read = -1;
+      foreach (mine[j]) begin
+        start = mine[j].ar_cycle;
+        while (start > earliest &&
+               ((ar_id.exists(start - 1) && ar_id[start - 1] != int'(mine[j].id)) ||
+                st.ar_stalled.exists(start - 1)))
+          start--;
+        if (j == 0) figure.first_read = longint'(mine[j].ar_cycle) - longint'(at.accepted + 3);
+        trips += mine[j].r_cycle - start;
+        raw_trips += mine[j].r_cycle - mine[j].ar_cycle;
+        earliest = mine[j].r_cycle;
+      end
+      figure.reads = mine.size();
+      figure.overhead = longint'(at.answered) - longint'(at.accepted + 3) - longint'(trips);
+      figure.raw = longint'(at.answered) - longint'(at.accepted + 3) - longint'(raw_trips);
+      return figure;
+    endfunction
+
+    // Cancelled walks keep their walker contexts until their root reads
+    // return, so the reissues, or a new context's miss, wait for one.
+    task test_walk_wait_cancel();
+      localparam int LATENCY = 100;
+      localparam bit [VPN_W-1:0] FENCED = 52'h7_f0f0;
+      test_space_t spaces[$];
+      test_space_t probe;
+      bit [VPN_W-1:0] pages[$];
+      bit [VPN_W-1:0] probe_page;
+      vt_context_t ctx;
+      vt_expect expected;
+      walk_figure_t figure;
+      longint unsigned reads_before;
+      longint unsigned fenced_at;
+      longint unsigned last_retry;
+      int delays[2];
+      int retried;
+      int measured;
+      int outside;
+      int over;
+      int others;
+      int probe_tag;
+      longint signed worst;
+      int worst_reads;
+      string kind;
+
+      for (int k = 0; k < WALKS; k++) begin
+        spaces.push_back(new_space(0, AMODE_SV39, 0, 16'(k + 1)));
+        pages.push_back(52'h4_0000 + VPN_W'(k * 'h201));
+        void'(space_map(spaces[k], pages[k], 0));
+      end
+      probe = new_space(0, AMODE_SV39, 0, 16'd50);
+      probe_page = 52'h4_1234;
+      void'(space_map(probe, probe_page, 0));
+      image.seal();
+      st.busy_hint = 1;
+      mem_configure(LATENCY, LATENCY, 0, 0);
+      delays = '{0, 50};
+
+      for (int kill = 0; kill < 2; kill++) begin
+        foreach (delays[d]) begin
+          kind = kill ? "slot retirement" : "address fence";
+          start_block();
+          st.ar_trace = 1;
+          trace_ports(1);
+
+          // six walks on their root reads
+          reads_before = st.ar_reads;
+          for (int k = 0; k < WALKS; k++) void'(send(k % 2, spaces[k].ctx, pages[k], load_u()));
+          while (st.ar_reads < reads_before + WALKS) #10;
+          wait_cycles(delays[d]);
+
+          // The reissues of the retired contexts are held back, so that the
+          // new context's miss is the only request outstanding.
+          if (kill) begin
+            l1[0].retry_delay = 4000;
+            l1[1].retry_delay = 4000;
+            fence_now(make_fence(FT_SFENCE));
+            fenced_at = core.accept_cycle;
+            while (l1[0].outstanding() + l1[1].outstanding() != 0) #10;
+            probe_tag = send(PORT_D, probe.ctx, probe_page, load_u());
+            wait_done(PORT_D, probe_tag);
+          end else begin
+            fence_now(make_fence(FT_SFENCE, 1, FENCED));
+            fenced_at = core.accept_cycle;
+          end
+          wait_idle();
+          l1[0].retry_delay = 0;
+          l1[1].retry_delay = 0;
+          trace_ports(0);
+          collect_attempts();
+
+          // walk-lane answers after the fence
+          retried = 0;
+          measured = 0;
+          outside = 0;
+          over = 0;
+          worst = -1000;
+          worst_reads = 0;
+          foreach (attempts[n]) if (attempts[n].status == ST_RETRY) retried++;
+          foreach (attempts[n]) begin
+            if (attempts[n].status == ST_RETRY || attempts[n].lane != LANE_WALK ||
+                attempts[n].accepted <= fenced_at)
+              continue;
+            last_retry = 0;
+            foreach (attempts[r])
+              if (attempts[r].status == ST_RETRY && attempts[r].answered <= attempts[n].accepted &&
+                  attempts[r].answered > last_retry)
+                last_retry = attempts[r].answered;
+            ctx = probe.ctx;
+            foreach (pages[k]) if (pages[k] == attempts[n].vpn) ctx = spaces[k].ctx;
+            expected = model.translate(ctx, attempts[n].vpn, load_u());
+            figure = walk_figure(attempts[n], expected.path);
+            others = others_outstanding(n);
+            $display("walk_wait_cancel, %s %0d cycles after the root reads: vpn %h accepted %0d with %0d others outstanding, %0d cycles after the last RETRY, %0d reads, overhead %0d (%0d over AR-to-R trips), first read %0d cycles after the walk could start",
+                     kind, delays[d], attempts[n].vpn, attempts[n].accepted, others,
+                     longint'(attempts[n].accepted) - longint'(last_retry), figure.reads,
+                     figure.overhead, figure.raw, figure.first_read);
+            check(attempts[n].status == ST_OK && figure.reads > 0, $sformatf(
+                  "%s: vpn %h answered %s with %0d reads", kind, attempts[n].vpn,
+                  status_name(attempts[n].status), figure.reads));
+            if (others > WALKS - 1) begin
+              outside++;
+              continue;
+            end
+            measured++;
+            if (figure.overhead - 3 * figure.reads > worst - 3 * worst_reads) begin
+              worst = figure.overhead;
+              worst_reads = figure.reads;
+            end
+            if (figure.overhead > 3 * figure.reads) begin
+              over++;
+              fail($sformatf("%s %0d cycles after the root reads: vpn %h, accepted with %0d others outstanding, overhead %0d cycles for %0d reads",
+                             kind, delays[d], attempts[n].vpn, others, figure.overhead,
+                             figure.reads));
+            end
+          end
+          $display("walk_wait_cancel, %s %0d cycles after the root reads: %0d RETRY answers, %0d walks measured (%0d over the bound), %0d with six others outstanding, worst %0d cycles for %0d reads",
+                   kind, delays[d], retried, measured, over, outside, worst, worst_reads);
+          check(retried != 0, $sformatf("%s %0d cycles after the root reads: no walk was cancelled",
+                                        kind, delays[d]));
+          check(measured != 0, $sformatf("%s %0d cycles after the root reads: no walk measured",
+                                         kind, delays[d]));
+          st.ar_trace = 0;
+          st.ar_stalled.delete();
+        end
+      end
+    endtask
+
+    // sweep-pass ends, logged while sweep_watch is set
+    bit sweep_watch;
+    longint unsigned sweep_ends[$];
+
+    task watch_sweeps();
+      longint unsigned seen;
+      seen = st.events[EV_SWEEP];
+      while (sweep_watch) begin
+        if (st.events[EV_SWEEP] != seen) begin
+          sweep_ends.push_back(st.cycle);
+          seen = st.events[EV_SWEEP];
+        end
+        #10;
+      end
+    endtask
+
+    vt_context_t sweep_fillers[$];
+    vt_context_t sweep_probe;
+
+    localparam bit [VPN_W-1:0] SWEEP_FILL = 52'h4_0000;
+    localparam bit [VPN_W-1:0] SWEEP_WARM = 52'h1_0100;
+    localparam bit [VPN_W-1:0] SWEEP_PAGE = 52'h1_0101;
+    localparam bit [VPN_W-1:0] SWEEP_LATE = 52'h4_0100;
+
+    // One run from a fresh block, with the probe presented plan cycles after
+    // the late acceptance, or not at all when plan is negative. The fillers'
+    // 1 GiB leaves fill no non-leaf cache entry, so the probe's level-0
+    // table stays cached and its walk reads one PTE.
+    task sweep_end_round(vt_context_t late, longint signed plan, output int late_tag,
+                         output int probe_tag);
+      vt_l1_answer_t a;
+      longint unsigned accepted;
+      start_block();
+
+      // 14 slots, then the two oldest retired ahead of time
+      for (int k = 0; k < 13; k++)
+        access(k % 2, sweep_fillers[k], SWEEP_FILL + VPN_W'(k), load_u(), a);
+      access(PORT_D, sweep_probe, SWEEP_WARM, load_u(), a);
+      access(PORT_I, sweep_fillers[13], SWEEP_FILL + VPN_W'(13), load_u(), a);
+      access(PORT_D, sweep_fillers[14], SWEEP_FILL + VPN_W'(14), load_u(), a);
+
+      trace_ports(1);
+      st.ar_trace = 1;
+      sweep_ends.delete();
+      sweep_watch = 1;
+      fork
+        watch_sweeps();
+      join_none
+      late_tag = send(PORT_I, late, SWEEP_LATE, load_u());
+      wait_accepted(PORT_I, late_tag);
+      accepted = l1[0].accepted_at[late_tag];
+      probe_tag = -1;
+      if (plan >= 0) begin
+        wait_until(accepted + longint'(plan) - 2);
+        probe_tag = send(PORT_D, sweep_probe, SWEEP_PAGE, load_u());
+      end
+      wait_idle();
+      sweep_watch = 0;
+      wait_cycles(2);
+      trace_ports(0);
+      st.ar_trace = 0;
+      st.ar_stalled.delete();
+    endtask
+
+    // first AR handshake of a page's path at or after a cycle, 0 if none
+    function longint unsigned first_read_at(bit [PA_W-1:0] path[$], longint unsigned from);
+      longint unsigned found;
+      found = 0;
+      foreach (st.axi_log[k])
+        foreach (path[j])
+          if (st.axi_log[k].addr[PA_W-1:3] == path[j][PA_W-1:3] && st.axi_log[k].ar_cycle >= from &&
+              (found == 0 || st.axi_log[k].ar_cycle < found))
+            found = st.axi_log[k].ar_cycle;
+      return found;
+    endfunction
+
+    // The second late context has a VS root beyond the guest-physical range
+    // and faults without a read. That leaves the AR channel free beside the
+    // probe's first read, so no AR wait can hide a late start.
+    task test_walk_wait_sweep_end();
+      vt_table_t fill;
+      vt_table_t warm;
+      vt_table_t g;
+      vt_table_t vs;
+      vt_context_t lates[$];
+      string late_names[$];
+      vt_expect late_expected;
+      vt_expect probe_expected;
+      walk_figure_t figure;
+      vt_l1_answer_t a;
+      int late_tag;
+      int probe_tag;
+      int probe_index;
+      int passes;
+      int others;
+      longint unsigned late_accepted;
+      longint unsigned late_end;
+      longint unsigned pass_end;
+      longint signed late_to_end;
+      longint signed end_to_start;
+      longint signed start;
+      longint signed offset;
+      longint signed worst[int];
+      longint signed worst_raw[int];
+      string line;
+
+      fill = builder.new_s1(AMODE_SV39);
+      builder.map(fill, SWEEP_FILL, builder.alloc_host(PAGES_1G, PAGES_1G), F_URWX, PG_1G);
+      for (int k = 0; k < 15; k++)
+        sweep_fillers.push_back(make_context(0, 0, 16'(k + 1), fill, bare_table()));
+      warm = builder.new_s1(AMODE_SV39);
+      builder.map(warm, SWEEP_WARM, builder.alloc_host(), F_URWX);
+      builder.map(warm, SWEEP_PAGE, builder.alloc_host(), F_URWX);
+      sweep_probe = make_context(0, 0, 16'd30, warm, bare_table());
+      lates.push_back(make_context(0, 0, 16'd40, fill, bare_table()));
+      late_names.push_back("late walk of one read");
+      if (hyp != 0) begin
+        g = builder.new_g(AMODE_SV39);
+        vs = builder.new_vs(AMODE_SV39, g);
+        lates.push_back(make_context(1, 14'd5, 16'd41, vs, g));
+        lates[1].s1_ppn = 44'h4000_0000;
+        late_names.push_back("late walk with no read");
+      end
+      image.seal();
+      st.busy_hint = 1;
+      mem_configure(40, 40, 0, 0);
+      probe_expected = model.translate(sweep_probe, SWEEP_PAGE, load_u());
+      end_to_start = 0;
+
+      foreach (lates[variant]) begin
+        late_expected = model.translate(lates[variant], SWEEP_LATE, load_u());
+
+        // timing of the pass end and the late walk, without the probe
+        sweep_end_round(lates[variant], -1, late_tag, probe_tag);
+        late_accepted = l1[0].accepted_at[late_tag];
+        late_end = (late_expected.path.size() != 0) ?
+            first_read_at(late_expected.path, late_accepted) : answer(PORT_I, late_tag).cycle;
+        pass_end = 0;
+        foreach (sweep_ends[k]) if (sweep_ends[k] <= late_end) pass_end = sweep_ends[k];
+        check(pass_end > late_accepted, $sformatf("%s: no sweep pass ended before the late walk",
+                                                  late_names[variant]));
+        if (pass_end <= late_accepted) continue;
+        late_to_end = longint'(pass_end) - longint'(late_accepted);
+        if (late_expected.path.size() != 0)
+          end_to_start = longint'(late_end) - 1 - longint'(pass_end);
+        $display("walk_wait_sweep_end, %s: pass end %0d cycles after the late acceptance, walk start %0d cycles after the pass end",
+                 late_names[variant], late_to_end, end_to_start);
+
+        worst.delete();
+        worst_raw.delete();
+        for (int shift = -8; shift <= 6; shift++) begin
+          sweep_end_round(lates[variant], late_to_end + end_to_start + shift - 3, late_tag,
+                          probe_tag);
+          collect_attempts();
+          late_accepted = l1[0].accepted_at[late_tag];
+          a = answer(PORT_I, late_tag);
+          late_end = (late_expected.path.size() != 0) ?
+              first_read_at(late_expected.path, late_accepted) : a.cycle;
+          passes = 0;
+          foreach (sweep_ends[k]) if (sweep_ends[k] > late_accepted && sweep_ends[k] <= late_end) passes++;
+          check(passes != 0, $sformatf("%s shift %0d: the late context did not wait for a sweep pass",
+                                       late_names[variant], shift));
+          check(passes <= 2, $sformatf("%s shift %0d: the late context waited for %0d sweep passes",
+                                       late_names[variant], shift, passes));
+          if (passes == 0) continue;
+          pass_end = sweep_ends[0];
+          foreach (sweep_ends[k]) if (sweep_ends[k] <= late_end) pass_end = sweep_ends[k];
+          start = longint'(pass_end) + end_to_start;
+
+          probe_index = -1;
+          foreach (attempts[n])
+            if (attempts[n].port == PORT_D && attempts[n].vpn == SWEEP_PAGE) probe_index = n;
+          if (probe_index < 0) begin
+            fail($sformatf("%s shift %0d: no probe acceptance traced", late_names[variant], shift));
+            continue;
+          end
+          figure = walk_figure(attempts[probe_index], probe_expected.path);
+          others = others_outstanding(probe_index);
+          offset = longint'(attempts[probe_index].accepted) + 3 - start;
+          $display("walk_wait_sweep_end, %s: probe in L3 %0d cycles after the late walk start, %0d others outstanding, %0d reads, overhead %0d (%0d over AR-to-R trips), %0d sweep passes waited",
+                   late_names[variant], offset, others, figure.reads, figure.overhead, figure.raw,
+                   passes);
+          check(attempts[probe_index].lane == LANE_WALK && attempts[probe_index].status == ST_OK,
+                $sformatf("%s shift %0d: probe answered %s", late_names[variant], shift,
+                          status_name(attempts[probe_index].status)));
+          check(figure.reads == 1, $sformatf(
+                "%s: probe in L3 %0d cycles after the late walk start read %0d PTEs, with its level-0 table in the non-leaf cache",
+                late_names[variant], offset, figure.reads));
+          if (!worst.exists(int'(offset)) || figure.overhead > worst[int'(offset)])
+            worst[int'(offset)] = figure.overhead;
+          if (!worst_raw.exists(int'(offset)) || figure.raw > worst_raw[int'(offset)])
+            worst_raw[int'(offset)] = figure.raw;
+          if (others <= WALKS - 1 && figure.overhead > 3 * figure.reads)
+            fail($sformatf("%s: probe in L3 %0d cycles after the late walk start, overhead %0d cycles for %0d reads",
+                           late_names[variant], offset, figure.overhead, figure.reads));
+        end
+        line = "";
+        foreach (worst[n]) line = {line, $sformatf(" %0d:%0d/%0d", n, worst[n], worst_raw[n])};
+        $display("walk_wait_sweep_end, %s: probe offset from the late walk start:overhead/raw overhead:%s",
+                 late_names[variant], line);
+        check(worst.exists(0), $sformatf("%s: the probe never reached L3 in the late walk's start cycle",
+                                         late_names[variant]));
+      end
+    endtask
+
+    // address fences of a bystander, back to back
+    bit early_stop;
+    bit early_fencing;
+
+    task early_fences(test_space_t bystander);
+      int k;
+      early_fencing = 1;
+      k = 0;
+      while (!early_stop) begin
+        if (core.requests.size() == 0) begin
+          core.requests.push_back(space_fence(bystander, 1, 52'h8_0000 + VPN_W'((k % 64) * 7), 1));
+          k++;
+        end
+        #10;
+      end
+      while (core.in_progress() || core.requests.size() != 0) #10;
+      early_fencing = 0;
+    endtask
+
+    // A second request that walks again found the finished walk's entry
+    // freed early, with its fill dropped.
+    task test_walk_again_early_free();
+      localparam int PAGES = 160;
+      localparam int REGIONS = 4;
+      test_space_t space;
+      test_space_t bystander;
+      bit [VPN_W-1:0] pages[$];
+      bit [PA_W-4:0] leaf[$];
+      vt_expect expected;
+      vt_l1_answer_t a;
+      int walk_tags[$];
+      int check_tags[$];
+      int leaf_reads[bit [PA_W-4:0]];
+      int next;
+      int pending;
+      int first_log;
+      int hits;
+      int from_walk;
+      int again;
+      int read_twice;
+      int walked_again;
+      longint unsigned accepted;
+      longint unsigned walks_before;
+      longint unsigned fills_before;
+      int unsigned fences_before;
+      string phase;
+
+      space = new_space(0, AMODE_SV39, 0, 16'd1);
+      bystander = new_space(0, AMODE_SV39, 0, 16'd99);
+      for (int k = 0; k < PAGES; k++) begin
+        pages.push_back(52'h1_0000 + VPN_W'((k % REGIONS) * 'h200 + k));
+        void'(space_map(space, pages[k], 52'h2_0000 + VPN_W'(k)));
+      end
+      void'(space_map(bystander, 52'h8_0000, 52'h3_0000));
+      image.seal();
+      st.busy_hint = 1;
+      foreach (pages[k]) begin
+        expected = model.translate(space.ctx, pages[k], load_u());
+        leaf.push_back(expected.path[expected.path.size()-1][PA_W-1:3]);
+      end
+
+      for (int fenced = 0; fenced < 2; fenced++) begin
+        phase = fenced ? "address fences back to back" : "no fence";
+        start_block();
+        mem_configure(8, 16, 0, 0);
+        access(PORT_I, bystander.ctx, 52'h8_0000, load_u(), a);
+        walks_before = st.events[EV_WALK];
+        fills_before = st.events[EV_ALLOC] + st.events[EV_MERGE];
+        fences_before = core.fences_done;
+        first_log = st.axi_log.size();
+        early_stop = 0;
+        if (fenced) begin
+          fork
+            early_fences(bystander);
+          join_none
+          wait_cycles(20);
+        end
+
+        // stream, and a second request after each answer
+        walk_tags.delete();
+        check_tags.delete();
+        next = 0;
+        do begin
+          pending = 0;
+          foreach (walk_tags[k]) begin
+            if (check_tags[k] < 0 && answer(k % 2, walk_tags[k]).done)
+              check_tags[k] = send(k % 2, space.ctx, pages[k], load_u());
+            if (check_tags[k] < 0) pending++;
+          end
+          if (next < PAGES && open_requests(walk_tags) < WALKS) begin
+            walk_tags.push_back(send(next % 2, space.ctx, pages[next], load_u()));
+            check_tags.push_back(-1);
+            next++;
+            pending++;
+          end
+          #10;
+        end while (next < PAGES || pending != 0);
+        wait_idle();
+        early_stop = 1;
+        while (early_fencing) #10;
+        wait_idle();
+
+        // outcome of each second request
+        hits = 0;
+        from_walk = 0;
+        again = 0;
+        foreach (check_tags[k]) begin
+          a = answer(k % 2, walk_tags[k]);
+          check(a.rsp.status == ST_OK && a.lane == LANE_WALK, $sformatf(
+                "%s: walk of vpn %h answered %s", phase, pages[k], status_name(a.rsp.status)));
+          a = answer(k % 2, check_tags[k]);
+          check(a.rsp.status == ST_OK && a.retries == 0, $sformatf(
+                "%s: second request for vpn %h answered %s after %0d RETRY", phase, pages[k],
+                status_name(a.rsp.status), a.retries));
+          accepted = l1[k % 2].accepted_at[check_tags[k]];
+          walked_again = 0;
+          for (int j = first_log; j < st.axi_log.size(); j++)
+            if (st.axi_log[j].addr[PA_W-1:3] == leaf[k] && st.axi_log[j].ar_cycle >= accepted &&
+                st.axi_log[j].r_cycle <= a.cycle)
+              walked_again = 1;
+          if (a.lane == LANE_HIT) hits++;
+          else if (walked_again) again++;
+          else from_walk++;
+        end
+        leaf_reads.delete();
+        for (int j = first_log; j < st.axi_log.size(); j++) leaf_reads[st.axi_log[j].addr[PA_W-1:3]]++;
+        read_twice = 0;
+        foreach (leaf[k]) if (leaf_reads.exists(leaf[k]) && leaf_reads[leaf[k]] > 1) read_twice++;
+
+        $display("walk_again_early_free, %s: %0d walks, %0d fences; second requests: %0d hit, %0d answered from the finished walk, %0d walked again; %0d pages with their leaf PTE read more than once; %0d walks started, %0d fills written",
+                 phase, PAGES, core.fences_done - fences_before, hits, from_walk, again, read_twice,
+                 st.events[EV_WALK] - walks_before,
+                 st.events[EV_ALLOC] + st.events[EV_MERGE] - fills_before);
+        if (fenced)
+          check(core.fences_done - fences_before >= 20, $sformatf(
+                "%s: only %0d fences beside the stream", phase, core.fences_done - fences_before));
+      end
+    endtask

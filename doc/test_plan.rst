@@ -195,6 +195,62 @@ the block still shows.
    * - ``walk_overhead_stream_stall``
      - As ``walk_overhead_stream_fence`` with 25% ARREADY stalls and 25% R
        gaps, where the round trips are counted as in ``walk_overhead_six``.
+   * - ``walk_wait_cancel``
+     - Six V=0 Sv39 contexts miss on pages of one 1 GiB region with the
+       memory latency fixed at 100 cycles, and 0 or 50 cycles after the
+       sixth root read a fence cancels the six walks. After an address fence
+       in that region the L1 models present the six again at once. After a
+       fence without an address, which retires their slots, the reissues are
+       held back and a new context presents one miss once the six RETRY
+       answers are in. Every walk-lane answer after the fence to a request
+       accepted while at most five others were outstanding must be within 3
+       cycles per read beyond its round trips, counted as in
+       ``walk_overhead_six``, and at least one walk must be cancelled. The
+       test is a known failure in all four builds, because a cancelled walk
+       keeps its walker context until its read returns. The reissues took 86
+       to 95 cycles beyond their round trips for 3 reads when the fence met
+       the root reads at once, and 36 to 45 when it came 50 cycles later, and
+       the new context's miss took 92 and 42 cycles (seeds 1 to 3).
+   * - ``walk_wait_sweep_end``
+     - Thirteen filler contexts with a 1 GiB leaf and a probe context take 14
+       slots, two more fillers make the slot table retire the two oldest
+       ahead of time, and a late context then waits for a reserved slot
+       until a sweep pass ends. The probe's next miss has its level-0 table
+       in the non-leaf cache and is presented so that it reaches L3 from
+       about 8 cycles before to 6 after the late walk's start, from a fresh
+       reset each time, with the memory latency fixed at 40 cycles. The late
+       walk reads its 1 GiB leaf, or in the ``HYP`` builds has a VS root
+       beyond the guest-physical range and faults without a read, so that
+       the AR channel is free beside the probe's first read. The late
+       context must wait for at most two sweep passes, the probe must read
+       only its leaf PTE and be within 3 cycles per read, and the probe must
+       reach L3 in the late walk's start cycle at least once. The walk start
+       is taken as one cycle before the late walk's first read, as measured
+       without the probe. The probe reached L3 in that cycle in 2 of the 15
+       runs of each late walk, and offsets -5, -1, 1 and 6 did not occur.
+       There it walked from the root in 3 reads, with 7 cycles of overhead
+       after the one-read late walk (8 over plain AR-to-R trips) and 8 after
+       the late walk with no read, one more than a 3-read walk takes alone.
+       Both meet 3 cycles a read. At every other offset it read its leaf
+       alone with 3 cycles of overhead. The test is a known failure in all
+       four builds because of the walk from the root. The late context
+       waited for one pass, which ended 421 cycles after its acceptance.
+   * - ``walk_again_early_free``
+     - One V=0 Sv39 context walks 160 pages in four 2 MiB blocks, six at a
+       time with 8 to 16 cycles of memory latency, and asks for each page
+       again as soon as its walk answers. A second request can hit, be
+       answered from the finished walk, or walk again when the finished walk
+       gave up its entry early and dropped its fill. The test counts each
+       outcome, the pages whose leaf PTE was read more than once, the walks
+       started (event 2) and the fills written (events 4 and 5), once with
+       no fence and once with address fences of a bystander context
+       presented back to back beside the whole stream. The interface
+       specification sets no bound on the pages walked again, so the counts
+       are printed and only the answers are checked, and at least 20 fences
+       must land. With seeds 1, 2 and 3, 8, 10 and 7 of the 160 second
+       requests walked again with no fence, and 27, 32 and 30 behind 100, 113
+       and 103 fences, the same in all four builds. The pages whose leaf PTE
+       was read twice were exactly those whose second request walked.
    * - ``global_pointer``
      - Two V=0 ASIDs share an Sv39 table whose level-1 pointer has G set.
        Each loads the 4 KiB leaf under it twice, and every answer must carry

@@ -234,7 +234,10 @@ the block still shows.
        Both meet 3 cycles a read. At every other offset it read its leaf
        alone with 3 cycles of overhead. The test is a known failure in all
        four builds because of the walk from the root. The late context
-       waited for one pass, which ended 421 cycles after its acceptance.
+       waited for one pass, which ended 421 cycles after its acceptance, and
+       its one-read walk answered 422 cycles beyond its round trip. Because
+       the ordering rules let such a request wait for its slot, that figure
+       is printed and not held to the walker bound.
    * - ``walk_again_early_free``
      - One V=0 Sv39 context walks 160 pages in four 2 MiB blocks, six at a
        time with 8 to 16 cycles of memory latency, and asks for each page

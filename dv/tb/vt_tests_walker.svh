@@ -387,6 +387,18 @@
         $display("walk_wait_sweep_end, %s: pass end %0d cycles after the late acceptance, walk start %0d cycles after the pass end",
                  late_names[variant], late_to_end, end_to_start);
 
+        // The ordering rules let the late request wait for its slot, so its
+        // own figure is printed and not held to the walker bound.
+        if (late_expected.path.size() != 0) begin
+          collect_attempts();
+          foreach (attempts[n]) begin
+            if (attempts[n].port != PORT_I || attempts[n].vpn != SWEEP_LATE) continue;
+            figure = walk_figure(attempts[n], late_expected.path);
+            $display("walk_wait_sweep_end, %s: late request accepted with %0d others outstanding, %0d reads, overhead %0d cycles with the wait for its slot",
+                     late_names[variant], others_outstanding(n), figure.reads, figure.overhead);
+          end
+        end
+
         worst.delete();
         worst_raw.delete();
         for (int shift = -8; shift <= 6; shift++) begin

@@ -55,6 +55,8 @@ VT_UTIL_vt_nlc = 25
 VT_UTIL_vt_gtlb = 25
 VT_DENS_vt_nlc = 0.40
 VT_DENS_vt_gtlb = 0.40
+# vt_sda keeps the defaults, because its 670 pins at NODES 64 take about a
+# tenth of the edge slots at 40%.
 export CORE_UTILIZATION = $(or $(VT_UTIL_$(VT_UNIT)),40)
 export PLACE_DENSITY = $(or $(VT_DENS_$(VT_UNIT)),0.55)
 

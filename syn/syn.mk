@@ -3,7 +3,7 @@ SYN_WORK := $(abspath $(BUILD))/syn
 PNR_WORK := $(abspath $(BUILD))/pnr
 # FLOW_HOME comes from the environment of the machine that has the flow
 
-LAYOUT_UNITS := vt_axi vt_rsp vt_gtlb vt_nlc vt_arr vt_spa vt_fe vt_ctx vt_fnc vt_ptw
+LAYOUT_UNITS := vt_axi vt_rsp vt_gtlb vt_nlc vt_arr vt_spa vt_fe vt_ctx vt_fnc vt_ptw vt_sda
 PNR_UNITS ?= $(LAYOUT_UNITS)
 PNR_CORES ?= 4
 PNR_FLOW = $(MAKE) -j1 -C $(PNR_WORK) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(VT_ROOT)/syn/config.mk \

@@ -560,3 +560,50 @@ waiting side, the 33-cycle bound once the TLB has left its init pass, the
 pages of each job in order, and each flush after the TLB acknowledge of its
 page. ``make formal`` proves the port sharing, the hart's bound and the
 flush order with a 2-bit page count (run ``sdaseq``).
+
+Whole agent
+-----------
+
+``vt_sda`` connects the four units and holds the reset synchronizer
+(``vt_rst_sync``), whose output is the ``rst_n`` of every unit. The outputs
+that must be low in reset and ready in the first cycle out of it
+(``apb_pready``, the two fabric readies, ``tlb_fence_valid`` and
+``core_fence_ready``) are gated by that synchronized reset directly.
+
+The file list ``rtl/vt_sda.f`` names the agent's own files and finds
+``vt_rst_sync`` on the library path (``-y``). The TLB's list names the same
+file, and the system testbench reads both lists, so a second explicit entry
+would declare the module twice (Verilator's MODDUP).
+
+The agent is a layout unit of ``make pnr`` at full size (``NODES`` 64). It
+keeps the default core utilization (40%) and placement density (0.55) of
+``syn/config.mk``, because its 670 port bits take about a tenth of the pin
+slots on the edge of that die, where the units that get a larger die are
+near a third. The layout has not been run yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - figure, default parameters
+     - result
+     - make target
+   * - cells before placement
+     - 19,882 (2,810 um2)
+     - ``make synth-unit-vt_sda``
+   * - worst slack at the slow corner, netlist before placement
+     - -8,777 ps, on the synchronized reset
+     - ``make sta-unit-vt_sda``
+
+The negative slack comes from an unbuffered net, not from logic depth.
+Before placement, the synchronizer's
+last flop drives the asynchronous pins of 1,968 flops and the reset gates of
+the outputs above through one inverter, so every path through that net is
+several nanoseconds long. The recovery checks are already off in this step,
+but the gated outputs and the APB access decode are data paths. The placement
+buffers the net, and the layout run will give the real figure. With a false
+path from the synchronizer added to ``syn/sta_unit.tcl`` in a run by hand
+(there is no make target for it), the worst slack is +1,127 ps, from
+``drain_ack`` through the target's limit check and the sequencer's grant to
+``tlb_fence_addr``. The worst path between flops is then the page increment
+of the sequencer, 1,224 ps with a slack of +1,814 ps.

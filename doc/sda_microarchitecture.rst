@@ -595,15 +595,15 @@ near a third. The layout has not been run yet.
      - -8,777 ps, on the synchronized reset
      - ``make sta-unit-vt_sda``
 
-The negative slack comes from an unbuffered net, not from logic depth.
-Before placement, the synchronizer's
-last flop drives the asynchronous pins of 1,968 flops and the reset gates of
-the outputs above through one inverter, so every path through that net is
-several nanoseconds long. The recovery checks are already off in this step,
-but the gated outputs and the APB access decode are data paths. The placement
-buffers the net, and the layout run will give the real figure. With a false
-path from the synchronizer added to ``syn/sta_unit.tcl`` in a run by hand
-(there is no make target for it), the worst slack is +1,127 ps, from
-``drain_ack`` through the target's limit check and the sequencer's grant to
-``tlb_fence_addr``. The worst path between flops is then the page increment
-of the sequencer, 1,224 ps with a slack of +1,814 ps.
+The negative slack comes from an unbuffered net, not from logic depth. Before
+placement, the synchronizer's last flop drives the asynchronous pins of 1,968
+flops and the reset gates of the outputs above through one inverter, so every
+path through that net is several nanoseconds long. The recovery checks are
+already off in this step, but the gated outputs and the APB access decode are
+data paths. The placement buffers the net, and the layout run will give the
+real figure. With a false path from the synchronizer added to
+``syn/sta_unit.tcl`` in a run by hand (there is no make target for it), the
+worst slack is +1,127 ps, from ``drain_ack`` through the target's limit check
+and the sequencer's grant to ``tlb_fence_addr``. The worst path between flops
+is then the page increment of the sequencer, 1,224 ps with a slack of +1,814
+ps.

@@ -277,11 +277,12 @@ Synthesized alone at the default parameters with ``make sta-unit-vt_sda_ini``
 worst slack of 1,525 ps, on the path from the table through the completion
 select and the lowest-node tree to ``ini_timeout_node`` (925 ps). The worst
 path between flops is the start decision, from ``age`` through the
-``TIMEOUT`` comparison to the table enables, 862 ps. The two units
-were not synthesized together. Inside the agent, ``ini_timeout_node`` ends
-in a flop of the register interface behind one load enable, and ``ini_done``
-behind the ``DONE`` increment, so we expect the joined paths to stay well
-inside the 3.125 ns period.
+``TIMEOUT`` comparison to the table enables, 862 ps. Inside the agent,
+``ini_timeout_node`` ends in a flop of the register interface behind one
+load enable, and ``ini_done`` behind the ``DONE`` increment. In the whole
+agent synthesized together (see `Whole agent`_), no path other than those of
+the unbuffered reset net has less than 1,127 ps of slack, so the joined paths
+fit the period.
 
 Target
 ------
@@ -544,11 +545,12 @@ Synthesized alone at the default parameters with ``make sta-unit-vt_sda_seq``
 (1,565 cells) and timed in the same way, the unit has a worst slack of
 1,479 ps, on the path from ``tgt_job_abort`` through the grant to the fence
 fields (346 ps of logic). The worst path between flops is the page
-increment, 570 ps. The two units were not synthesized together. Inside the
-agent, the abort path runs from the ``TIMEOUT`` flop of the register
-interface through the target's compare (468 ps) and the sequencer's grant
-(346 ps) to the TLB fence port, which leaves the port's fifth of the period
-and more than a nanosecond to spare.
+increment, 570 ps. Inside the agent, the abort path runs from the
+``TIMEOUT`` flop of the register interface or from ``drain_ack`` through the
+target's compare and the sequencer's grant to the TLB fence port. In the
+whole agent synthesized together, the path from ``drain_ack`` is the worst
+one apart from the unbuffered reset net, with 1,127 ps of slack after the
+port's fifth of the period on each side.
 
 Checks
 ~~~~~~

@@ -33,7 +33,7 @@ id\tunit\tfile\tline\told text\tnew text\tkilling test
 # helper modules belong to the unit that instantiates them
 UNIT_OF = {"perm": "rsp"}
 TEST_OF = {"arr": "test-arr", "spa": "test-arr", "ptw": "test-ptw", "axi": "test-ptw",
-           "gtlb": "test-ptw", "nlc": "test-ptw"}
+           "gtlb": "test-ptw", "nlc": "test-ptw", "sda": "test-sda SDA_BUILDS=n8 SDA_TESTS=malformed"}
 
 # last word of a signal name (after stage and register suffixes) that marks
 # valid, ready, select or state logic
@@ -128,16 +128,66 @@ def strip_comment(text, in_block):
     return out, in_block
 
 
+INPUT = re.compile(r"^\s*input\s+(?:wire\s+)?(?:\[[^\]]*\]\s*)?([\w\s,]+);", re.M)
+INSTANCE = re.compile(r"^(vt_\w+)\s*(#\s*\(|\w+\s*\()")
+CONNECTION = re.compile(r"^\.(\w+)\(\s*([A-Za-z_]\w*)\s*\)(,?)$")
+
+
+def inputs_of(path, module):
+    source = os.path.join(os.path.dirname(path), module + ".v")
+    if not os.path.exists(source):
+        return set()
+    with open(source) as text:
+        names = INPUT.findall(text.read())
+    return {n.strip() for group in names for n in group.split(",") if n.strip()}
+
+
+def scan_ports(path, lines):
+    """Connections of instance inputs to a plain net, clocks aside."""
+    module = None
+    inputs = set()
+    in_ports = False
+    for number, raw in enumerate(lines, 1):
+        code = raw.strip()
+        header = INSTANCE.match(code)
+        if header:
+            module = header.group(1)
+            inputs = inputs_of(path, module)
+            in_ports = not header.group(2).startswith("#")
+            continue
+        if module is None:
+            continue
+        if re.match(r"^\)\s*\w+\s*\($", code):
+            in_ports = True
+            continue
+        if code.startswith(");"):
+            module = None
+            in_ports = False
+            continue
+        match = CONNECTION.match(code)
+        if in_ports and match and match.group(1) in inputs and match.group(1) != "clk":
+            port = match.group(1)
+            yield number, code, is_control(port) or port.startswith("rst")
+
+
 def scan(path):
-    """Yield (line number, text, is control) for every statement line."""
+    """Yield (line number, text, is control) for every statement line and
+    instance input."""
+    with open(path) as source:
+        lines = source.read().split("\n")
+    for found in scan_ports(path, lines):
+        yield found
+    for found in scan_statements(lines):
+        yield found
+
+
+def scan_statements(lines):
     in_block = False
     depth = 0
     in_always = False
     single = False
     clocked = False
     statement = None
-    with open(path) as source:
-        lines = source.read().split("\n")
     for number, raw in enumerate(lines, 1):
         code, in_block = strip_comment(raw, in_block)
         code = code.strip()
@@ -309,7 +359,17 @@ def balance(code):
     return code.count("(") - code.count(")"), code.count("[") - code.count("]")
 
 
+def op_port(code):
+    match = CONNECTION.match(code)
+    if not match:
+        return None
+    return ".%s(~%s)%s" % match.groups()
+
+
 def mutate(code, rng):
+    # instance inputs are inverted
+    if CONNECTION.match(code):
+        return op_port(code)
     applicable = []
     for op in OPERATORS:
         new = op(code, random.Random(rng.random()))
@@ -361,6 +421,7 @@ def draw(args):
 
     # A draw over named files takes per_file rows from each, and alternates
     # which file gets the extra control row so that half of them are control.
+    # A file with too few data lines that mutate gives control rows instead.
     picks = []
     if args.files:
         for index, stem in enumerate(sorted(args.files.replace(",", " ").split())):
@@ -368,7 +429,7 @@ def draw(args):
             if not os.path.exists(os.path.join(ROOT, rel)):
                 sys.exit("mutants: no such file: %s" % rel)
             count = (args.per_file + (index % 2 == 0)) // 2
-            for control, wanted in ((True, count), (False, args.per_file - count)):
+            for control, wanted in ((False, args.per_file - count), (True, count)):
                 pool = [k for k in classes[control] if k.rsplit(":", 1)[0] == rel]
                 name = "%s-%s" % (stem, "control" if control else "data")
                 picks.append((pool, wanted, name))
@@ -376,9 +437,18 @@ def draw(args):
         for control in (True, False):
             picks.append((classes[control], args.per_class, "control" if control else "data"))
 
+    # Rows leave the table, so the next id follows the highest one named
+    # anywhere in it, the comments included.
+    named = []
+    if os.path.exists(TABLE):
+        with open(TABLE) as table:
+            named = [int(n) for n in re.findall(r"\bm(\d+)\b", table.read())]
     new_rows = []
-    next_id = len(rows) + 1
+    next_id = max(named + [0]) + 1
+    short = 0
     for pool, wanted, name in picks:
+        if args.files and name.endswith("-control"):
+            wanted += short
         chosen = []
         order = shuffle_pick(pool, len(pool), source, workdir, name)
         for key in order:
@@ -388,7 +458,10 @@ def draw(args):
             new = mutate(lines[key], rng)
             if new is not None:
                 chosen.append((key, new))
-        if len(chosen) < wanted:
+        short = 0
+        if len(chosen) < wanted and args.files and name.endswith("-data"):
+            short = wanted - len(chosen)
+        elif len(chosen) < wanted:
             sys.exit("mutants: only %d of %d rows in %s" % (len(chosen), wanted, name))
         for key, new in chosen:
             rel, number = key.rsplit(":", 1)
@@ -462,12 +535,26 @@ def prerequisites(tree, build, words, env):
     database = subprocess.run(
         ["make", "-pq", "-C", tree, "BUILD=" + build] + settings + goals,
         capture_output=True, text=True, env=env).stdout
+    rules = {}
+    phony = set()
+    for text in database.splitlines():
+        if text.startswith(".PHONY:"):
+            phony.update(text.split(":", 1)[1].split())
+        elif ":" in text and "=" not in text and not text.startswith(("#", "\t")):
+            target, needs = text.split(":", 1)
+            rules.setdefault(target, needs.split())
+
+    # A phony prerequisite, such as a target that builds several binaries,
+    # stands for its own prerequisites.
+    def expand(names):
+        found = []
+        for name in names:
+            found += expand(rules.get(name, [])) if name in phony else [name]
+        return found
+
     files = []
     for goal in goals:
-        for text in database.splitlines():
-            if text.startswith(goal + ":") and "=" not in text:
-                files += text.split(":", 1)[1].split()
-                break
+        files += expand(rules.get(goal, []))
     return settings, files
 
 
@@ -550,6 +637,26 @@ def is_top(row):
     return row["test"].split()[0].startswith(("test-top", "dedup"))
 
 
+def outside_builds(row):
+    """Agent tests of a row that would also run on a build it leaves out.
+
+    A run on a build that was not made fails like a killed mutant, so a row
+    that names SDA_BUILDS must name tests that run on those builds only."""
+    words = row["test"].split()
+    settings = dict(w.split("=", 1) for w in words if "=" in w)
+    if words[0] != "test-sda" or "SDA_BUILDS" not in settings:
+        return []
+    builds = set(settings["SDA_BUILDS"].split())
+    tests = settings.get("SDA_TESTS", "").split()
+    wrong = [] if tests else ["(every test)"]
+    with open(os.path.join(ROOT, "dv", "sda", "sda.list")) as listing:
+        for text in listing:
+            fields = text.split()
+            if len(fields) == 4 and fields[0] in tests and set(fields[2].split(",")) - builds:
+                wrong.append(fields[0])
+    return wrong
+
+
 def run(args):
     units = args.units.replace(",", " ").split()
     known = {unit_of(p) for p in glob.glob(os.path.join(ROOT, "rtl", "vt_*.v"))}
@@ -573,6 +680,12 @@ def run(args):
         print("mutants: %d waivers, at most %d allowed, unknown ids: %s" % (
             len(waivers), MAX_WAIVERS, " ".join(stray) or "none"))
         return 1
+    for row in listed:
+        wrong = outside_builds(row)
+        if wrong:
+            print("mutants: %s: %s also run on builds that SDA_BUILDS leaves out" % (
+                row["id"], " ".join(wrong)))
+            return 1
     empty = sorted(set(units) - {r["unit"] for r in rows})
     if empty and args.units:
         print("mutants: the draw gave no rows to %s" % " ".join(empty))
@@ -591,6 +704,7 @@ def run(args):
     build_jobs = os.environ.get("TOP_JOBS", str(max(1, cores // args.jobs)))
     order = sorted((r for r in listed if r["id"] not in waivers), key=lambda r: not is_top(r))
     results = {r["id"]: ("waived", 0.0) for r in listed if r["id"] in waivers}
+    start = time.time()
     if not build_reference(order, args, build_jobs):
         print("mutants: the unmutated binaries do not build, nothing run")
         return 1
@@ -612,6 +726,7 @@ def run(args):
     for row in listed:
         if row["id"] in waivers:
             print("mutants: %s waived: %s" % (row["id"], waivers[row["id"]]))
+    print("mutants: %d rows in %.0f s, %d at a time" % (len(results), time.time() - start, args.jobs))
     print("mutants: %d killed, %d waived, %d not killed" % (
         killed, waived, len(results) - killed - waived))
     return 0 if killed + waived == len(results) else 1

@@ -147,7 +147,7 @@ coverage` reads, and coverage runs no test again.
 | `make test` | the tests above | yes |
 | `make coverage` | line, branch and cover-point coverage of the top-level runs of `make test`, running first any run whose data is missing or older than its build | yes |
 | `make formal` | SymbiYosys proofs of single units at reduced sizes (`dv/formal/README.rst` gives the sizes, depths and limits) | yes |
-| `make mutants UNITS="fe ctx arr spa ptw gtlb nlc axi rsp fnc"` | the one-line RTL faults of `dv/mutants.tsv` (deliberate test bugs), each applied to a copy of the tree and run against its killing test | yes |
+| `make mutants UNITS="fe ctx arr spa ptw gtlb nlc axi rsp fnc sda"` | the one-line RTL faults of `dv/mutants.tsv` (deliberate test bugs), each applied to a copy of the tree and run against its killing test | yes |
 | `make model` | the Murphi models of the TLB and of the shootdown agent (Debian package `rumur`; `make model-sda` runs the agent's alone) | no |
 | `make mutants-eqy` | eqy proofs that the two waived mutants are equivalent | no |
 | `make synth`, `make synth-units`, `make pnr` | ASAP7 synthesis of the full design with slow-corner timing before placement, and synthesis and layout of single units with the OpenROAD flow scripts | no |

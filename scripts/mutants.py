@@ -481,12 +481,14 @@ def draw(args):
 
 # run
 
-def copy_tree(dest):
+def copy_tree(dest, build="build"):
     if os.path.exists(dest):
         shutil.rmtree(dest)
     os.makedirs(dest)
+    # the copies live in the build folder, so it is never copied
+    skip = {".git", "build", os.path.normpath(build).split(os.sep)[0]}
     for entry in os.listdir(ROOT):
-        if entry in (".git", "build"):
+        if entry in skip:
             continue
         src = os.path.join(ROOT, entry)
         if os.path.isdir(src):
@@ -577,7 +579,7 @@ def run_make(tree, build, words, jobs, build_jobs, log, timeout=None):
 def run_one(row, args, build_jobs):
     dest = os.path.join(ROOT, args.build, "mutants", row["id"])
     log = dest + ".log"
-    copy_tree(dest)
+    copy_tree(dest, args.build)
     start = time.time()
     if not apply(dest, row):
         shutil.rmtree(dest, ignore_errors=True)

@@ -181,8 +181,9 @@ Misses and walks
        from descriptor ``fe_wst_ws``. At most one start a cycle, and only
        while ``ptw_start_rdy`` is high and an entry is free. The walker puts
        the walk on its lowest free context. A walk started from L3 passes
-       ``ptw_ws_l3``; a walk started from the miss queue passes a descriptor
-       with the hit bit clear.
+       ``ptw_ws_l3``, and a walk started from the miss queue passes the
+       descriptor that its leader kept from its own L3 (see the miss queue
+       below).
    * - ``ptw_rd_vld``, ``ptw_rd_id``, ``ptw_rd_addr``, ``axi_rd_rdy``
      - Combinational read request in the cycle it is decided: in the start
        cycle for the first read, and in the check cycle for the others.
@@ -274,6 +275,78 @@ The front end is built from three modules, with ``vt_fe`` as its top.
        the free entry for a start and the check of ``ptw_start_rdy``, the
        walk free with the early free, and the address-fence compare with the
        per-entry cancel.
+
+Miss queue
+~~~~~~~~~~
+
+Every miss has a pending entry, indexed by its port and ID, until it is
+answered. In L3 a miss merges with a walk of the same (page, slot, epoch), or
+starts a walk if a walk entry and a walker context are free. Otherwise it
+queues. If a queued leader already has its (page, slot, epoch), the miss
+becomes that leader's follower, and if not, it becomes a leader itself. An
+age order over the leaders, kept as one bit per pair, gives the oldest leader
+whose slot is LIVE with the entry's epoch and not killed in this cycle. That
+leader takes the start of the cycle ahead of the miss in L3, and its followers
+start with it. A miss in L3 with the leader's (page, slot, epoch) joins the
+new walk, and any other miss in L3 queues behind it.
+
+A leader keeps the walk start descriptor that it was given in L3
+(``ptw_ws_l3``) in its pending entry and passes it on ``fe_wst_ws`` when it
+starts from the queue, so a queued walk starts from the same cached table as
+a walk started straight from L3. Followers start with their leader's
+descriptor. For example, a miss whose level-0 table is in the non-leaf cache
+reads only its leaf PTE, also when it waits in the queue for one cycle
+behind a leader whose slot has just gone LIVE at the end of a sweep pass, or
+for many cycles while all six walker contexts are busy.
+
+The front end does not clear the hit bit of a kept descriptor. A descriptor
+names a first-stage non-leaf table, or the host page of the first-stage root
+taken from the G-stage TLB, and it can go stale only in two ways:
+
+- The slot is retired. Every fence without an address, every hfence.gvma,
+  an eviction, retire-ahead and the splinter retirement of an address fence
+  retire their slots, and a retirement is the only event that invalidates
+  walk-cache contents (a replacement in turn only makes room). An
+  hfence.gvma flushes the G-stage TLB in its retirement cycle and covers
+  every LIVE or reserved slot of the VMIDs it flushes. ``ctx_kill``
+  follows one cycle after the retirement, and in that cycle every queued miss
+  of the slot becomes stale, is never started and is answered RETRY, so its
+  descriptor is dropped with it. A queued leader can still start in the
+  retirement cycle itself, which is the same as a start from L3 in that
+  cycle: the walk is killed one cycle later, before its first read returns,
+  and it fills nothing.
+- The page tables change under the cached table without a fence, or with
+  only an address fence. Neither orders non-leaf PTEs, so the cached table
+  may still be used, as it may from the non-leaf cache itself. A walk that
+  starts from it and ends in a first-stage page fault walks again from the
+  root.
+
+A lookup that is in L1 to L3 when its slot is retired carries the epoch of
+its L0. If that was before the retirement was visible, the miss is stale in
+L3, or becomes stale with the kill if it reaches L3 in the retirement cycle.
+If it was after, its non-leaf cache lookup in L1 and its G-stage root lookup
+in L2 both come after the caches dropped the slot's entries. A reset clears
+every leader and follower, so no descriptor survives it.
+
+The rule for address fences and walks below therefore covers a queued start
+as it stands. A queued walk started in P is compared in P+1 at the level of
+its descriptor, and one started in P+1 or later reads after the fence.
+
+The descriptor costs ``WS_W`` flops (47) per pending entry, 752 with
+``ID_W`` = 3, written with the entry's other fields from the walker's own
+L3 register. The queued start selects it by the same one-hot pick as the
+page, slot and epoch, and ``fe_queue_start`` chooses it over ``ptw_ws_l3`` as
+it does for them, so the pick path gets wider by ``WS_W`` bits but no deeper.
+In the walker the descriptor's level now arrives with the page, which already
+came through the pick, and the cached first-read address stays shorter than
+the root address, which also needs the slot's key.
+
+We considered clearing every kept hit bit in each cycle in which a fence is
+accepted, the new entry and the lookups in L1 to L3 included. That is
+correct too, but it adds nothing to the kill, and it would send every miss
+queued at a fence back to the root. Address fences often come in runs, one
+per page of a range, and then nearly every queued miss would lose the walk
+caches.
 
 Walk entries and walker contexts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -563,7 +636,9 @@ Fences
 without an address and every hfence.gvma retire their targets
 (``ctx_fmatch``) in P+1, and ``ctx_kill`` follows in P+2, so every walk,
 queued miss, waiting answer and held fill of a target is cancelled or answered
-RETRY. The targets are matched in P+1, not in P. A slot that took its key in P
+RETRY. A queued miss drops its kept walk start descriptor with it, and one
+that starts in P+1 is killed in P+2 (see the miss queue). The targets are
+matched in P+1, not in P. A slot that took its key in P
 is LIVE in P+1 and is retired with the others, which matters because a global
 superpage fill written in P+1 takes the sharers of P+1 and can include it. An address fence retires nothing in P+1 and advances no epoch. It
 removes its page from both arrays and cancels only those walks of its targets
@@ -708,8 +783,9 @@ that the walk will read.
 
 Walks that start in P+1 or later are not compared, and need not be. Their
 first read is on AR in P+2 at the earliest, after the fence was presented,
-so it returns the new leaf. That also holds for a start in P+1 from a
-non-leaf cache descriptor looked up before the fence, because the descriptor
+so it returns the new leaf. That also holds for a start in P+1 or later from
+a non-leaf cache descriptor looked up before the fence, straight from L3 or
+kept in the miss queue for any number of cycles, because the descriptor
 holds a non-leaf PTE. A walk started in P is in the registers in P+1 and is
 compared, which can cancel more than needed but never less.
 
@@ -780,8 +856,10 @@ The other holders of work fare as follows.
   to P+1, and then its splinter flag retires the slot in P+2, or it writes
   from P+2 on and is dropped by ``fe_walk_cancel``. No piece of the leaf can
   be written after the retirement check.
-- Queued misses are not touched. They have read nothing, and a walk started
-  from the queue starts at the root.
+- Queued misses are not touched. They have read nothing, and the descriptor
+  that a queued leader keeps names a non-leaf table, which the fence does not
+  order. A leader that starts from the queue in P is compared in P+1 at its
+  descriptor's level, like a start from L3 in P.
 - A miss in L1 to L3 keeps its epoch, since an address fence advances none.
   In L3 in P or P+1 it can join m and becomes stale with m's other waiters
   in P+2. From P+2 on it cannot join m and starts a new walk or queues, and

@@ -4,8 +4,9 @@
 // until it is answered. A miss in L3 waits on a walk that it matches, becomes
 // a follower of a queued leader with its page, starts a walk or queues as a
 // leader itself, and the oldest leader that can start takes a free walk ahead
-// of the miss. Every port gets one answer a cycle: a waiter on the walk that
-// finishes now, then one on a finished walk, then a stale entry.
+// of the miss, from the walk start descriptor it was given in L3. Every port
+// gets one answer a cycle: a waiter on the walk that finishes now, then one on
+// a finished walk, then a stale entry.
 
 module vt_fe_pend (
     clk,
@@ -152,6 +153,10 @@ module vt_fe_pend (
   // An entry is idle, a queued leader, a follower of a queued leader, a
   // waiter on one walk (one-hot in fe_pend_wait) or stale. Followers have the
   // page, slot and epoch of their leader and start with it.
+  //
+  // A leader keeps its L3 descriptor untouched until it starts. Every event
+  // that invalidates walk-cache contents retires the slot, and the kill that
+  // follows turns the entry stale before it can start.
   reg [PEND-1:0] fe_pend_lead;
   reg [PEND-1:0] fe_pend_follow;
   reg [PEND-1:0] fe_pend_stale;
@@ -160,6 +165,7 @@ module vt_fe_pend (
   reg [PEND*SLOT_W-1:0] fe_pend_slot;
   reg [PEND*EPOCH_W-1:0] fe_pend_epoch;
   reg [PEND*ATTR_W-1:0] fe_pend_attr;
+  reg [PEND*WS_W-1:0] fe_pend_ws;
   reg [PEND*PEND_W-1:0] fe_pend_leader;
 
   // Bit (i, j) with i < j is set when leader i was queued before leader j
@@ -278,24 +284,27 @@ module vt_fe_pend (
   reg [ PAGE_W-1:0] fe_queue_page;
   reg [ SLOT_W-1:0] fe_queue_slot;
   reg [EPOCH_W-1:0] fe_queue_epoch;
+  reg [   WS_W-1:0] fe_queue_ws;
 
   always @(*) begin : p_queue_mux
     integer e;
     fe_queue_page  = {PAGE_W{1'b0}};
     fe_queue_slot  = {SLOT_W{1'b0}};
     fe_queue_epoch = {EPOCH_W{1'b0}};
+    fe_queue_ws    = {WS_W{1'b0}};
     for (e = 0; e < PEND; e = e + 1) begin
       fe_queue_page = fe_queue_page | ({PAGE_W{fe_queue_pick[e]}} & fe_pend_page[e*PAGE_W+:PAGE_W]);
       fe_queue_slot = fe_queue_slot | ({SLOT_W{fe_queue_pick[e]}} & fe_pend_slot[e*SLOT_W+:SLOT_W]);
       fe_queue_epoch = fe_queue_epoch
           | ({EPOCH_W{fe_queue_pick[e]}} & fe_pend_epoch[e*EPOCH_W+:EPOCH_W]);
+      fe_queue_ws = fe_queue_ws | ({WS_W{fe_queue_pick[e]}} & fe_pend_ws[e*WS_W+:WS_W]);
     end
   end
 
   assign fe_wst_page = fe_queue_start ? fe_queue_page : fe_page_l3;
   assign fe_wst_slot = fe_queue_start ? fe_queue_slot : fe_slot_l3;
   assign fe_wst_epoch = fe_queue_start ? fe_queue_epoch : fe_epoch_l3;
-  assign fe_wst_ws = fe_queue_start ? {WS_W{1'b0}} : ptw_ws_l3;
+  assign fe_wst_ws = fe_queue_start ? fe_queue_ws : ptw_ws_l3;
 
   // new entry state for the miss in L3
   wire fe_new_stale;
@@ -474,6 +483,7 @@ module vt_fe_pend (
         fe_pend_slot[e*SLOT_W+:SLOT_W] <= fe_slot_l3;
         fe_pend_epoch[e*EPOCH_W+:EPOCH_W] <= fe_epoch_l3;
         fe_pend_attr[e*ATTR_W+:ATTR_W] <= fe_attr_l3;
+        fe_pend_ws[e*WS_W+:WS_W] <= ptw_ws_l3;
         fe_pend_leader[e*PEND_W+:PEND_W] <= lowest_entry(fe_lead_hit_l3);
       end
     end

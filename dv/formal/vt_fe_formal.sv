@@ -568,9 +568,56 @@ module vt_fe_formal (
     end
   end
 
+  // Descriptor kept by each pending entry, and a kill of its slot from its
+  // L3 on. Epochs are free here, so an earlier kill is left to the checker.
+  reg [SLOT_W-1:0] slot_l2_q;
+  reg [SLOT_W-1:0] slot_l3_q;
+  reg [PORTS*IDS*WS_W-1:0] kept_ws_q;
+  reg [PORTS*IDS*SLOT_W-1:0] kept_slot_q;
+  reg [PORTS*IDS-1:0] kept_killed_q;
+  reg [WS_W-1:0] picked_ws;
+  reg picked_killed;
+
+  always @(posedge clk) begin
+    slot_l2_q <= fe_slot_l1;
+    slot_l3_q <= slot_l2_q;
+    for (e = 0; e < PORTS * IDS; e = e + 1) begin
+      if (miss_l3 && entry_l3_hot_q[e]) begin
+        kept_ws_q[e*WS_W+:WS_W] <= ptw_ws_l3;
+        kept_slot_q[e*SLOT_W+:SLOT_W] <= slot_l3_q;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kept_killed_q <= {(PORTS * IDS) {1'b0}};
+    end else begin
+      for (e = 0; e < PORTS * IDS; e = e + 1) begin
+        if (miss_l3 && entry_l3_hot_q[e]) kept_killed_q[e] <= ctx_kill[slot_l3_q];
+        else if (ctx_kill[kept_slot_q[e*SLOT_W+:SLOT_W]]) kept_killed_q[e] <= 1'b1;
+      end
+    end
+  end
+
+  always @* begin
+    picked_ws = {WS_W{1'b0}};
+    picked_killed = 1'b0;
+    for (e = 0; e < PORTS * IDS; e = e + 1) begin
+      if (u_fe.u_pend.fe_queue_pick[e]) begin
+        picked_ws = kept_ws_q[e*WS_W+:WS_W];
+        picked_killed = kept_killed_q[e];
+      end
+    end
+  end
+
+  wire queue_start = fe_wst_vld && !u_fe.u_pend.fe_start_l3;
+
   // properties
   always @(posedge clk) begin
     if (rst_n && FREE == 0) begin
+      a_queue_ws : assert (!queue_start || fe_wst_ws == picked_ws);
+      a_queue_ws_kill : assert (!queue_start || !fe_wst_ws[WS_HIT_BIT] || !picked_killed);
       a_cancel : assert (fe_walk_cancel == cancel_model);
       a_cancel_retry : assert (&answer_retry_ok);
       a_one_accept : assert (!(ireq_valid && ireq_ready && dreq_valid && dreq_ready));

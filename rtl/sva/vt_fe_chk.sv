@@ -517,14 +517,61 @@ module vt_fe_chk (
     end
   endgenerate
 
-  // a walk started from L3 carries the lookup and its descriptor, and one
-  // started from the queue begins at the root
+  // a walk started from L3 carries the lookup and its descriptor
   assert property (@(posedge clk) disable iff (!check_on)
       fe_start_l3 |-> fe_wst_vld && fe_wst_page == page_l3 && fe_wst_slot == slot_l3
       && fe_wst_epoch == epoch_l3 && fe_wst_ws == ptw_ws_l3);
 
+  // Descriptor kept by each pending entry, and whether its slot was killed
+  // since the walk caches were read. A kill in the lookup's L1 follows a
+  // retirement in its L0, and both caches already miss for it then, so the
+  // window opens in L2.
+  reg killed_l3;
+  reg [WS_W-1:0] kept_ws[PEND];
+  reg [PEND-1:0] kept_killed;
+  reg [WS_W-1:0] picked_ws;
+  reg picked_killed;
+
+  always @(posedge clk) begin
+    killed_l3 <= ctx_kill[slot_l2];
+    if (vld_l3 && rsp_miss_l3) begin
+      kept_ws[entry_l3] <= ptw_ws_l3;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kept_killed <= '0;
+    end else begin
+      for (int e = 0; e < PEND; e++) begin
+        if (vld_l3 && rsp_miss_l3 && entry_l3 == e) begin
+          kept_killed[e] <= killed_l3 || ctx_kill[slot_l3];
+        end else if (ctx_kill[pending_slot[e]]) begin
+          kept_killed[e] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(*) begin
+    picked_ws = '0;
+    picked_killed = 1'b0;
+    for (int e = 0; e < PEND; e++) begin
+      if (fe_queue_pick[e]) begin
+        picked_ws = kept_ws[e];
+        picked_killed = kept_killed[e];
+      end
+    end
+  end
+
+  // a walk started from the queue carries its leader's kept descriptor, and
+  // never a hit bit across a kill of the slot
+  p_queue_ws :
   assert property (@(posedge clk) disable iff (!check_on)
-      fe_wst_vld && !fe_start_l3 |-> !fe_wst_ws[WS_HIT_BIT]);
+      fe_wst_vld && !fe_start_l3 |-> fe_queue_pick != '0 && fe_wst_ws == picked_ws);
+  p_queue_ws_kill :
+  assert property (@(posedge clk) disable iff (!check_on)
+      fe_wst_vld && !fe_start_l3 && fe_wst_ws[WS_HIT_BIT] |-> !picked_killed);
 
   // walk start and free
   assert property (@(posedge clk) disable iff (!check_on)

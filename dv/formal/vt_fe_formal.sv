@@ -570,6 +570,8 @@ module vt_fe_formal (
 
   // Descriptor kept by each pending entry, and a kill of its slot from its
   // L3 on. Epochs are free here, so an earlier kill is left to the checker.
+  // Only the safety task checks them, which keeps the descriptor out of the
+  // bounded answer run.
   reg [SLOT_W-1:0] slot_l2_q;
   reg [SLOT_W-1:0] slot_l3_q;
   reg [PORTS*IDS*WS_W-1:0] kept_ws_q;
@@ -606,7 +608,7 @@ module vt_fe_formal (
     for (e = 0; e < PORTS * IDS; e = e + 1) begin
       if (u_fe.u_pend.fe_queue_pick[e]) begin
         picked_ws = kept_ws_q[e*WS_W+:WS_W];
-        picked_killed = kept_killed_q[e];
+        picked_killed = kept_killed_q[e] || ctx_kill[kept_slot_q[e*SLOT_W+:SLOT_W]];
       end
     end
   end
@@ -615,9 +617,14 @@ module vt_fe_formal (
 
   // properties
   always @(posedge clk) begin
-    if (rst_n && FREE == 0) begin
+    if (rst_n && LIVENESS == 0) begin
       a_queue_ws : assert (!queue_start || fe_wst_ws == picked_ws);
       a_queue_ws_kill : assert (!queue_start || !fe_wst_ws[WS_HIT_BIT] || !picked_killed);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && FREE == 0) begin
       a_cancel : assert (fe_walk_cancel == cancel_model);
       a_cancel_retry : assert (&answer_retry_ok);
       a_one_accept : assert (!(ireq_valid && ireq_ready && dreq_valid && dreq_ready));

@@ -559,7 +559,7 @@ module vt_fe_chk (
     for (int e = 0; e < PEND; e++) begin
       if (fe_queue_pick[e]) begin
         picked_ws = kept_ws[e];
-        picked_killed = kept_killed[e];
+        picked_killed = kept_killed[e] || ctx_kill[pending_slot[e]];
       end
     end
   end

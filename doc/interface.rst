@@ -404,7 +404,10 @@ Some cases are left open: the order of the fills of one walk, whether an entry
 emptied by a retirement or a flush is taken before the next one in turn,
 whether two walks that miss the same key at the same time fill it twice,
 whether a walk that ends in a fault fills, and whether a walk of a context
-without a first stage uses the G-stage TLB. A testbench can therefore predict
+without a first stage uses the G-stage TLB. A walk whose miss waited for a
+walker context starts from the tables that were cached when its request was
+looked up, and these may have been replaced, or deeper ones cached, while it
+waited. A testbench can therefore predict
 reuse exactly only for walks made one at a time after a reset, with no fence,
 retirement or fault in between, and where the boundary of the last 32 or 64
 fills does not split the fills of one walk.

@@ -292,9 +292,10 @@ new walk, and any other miss in L3 queues behind it.
 
 A leader keeps the walk start descriptor that it was given in L3
 (``ptw_ws_l3``) in its pending entry and passes it on ``fe_wst_ws`` when it
-starts from the queue, so a queued walk starts from the same cached table as
-a walk started straight from L3. Followers start with their leader's
-descriptor. For example, a miss whose level-0 table is in the non-leaf cache
+starts from the queue, so a queued walk starts from the table that was
+cached when its leader was looked up, as a walk started straight from L3
+does. A table that is cached or replaced while the leader waits does not
+change its start. Followers start with their leader's descriptor. For example, a miss whose level-0 table is in the non-leaf cache
 reads only its leaf PTE, also when it waits in the queue for one cycle
 behind a leader whose slot has just gone LIVE at the end of a sweep pass, or
 for many cycles while all six walker contexts are busy.
@@ -628,6 +629,16 @@ otherwise come back to its own epoch. The G-stage TLB flush of an hfence.gvma
 must take effect no later than two cycles after the retirement, so
 ``fnc_gfl_vld`` is raised in the same cycle as ``fnc_retire_vld`` and the
 G-stage TLB drops the VMID's entries at the end of that cycle.
+
+The walk caches must not take an old entry back in the cycles between the
+flush and the kill. The G-stage TLB drops a fill of a VMID in the cycle in
+which it flushes that VMID, and the walker writes no walk-cache entry from a
+check cycle in which the walk's slot is killed, the walk is cancelled or it
+is already stale. For an hfence.gvma accepted in P, a G-stage fill written
+up to P is removed by the flush in P+1, one from a check cycle in P+1 meets
+the flush and is dropped, one in P+2 meets the kill, and from P+3 on the walk
+is stale. So no walk that read a G-stage leaf before the fence leaves it in
+the G-stage TLB, and a lookup of the VMID from P+2 on cannot find it.
 
 Fences
 ~~~~~~

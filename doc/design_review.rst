@@ -372,6 +372,28 @@ every walk taken as a 1-read walk, whose budget has no cycle to spare.
        of that cycle) are known issues.
      - ``walk_overhead_stream``, which presents a miss only while at most
        five others are outstanding and checks every walk against the figure
+   * - 35
+     - A miss whose level-0 table is in the non-leaf cache reaches L3 in the
+       cycle in which a queued miss, whose slot has just gone LIVE at the
+       end of a sweep pass, takes the start. It queues for one cycle, and
+       its walk then reads 3 PTEs from the root instead of its leaf alone,
+       because a walk started from the miss queue was given a descriptor
+       with the hit bit clear. With six walks busy, every queued miss lost
+       the walk caches, which the interface specification does not allow.
+     - low (performance)
+     - A queued leader keeps the walk start descriptor that it was given in
+       L3 and passes it at its queued start. Its hit bit is not cleared,
+       because every event that invalidates walk-cache contents retires the
+       slot, and the kill turns the queued miss stale before it can start,
+       while an address fence does not order the non-leaf table that the
+       descriptor names. The change was reviewed before its RTL.
+     - ``walk_wait_sweep_end``, whose probe now reads its leaf alone in
+       every build. It passes in the ``HYP=0`` builds and stays a known
+       failure in the other two, where the probe beside the late walk with
+       no read still starts one cycle late (the sweep-pass wait of row 34).
+       Also the front-end checker's ``p_queue_ws`` and ``p_queue_ws_kill``
+       in every top-level test, and the front-end proof's ``a_queue_ws``
+       and ``a_queue_ws_kill`` (``make formal``)
 
 The review worked an address fence in each cycle from one before a finish to
 three after it, a whole-context fence and a slot kill between finish and

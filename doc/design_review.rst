@@ -372,28 +372,6 @@ every walk taken as a 1-read walk, whose budget has no cycle to spare.
        of that cycle) are known issues.
      - ``walk_overhead_stream``, which presents a miss only while at most
        five others are outstanding and checks every walk against the figure
-   * - 35
-     - A miss whose level-0 table is in the non-leaf cache reaches L3 in the
-       cycle in which a queued miss, whose slot has just gone LIVE at the
-       end of a sweep pass, takes the start. It queues for one cycle, and
-       its walk then reads 3 PTEs from the root instead of its leaf alone,
-       because a walk started from the miss queue was given a descriptor
-       with the hit bit clear. With six walks busy, every queued miss lost
-       the walk caches, which the interface specification does not allow.
-     - low (performance)
-     - A queued leader keeps the walk start descriptor that it was given in
-       L3 and passes it at its queued start. Its hit bit is not cleared,
-       because every event that invalidates walk-cache contents retires the
-       slot, and the kill turns the queued miss stale before it can start,
-       while an address fence does not order the non-leaf table that the
-       descriptor names. The change was reviewed before its RTL.
-     - ``walk_wait_sweep_end``, whose probe now reads its leaf alone in
-       every build. It passes in the ``HYP=0`` builds and stays a known
-       failure in the other two, where the probe beside the late walk with
-       no read still starts one cycle late (the sweep-pass wait of row 34).
-       Also the front-end checker's ``p_queue_ws`` and ``p_queue_ws_kill``
-       in every top-level test, and the front-end proof's ``a_queue_ws``
-       and ``a_queue_ws_kill`` (``make formal``)
 
 The review worked an address fence in each cycle from one before a finish to
 three after it, a whole-context fence and a slot kill between finish and
@@ -458,6 +436,76 @@ Faults that the reviews missed and a top-level test found, with their fix.
        change was reviewed before its RTL (next section).
      - ``walk_overhead_stream`` seeds 1 and 2, default and ``HYP=0``
        builds
+   * - 40
+     - A miss whose level-0 table is in the non-leaf cache reaches L3 in the
+       cycle in which a queued miss, whose slot has just gone LIVE at the
+       end of a sweep pass, takes the start. It queues for one cycle, and
+       its walk then reads 3 PTEs from the root instead of its leaf alone,
+       because a walk started from the miss queue was given a descriptor
+       with the hit bit clear. With six walks busy, every queued miss lost
+       the walk caches, which the interface specification does not allow.
+     - low (performance)
+     - A queued leader keeps the walk start descriptor that it was given in
+       L3 and passes it at its queued start. Its hit bit is not cleared,
+       because every event that invalidates walk-cache contents retires the
+       slot, and the kill turns the queued miss stale before it can start,
+       while an address fence does not order the non-leaf table that the
+       descriptor names. The change was reviewed before its RTL.
+     - ``walk_wait_sweep_end``, whose probe now reads its leaf alone in
+       every build. It passes in the ``HYP=0`` builds and stays a known
+       failure in the other two, where the probe beside the late walk with
+       no read still starts one cycle late (the sweep-pass wait of row 34).
+       Also the front-end checker's ``p_queue_ws`` and ``p_queue_ws_kill``
+       in every top-level test, and the front-end proof's ``a_queue_ws``
+       and ``a_queue_ws_kill`` (``make formal``)
+
+Review of kept walk-start descriptors
+-------------------------------------
+
+The change of row 40 was reviewed against the requirements before its RTL
+was merged. The reviewer worked address fences of the queued page, fences
+without an address, hfence.gvma with and without an address and hfence.vvma
+in every cycle from the miss entering the queue to its start, a global
+mapping, an LRU eviction, two contexts sharing a page, a follower, reset and
+a replaced cache entry, and found no case in which a queued walk reads a
+page table that software changed and fenced.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 28 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - 41
+     - A queued leader keeps the descriptor of its own lookup, so it misses
+       tables cached while it waits. Eight cold misses of one 2 MiB block
+       that all queue behind six busy walks still read 3 PTEs each.
+     - low (performance)
+     - Not changed in this release. Comparing each non-leaf fill against
+       the queued leaders of its slot would close it.
+     - none
+   * - 42
+     - The interface specification's walk-cache section no longer held for
+       queued walks, whose start comes from the tables cached at their
+       lookup.
+     - low
+     - ``doc/interface.rst`` (walk caches) now says so.
+     - ``walk_wait_sweep_end``
+   * - 43
+     - The specification gave the non-leaf cache's rule against a fill in
+       the cycle of its clear, but none for the G-stage TLB across an
+       hfence.gvma, whose flush comes in P+1 and the kill in P+2.
+     - medium (specification only)
+     - The RTL already drops a G-stage fill of a VMID in the cycle that
+       flushes it and any fill from a check cycle whose slot is killed in
+       that cycle. ``doc/microarchitecture.rst`` (retirement rules) now
+       states both.
+     - no directed test with a G-stage leaf returning in P or P+1 of an
+       hfence.gvma, and no checker assertion yet
+
 
 Shootdown agent plan
 --------------------

@@ -228,12 +228,13 @@ the block still shows.
        is taken as one cycle before the late walk's first read, as measured
        without the probe. The probe reached L3 in that cycle in 2 of the 15
        runs of each late walk, and offsets -5, -1, 1 and 6 did not occur.
-       There it walked from the root in 3 reads, with 7 cycles of overhead
-       after the one-read late walk (8 over plain AR-to-R trips) and 8 after
-       the late walk with no read, one more than a 3-read walk takes alone.
-       Both meet 3 cycles a read. At every other offset it read its leaf
-       alone with 3 cycles of overhead. The test is a known failure in all
-       four builds because of the walk from the root. The late context
+       Since a queued leader keeps its walk start descriptor, the probe
+       reads its leaf alone at every offset. In the late walk's start cycle
+       it starts one cycle late, which shows as 4 cycles of overhead for its
+       one read beside the late walk with no read, so the test is a known
+       failure in the base and ``DEDUP=0`` builds (design review row 40) and
+       passes in the two ``HYP=0`` builds. Before that change the probe
+       walked from the root there, in 3 reads. The late context
        waited for one pass, which ended 421 cycles after its acceptance, and
        its one-read walk answered 422 cycles beyond its round trip. Because
        the ordering rules let such a request wait for its slot, that figure

@@ -748,7 +748,12 @@ Timing
        request accepted while at most ``WALKS``-1 other requests of the two
        ports are outstanding. The AR channel carries one read a cycle, so a
        read that waits behind reads of other walks counts that wait as part
-       of its round trip.
+       of its round trip. AXI carries at most ``WALKS`` reads, one for each
+       walker context, and a walk cancelled by a fence or a slot retirement
+       keeps its context until its read returns, so a read also counts as
+       round trip every cycle in which ``WALKS`` reads are outstanding on
+       AXI. A request of a context that is waiting for a slot (see
+       `Ordering between requests`_) is outside this figure.
    * - hit throughput with six walks in flight
      - one accepted request a cycle
 

@@ -744,18 +744,32 @@ Timing
      - at most 16 cycles after presentation
    * - walk answer
      - at most 3 cycles per page-table read beyond the AXI round trips,
-       counted from 3 cycles after acceptance, with ARREADY high, for a
-       request accepted while at most ``WALKS``-1 other requests of the two
-       ports are outstanding. The AR channel carries one read a cycle, so a
-       read that waits behind reads of other walks counts that wait as part
-       of its round trip. AXI carries at most ``WALKS`` reads, one for each
-       walker context, and a walk cancelled by a fence or a slot retirement
-       keeps its context until its read returns, so a read also counts as
-       round trip every cycle in which ``WALKS`` reads are outstanding on
-       AXI. A request of a context that is waiting for a slot (see
-       `Ordering between requests`_) is outside this figure.
+       counted from 3 cycles after acceptance, for a request accepted while
+       at most ``WALKS``-1 other requests of the two ports are outstanding.
+       A read is outstanding from its first ARVALID to its R beat, and its
+       round trip includes the cycles in which it waits on AR, behind reads
+       of other walks or with ARREADY low. Two waits before the walk's first
+       read also count as round trip, because the requirements force them
+       (see below the table).
    * - hit throughput with six walks in flight
      - one accepted request a cycle
+
+The first forced wait comes from the AXI port. It carries at most ``WALKS``
+reads, one for each walker context, and a walk cancelled by a fence or a
+slot retirement keeps its context until its read returns. An AXI ID is busy
+from its first ARVALID until 2 cycles after its R beat, since a new read of
+that ID can be on AR 3 cycles after the beat. Before a request's first read,
+every cycle in which every ID is busy and at least one busy ID holds a read
+that was outstanding when a fence was acknowledged or a walk-lane RETRY was
+given counts as round trip.
+
+The second forced wait is the slot table's. A request of a context that may
+be waiting for a slot (a context that has lost its slot to a fence or to
+retirement, or has not yet taken one) can wait until the running sweep pass
+and the next one end (see `Ordering between requests`_). Its cycles from
+acceptance to its walk's first read, or to the second end of a sweep pass
+after acceptance (performance event 7) if that comes first, count as round
+trip.
 
 Shootdown agent
 ===============

@@ -294,6 +294,8 @@
     longint signed six_margin;
     int six_over;
     int six_late_starts;
+    int six_forced_walks;
+    bit six_slot_holders[vt_context_t];
     longint signed six_most[int];
     longint signed six_most_raw[int];
 
@@ -305,14 +307,127 @@
       return count;
     endfunction
 
+    // AR handshakes by cycle, and the cycles in which every AXI ID is busy
+    // and one of them holds a stale read
+    int ar_ids[longint unsigned];
+    bit ids_stale_full[longint unsigned];
+
+    // fence acknowledges and walk-lane RETRY answers, and sweep-pass ends
+    longint unsigned stale_moments[$];
+    longint unsigned sweep_ends[$];
+
+    // A read's ARVALID stays high from its first cycle to its handshake, so
+    // the ARREADY-low run just before the handshake is its own.
+    function longint unsigned first_valid(vt_axi_read_t read);
+      longint unsigned c;
+      c = read.ar_cycle;
+      while (c > 0 && st.ar_stalled.exists(c - 1)) c--;
+      return c;
+    endfunction
+
+    // An ID is busy from the first ARVALID of its read until 2 cycles after
+    // the R beat. A read is stale when it was outstanding (first ARVALID to
+    // R beat) at a fence acknowledge or a walk-lane RETRY.
+    function void scan_axi(longint unsigned from, longint unsigned to);
+      int busy_delta[longint unsigned];
+      int stale_delta[longint unsigned];
+      int busy;
+      int stale;
+      bit is_stale;
+      longint unsigned low;
+      longint unsigned high;
+      ar_ids.delete();
+      ids_stale_full.delete();
+      busy = 0;
+      stale = 0;
+      foreach (st.axi_log[k]) begin
+        ar_ids[st.axi_log[k].ar_cycle] = int'(st.axi_log[k].id);
+        low = first_valid(st.axi_log[k]);
+        high = st.axi_log[k].r_cycle + 3;
+        if (high <= from || low >= to) continue;
+        is_stale = 0;
+        foreach (stale_moments[m])
+          if (stale_moments[m] >= low && stale_moments[m] <= st.axi_log[k].r_cycle) is_stale = 1;
+        if (low <= from) begin
+          busy++;
+          if (is_stale) stale++;
+        end else begin
+          busy_delta[low]++;
+          if (is_stale) stale_delta[low]++;
+        end
+        if (high < to) begin
+          busy_delta[high]--;
+          if (is_stale) stale_delta[high]--;
+        end
+      end
+      for (longint unsigned c = from; c < to; c++) begin
+        if (busy_delta.exists(c)) busy += busy_delta[c];
+        if (stale_delta.exists(c)) stale += stale_delta[c];
+        if (busy >= WALKS && stale > 0) ids_stale_full[c] = 1;
+      end
+    endfunction
+
+    // Round trip of one read of a walk. We stretch it back from the AR
+    // handshake over the AR channel's busy run (other IDs' handshakes, and
+    // ARVALID high with ARREADY low), since the read may have queued that
+    // long, but not past earliest, the walk's previous R beat or 3 cycles
+    // after acceptance.
+    function longint unsigned read_trip(vt_axi_read_t read, longint unsigned earliest,
+                                        output longint unsigned start);
+      start = read.ar_cycle;
+      while (start > earliest &&
+             ((ar_ids.exists(start - 1) && ar_ids[start - 1] != int'(read.id)) ||
+              st.ar_stalled.exists(start - 1)))
+        start--;
+      return read.r_cycle - start;
+    endfunction
+
+    // Forced waits before a walk's first read, from 3 cycles after
+    // acceptance to the start of that read's round trip. A cycle counts when
+    // every ID is busy with a stale read among them, and for a context that
+    // may wait for a slot every cycle counts up to the second sweep-pass end
+    // after acceptance. scan_axi must have covered the span.
+    function longint unsigned forced_wait(longint unsigned accepted, longint unsigned first_start,
+                                          bit slot_wait);
+      longint unsigned slot_end;
+      longint unsigned held;
+      int ends;
+      slot_end = accepted + 3;
+      if (slot_wait) begin
+        slot_end = first_start;
+        ends = 0;
+        foreach (sweep_ends[k]) begin
+          if (sweep_ends[k] > accepted) ends++;
+          if (ends == 2) begin
+            if (sweep_ends[k] < slot_end) slot_end = sweep_ends[k];
+            break;
+          end
+        end
+      end
+      held = 0;
+      for (longint unsigned c = accepted + 3; c < first_start; c++)
+        if (c < slot_end || ids_stale_full.exists(c)) held++;
+      return held;
+    endfunction
+
+    // sweep-pass ends, logged while sweep_watch is set
+    bit sweep_watch;
+
+    task watch_sweeps();
+      longint unsigned seen;
+      seen = st.events[EV_SWEEP];
+      while (sweep_watch) begin
+        if (st.events[EV_SWEEP] != seen) begin
+          sweep_ends.push_back(st.cycle);
+          seen = st.events[EV_SWEEP];
+        end
+        #10;
+      end
+    endtask
+
     // Walks of the listed pages, six at a time, and their overhead. With
     // stream set a new request goes out as soon as fewer than six are open,
-    // so walks start while others are between reads. We take a read's round
-    // trip from the first cycle of the AR channel's busy run before its
-    // handshake (other walks' handshakes, and ARVALID cycles with ARREADY
-    // low), since it may have queued that long. The run never reaches back
-    // past the walk's previous R beat or the walk's start, 3 cycles after
-    // acceptance.
+    // so walks start while others are between reads.
     task overhead_walks(vt_context_t ctxs[$], bit [VPN_W-1:0] vpns[$], string phase, bit stream,
                         bit fences = 0);
       int tags[$];
@@ -323,20 +438,22 @@
       int waited;
       int walk_id[$];
       bit [PA_W-1:0] leaf[$];
-      int ar_id[longint unsigned];
       vt_axi_read_t trip[$];
       vt_axi_read_t mine[$];
       vt_expect expected;
       vt_l1_answer_t a;
+      longint unsigned run_start;
       longint unsigned accepted;
       longint unsigned after;
       longint unsigned earliest;
       longint unsigned start;
       longint unsigned trips;
+      longint unsigned forced;
       longint unsigned raw_trips;
       longint signed overhead;
       longint signed raw_overhead;
       longint signed first_wait;
+      bit slot_wait;
       string line;
 
       // expected last read of each walk
@@ -348,6 +465,13 @@
       end
 
       first = st.axi_log.size();
+      run_start = st.cycle;
+      stale_moments.delete();
+      sweep_ends.delete();
+      sweep_watch = 1;
+      fork
+        watch_sweeps();
+      join_none
       stream_stop = 0;
       if (fences) begin
         fork
@@ -364,12 +488,13 @@
       stream_stop = 1;
       while (stream_fencing != 0) #10;
 
-      // reads of the run, and the handshake cycles of the AR channel
-      for (int k = first; k < st.axi_log.size(); k++) begin
-        trip.push_back(st.axi_log[k]);
-        ar_id[st.axi_log[k].ar_cycle] = int'(st.axi_log[k].id);
-      end
+      // Every read of the run must be logged before the AXI IDs are counted,
+      // including those of bystander requests still open.
+      wait_idle();
+      sweep_watch = 0;
+      for (int k = first; k < st.axi_log.size(); k++) trip.push_back(st.axi_log[k]);
       trip.sort() with (item.ar_cycle);
+      scan_axi(run_start, st.cycle);
 
       // A walk's ID is the one whose last read before the answer is at the
       // model's last PTE address for that page.
@@ -409,24 +534,33 @@
         // round trips, each stretched over the busy run before its handshake
         reads = mine.size();
         trips = 0;
+        forced = 0;
         raw_trips = 0;
         earliest = accepted + 3;
+
+        // A context may wait for a slot until its first request since the
+        // reset has one.
+        slot_wait = !six_slot_holders.exists(ctxs[k]);
+        foreach (tags[other])
+          if (ctxs[other] == ctxs[k] && l1[other % 2].accepted_at[tags[other]] < accepted)
+            slot_wait = 0;
+
         foreach (mine[j]) begin
-          start = mine[j].ar_cycle;
-          while (start > earliest &&
-                 ((ar_id.exists(start - 1) && ar_id[start - 1] != int'(mine[j].id)) ||
-                  st.ar_stalled.exists(start - 1)))
-            start--;
-          if (j == 0) first_wait = longint'(start) - longint'(accepted + 3) - 1;
+          trips += read_trip(mine[j], earliest, start);
+          if (j == 0) begin
+            first_wait = longint'(start) - longint'(accepted + 3) - 1;
+            forced = forced_wait(accepted, start, slot_wait);
+          end
           waited = int'(mine[j].ar_cycle - start);
           if (waited != 0) begin
             six_waits++;
             six_wait_cycles += longint'(waited);
           end
-          trips += mine[j].r_cycle - start;
           raw_trips += mine[j].r_cycle - mine[j].ar_cycle;
           earliest = mine[j].r_cycle;
         end
+        if (forced != 0) six_forced_walks++;
+        trips += forced;
         overhead = longint'(a.cycle) - longint'(accepted + 3) - longint'(trips);
         raw_overhead = longint'(a.cycle) - longint'(accepted + 3) - longint'(raw_trips);
 
@@ -451,6 +585,7 @@
           $display("  accepted %0d, answered %0d, AR/R cycles%s", accepted, a.cycle, line);
         end
       end
+      foreach (ctxs[k]) six_slot_holders[ctxs[k]] = 1;
       wait_idle();
       wait_cycles(20);
     endtask
@@ -510,6 +645,7 @@
         else f = make_fence(FT_SFENCE, 1, far, $urandom_range(1), ctxs[walk].asid);
         wait_cycles($urandom_range(2));
         fence_now(f);
+        stale_moments.push_back(core.ack_cycle);
         stream_offsets[int'(core.present_cycle) - int'(beat)]++;
         if (kill) begin
           stream_kills++;
@@ -600,6 +736,7 @@
         end
       image.seal();
       start_block();
+      six_slot_holders.delete();
       st.ar_trace = 1;
 
       foreach (phases[phase_index]) begin
@@ -634,6 +771,7 @@
         six_margin = 1000;
         six_over = 0;
         six_late_starts = 0;
+        six_forced_walks = 0;
         six_most.delete();
         six_most_raw.delete();
         wait_cycles(2);
@@ -658,8 +796,8 @@
         line = "";
         foreach (six_most[reads])
           line = {line, $sformatf(" %0d/%0d/%0d", reads, six_most[reads], six_most_raw[reads])};
-        $display("walker overhead with six walks, %s: %0d walks, %0d reads with %0d cycles of AR wait, least margin %0d",
-                 phase, six_walks, six_waits, six_wait_cycles, six_margin);
+        $display("walker overhead with six walks, %s: %0d walks, %0d reads with %0d cycles of AR wait, %0d walks with a forced wait, least margin %0d",
+                 phase, six_walks, six_waits, six_wait_cycles, six_forced_walks, six_margin);
         $display("walker overhead with six walks, %s: reads/most overhead/most over AR-to-R trips:%s",
                  phase, line);
         if (six_over != 0)

@@ -14,8 +14,10 @@
     typedef struct {
       int reads;
       longint signed overhead;
+      longint signed ar_wait;
       longint signed raw;
       longint signed first_read;
+      longint signed forced;
     } walk_figure_t;
 
     attempt_t attempts[$];
@@ -68,12 +70,13 @@
       return count;
     endfunction
 
-    // Walker figure of one attempt, with AR waits credited as in
-    // overhead_walks, and the raw figure over plain AR-to-R trips
-    function walk_figure_t walk_figure(attempt_t at, bit [PA_W-1:0] path[$]);
+    // Walker figure of one attempt, with AR waits and forced waits counted
+    // as round trip as in overhead_walks, and beside it the figure with AR
+    // waits alone and the one over plain AR-to-R trips. stale_moments must
+    // hold the fence acknowledges and walk-lane RETRY answers before it.
+    function walk_figure_t walk_figure(attempt_t at, bit [PA_W-1:0] path[$], bit slot_wait = 0);
       walk_figure_t figure;
       bit on_path[bit [PA_W-4:0]];
-      int ar_id[longint unsigned];
       vt_axi_read_t mine[$];
       longint unsigned earliest;
       longint unsigned start;
@@ -81,33 +84,61 @@
       longint unsigned raw_trips;
 
       foreach (path[j]) on_path[path[j][PA_W-1:3]] = 1;
-      foreach (st.axi_log[k]) begin
-        ar_id[st.axi_log[k].ar_cycle] = int'(st.axi_log[k].id);
+      foreach (st.axi_log[k])
         if (st.axi_log[k].ar_cycle >= at.accepted && st.axi_log[k].r_cycle <= at.answered &&
             on_path.exists(st.axi_log[k].addr[PA_W-1:3]))
           mine.push_back(st.axi_log[k]);
-      end
       mine.sort() with (item.ar_cycle);
+      scan_axi(at.accepted + 3, at.answered + 1);
 
       trips = 0;
       raw_trips = 0;
       earliest = at.accepted + 3;
       figure.first_read = -1;
+      figure.forced = 0;
       foreach (mine[j]) begin
-        start = mine[j].ar_cycle;
-        while (start > earliest &&
-               ((ar_id.exists(start - 1) && ar_id[start - 1] != int'(mine[j].id)) ||
-                st.ar_stalled.exists(start - 1)))
-          start--;
-        if (j == 0) figure.first_read = longint'(mine[j].ar_cycle) - longint'(at.accepted + 3);
-        trips += mine[j].r_cycle - start;
+        trips += read_trip(mine[j], earliest, start);
+        if (j == 0) begin
+          figure.first_read = longint'(mine[j].ar_cycle) - longint'(at.accepted + 3);
+          figure.forced = longint'(forced_wait(at.accepted, start, slot_wait));
+        end
         raw_trips += mine[j].r_cycle - mine[j].ar_cycle;
         earliest = mine[j].r_cycle;
       end
       figure.reads = mine.size();
-      figure.overhead = longint'(at.answered) - longint'(at.accepted + 3) - longint'(trips);
+      figure.ar_wait = longint'(at.answered) - longint'(at.accepted + 3) - longint'(trips);
+      figure.overhead = figure.ar_wait - figure.forced;
       figure.raw = longint'(at.answered) - longint'(at.accepted + 3) - longint'(raw_trips);
       return figure;
+    endfunction
+
+    // A context may wait for a slot when it has not taken one since the
+    // reset or lost it to a fence. The slot table retires a slot on its own
+    // only while 15 are LIVE, and a slot stops being FREE only when a
+    // context without one takes it, so from SLOTS-1 takings on any context
+    // may have lost its slot. The attempts must cover everything since the
+    // reset, with one page per context, and a fence in cycle retired_at (0
+    // for none) retired every slot.
+    function bit may_wait_for_slot(int n, longint unsigned retired_at);
+      bit holder[bit [VPN_W-1:0]];
+      bit retired;
+      int takings;
+      attempt_t sorted[$];
+      sorted = attempts;
+      sorted.sort() with (item.accepted);
+      takings = 0;
+      retired = retired_at == 0;
+      foreach (sorted[m]) begin
+        if (sorted[m].accepted >= attempts[n].accepted) break;
+        if (!retired && sorted[m].accepted > retired_at) begin
+          holder.delete();
+          retired = 1;
+        end
+        if (!holder.exists(sorted[m].vpn)) takings++;
+        holder[sorted[m].vpn] = 1;
+      end
+      if (!retired && attempts[n].accepted > retired_at) holder.delete();
+      return !holder.exists(attempts[n].vpn) || takings >= SLOTS - 1;
     endfunction
 
     // Cancelled walks keep their walker contexts until their root reads
@@ -129,11 +160,16 @@
       int retried;
       int measured;
       int outside;
+      int slot_waits;
+      bit slot_wait;
       int over;
+      int over_ar_wait;
       int others;
       int probe_tag;
       longint signed worst;
       int worst_reads;
+      longint signed worst_ar_wait;
+      int worst_ar_wait_reads;
       string kind;
 
       for (int k = 0; k < WALKS; k++) begin
@@ -155,6 +191,12 @@
           start_block();
           st.ar_trace = 1;
           trace_ports(1);
+          stale_moments.delete();
+          sweep_ends.delete();
+          sweep_watch = 1;
+          fork
+            watch_sweeps();
+          join_none
 
           // six walks on their root reads
           reads_before = st.ar_reads;
@@ -169,26 +211,36 @@
             l1[1].retry_delay = 4000;
             fence_now(make_fence(FT_SFENCE));
             fenced_at = core.accept_cycle;
+            stale_moments.push_back(core.ack_cycle);
             while (l1[0].outstanding() + l1[1].outstanding() != 0) #10;
             probe_tag = send(PORT_D, probe.ctx, probe_page, load_u());
             wait_done(PORT_D, probe_tag);
           end else begin
             fence_now(make_fence(FT_SFENCE, 1, FENCED));
             fenced_at = core.accept_cycle;
+            stale_moments.push_back(core.ack_cycle);
           end
           wait_idle();
+          sweep_watch = 0;
           l1[0].retry_delay = 0;
           l1[1].retry_delay = 0;
           trace_ports(0);
           collect_attempts();
+          foreach (attempts[n])
+            if (attempts[n].status == ST_RETRY && attempts[n].lane == LANE_WALK)
+              stale_moments.push_back(attempts[n].answered);
 
           // walk-lane answers after the fence
           retried = 0;
           measured = 0;
           outside = 0;
+          slot_waits = 0;
           over = 0;
+          over_ar_wait = 0;
           worst = -1000;
           worst_reads = 0;
+          worst_ar_wait = -1000;
+          worst_ar_wait_reads = 0;
           foreach (attempts[n]) if (attempts[n].status == ST_RETRY) retried++;
           foreach (attempts[n]) begin
             if (attempts[n].status == ST_RETRY || attempts[n].lane != LANE_WALK ||
@@ -202,12 +254,14 @@
             ctx = probe.ctx;
             foreach (pages[k]) if (pages[k] == attempts[n].vpn) ctx = spaces[k].ctx;
             expected = model.translate(ctx, attempts[n].vpn, load_u());
-            figure = walk_figure(attempts[n], expected.path);
+            slot_wait = may_wait_for_slot(n, kill ? fenced_at : 0);
+            figure = walk_figure(attempts[n], expected.path, slot_wait);
             others = others_outstanding(n);
-            $display("walk_wait_cancel, %s %0d cycles after the root reads: vpn %h accepted %0d with %0d others outstanding, %0d cycles after the last RETRY, %0d reads, overhead %0d (%0d over AR-to-R trips), first read %0d cycles after the walk could start",
+            $display("walk_wait_cancel, %s %0d cycles after the root reads: vpn %h accepted %0d with %0d others outstanding, %0d cycles after the last RETRY, %s, %0d reads, overhead %0d with %0d cycles of forced wait, %0d with AR waits alone, %0d over AR-to-R trips, first read %0d cycles after the walk could start",
                      kind, delays[d], attempts[n].vpn, attempts[n].accepted, others,
-                     longint'(attempts[n].accepted) - longint'(last_retry), figure.reads,
-                     figure.overhead, figure.raw, figure.first_read);
+                     longint'(attempts[n].accepted) - longint'(last_retry),
+                     slot_wait ? "may wait for a slot" : "holds its slot", figure.reads,
+                     figure.overhead, figure.forced, figure.ar_wait, figure.raw, figure.first_read);
             check(attempts[n].status == ST_OK && figure.reads > 0, $sformatf(
                   "%s: vpn %h answered %s with %0d reads", kind, attempts[n].vpn,
                   status_name(attempts[n].status), figure.reads));
@@ -215,20 +269,28 @@
               outside++;
               continue;
             end
+            if (slot_wait) slot_waits++;
             measured++;
+            if (figure.ar_wait > 3 * figure.reads) over_ar_wait++;
+            if (figure.ar_wait - 3 * figure.reads > worst_ar_wait - 3 * worst_ar_wait_reads) begin
+              worst_ar_wait = figure.ar_wait;
+              worst_ar_wait_reads = figure.reads;
+            end
             if (figure.overhead - 3 * figure.reads > worst - 3 * worst_reads) begin
               worst = figure.overhead;
               worst_reads = figure.reads;
             end
             if (figure.overhead > 3 * figure.reads) begin
               over++;
-              fail($sformatf("%s %0d cycles after the root reads: vpn %h, accepted with %0d others outstanding, overhead %0d cycles for %0d reads",
+              fail($sformatf("%s %0d cycles after the root reads: vpn %h, accepted with %0d others outstanding, overhead %0d cycles for %0d reads with forced waits counted",
                              kind, delays[d], attempts[n].vpn, others, figure.overhead,
                              figure.reads));
             end
           end
-          $display("walk_wait_cancel, %s %0d cycles after the root reads: %0d RETRY answers, %0d walks measured (%0d over the bound), %0d with six others outstanding, worst %0d cycles for %0d reads",
-                   kind, delays[d], retried, measured, over, outside, worst, worst_reads);
+          $display("walk_wait_cancel, %s %0d cycles after the root reads: %0d RETRY answers, %0d walks measured (%0d over the bound), %0d with six others outstanding, %0d of the measured may wait for a slot, worst %0d cycles for %0d reads",
+                   kind, delays[d], retried, measured, over, outside, slot_waits, worst, worst_reads);
+          $display("walk_wait_cancel, %s %0d cycles after the root reads, AR waits alone: %0d walks over the bound, worst %0d cycles for %0d reads",
+                   kind, delays[d], over_ar_wait, worst_ar_wait, worst_ar_wait_reads);
           check(retried != 0, $sformatf("%s %0d cycles after the root reads: no walk was cancelled",
                                         kind, delays[d]));
           check(measured != 0, $sformatf("%s %0d cycles after the root reads: no walk measured",
@@ -236,22 +298,6 @@
           st.ar_trace = 0;
           st.ar_stalled.delete();
         end
-      end
-    endtask
-
-    // sweep-pass ends, logged while sweep_watch is set
-    bit sweep_watch;
-    longint unsigned sweep_ends[$];
-
-    task watch_sweeps();
-      longint unsigned seen;
-      seen = st.events[EV_SWEEP];
-      while (sweep_watch) begin
-        if (st.events[EV_SWEEP] != seen) begin
-          sweep_ends.push_back(st.cycle);
-          seen = st.events[EV_SWEEP];
-        end
-        #10;
       end
     endtask
 

@@ -164,35 +164,60 @@ The cross-check had 272 cases in 390 runs, all agreeing with the model.
 Access faults are compared only for PTE reads where Spike has no memory,
 which stand in for the SLVERR and DECERR answers of the model.
 
-Walker overhead inside its condition
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Walker overhead at a sweep-pass end
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Two waits inside the condition of the walker-overhead figure have no test.
-Both come from when a walker context is free, which the ports do not show.
+A miss that reaches L3 in the cycle in which a queued miss, whose slot has
+just gone LIVE at the end of a sweep pass, takes the walk start, starts one
+cycle later. The front end has one walk start a cycle and gives it to the
+older, queued miss.
 
-The figure of 3 cycles a read holds for a request accepted while at most
-five others are outstanding (``doc/interface.rst``, timing). A walk that a
-fence or a slot retirement cancels keeps its walker context and AXI ID until
-its read returns, so for up to one round trip after a walk-lane RETRY a miss
-can find all six contexts busy. A queued miss whose slot goes LIVE at the
-end of a sweep pass takes the start of that cycle, and a miss that reaches
-L3 in the same cycle starts one cycle later.
+``walk_wait_sweep_end`` builds the case and is a known failure in the base
+and ``DEDUP=0`` builds: beside a late walk that makes no read, the probe's
+one read takes 4 cycles of overhead against the figure's 3 (design review
+row 40). In the two ``HYP=0`` builds the late walk makes a read and the
+probe's extra cycle falls inside the AR wait, so the test passes there.
+Letting the miss in L3 go first would put the L3 merge compares into the
+select of the walk-start mux, on the walker's start path, and needs a
+reviewed change of its own.
 
-The overhead counts a read's wait for the AR channel behind reads of other
-walks as part of its round trip. The ports do not show when a read was
-ready, so the test counts the whole busy run of the AR channel before each
-handshake, which can hide a few cycles.
+The overhead counts a read's waits on AR, behind reads of other walks or
+with ARREADY low, as part of its round trip, and before a walk's first read
+two waits that the requirements force (``doc/interface.rst``, timing). The
+ports do not show when a read was ready, so the tests count the whole busy
+run of the AR channel before each handshake, which can hide a few cycles,
+and they give the slot-table credit to every context that has taken no slot
+since reset or lost its slot to a fence, which is looser than the rule.
+A hit still in the pipeline counts as an outstanding request in the
+figure's condition, so the condition is looser than it must be (design
+review row 39).
+
+Queued misses and tables cached while they wait
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A queued miss starts its walk from the tables that were cached when it was
+looked up, not from tables cached while it waited. It keeps the walk start
+descriptor of its own lookup in its pending entry (design review rows 40
+and 41).
+
+Eight cold misses of one 2 MiB block that all queue behind six busy walks
+therefore read 3 PTEs each, though the first walk has cached both tables by
+the time the others start. The answers are correct, only the reads differ.
 
 Early free of finished walks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The front end drops the fill of a finished walk early while six or more
-finished walks hold entries, so such a page is walked again. No test counts
-how often, because the ports do not show a dropped fill.
+finished walks hold entries, so such a page is walked again. The
+specification sets no bound on how often.
 
 The early free keeps a walk entry free for every free walker context
-(``doc/microarchitecture.rst``, early free). It happens, for example, behind
-address fences presented back to back.
+(``doc/microarchitecture.rst``, early free). ``walk_again_early_free``
+counts it from the ports: of 160 second requests presented right after
+their page's walk was answered, 27 to 32 were walked again behind 100 to
+113 address fences presented back to back, and 7 to 10 with no fence
+(seeds 1 to 3, every build, ``make test-top``). The ports do not tell an
+early free from other reasons for a second walk.
 
 Walk-cache replacement at the top level
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -263,8 +263,9 @@ The whole case behind each line is in [doc/known_issues.rst](doc/known_issues.rs
 - The seed sweeps of this release are not part of `make test`, and none ran on the released RTL, because they came before walker contexts were freed at the finish.
 - Two mutants (m11, m15) stay waived, because they are equivalent to the design, which `make mutants-eqy` showed only at reduced sizes and before the walker change.
 - The Spike cross-check runs no misaligned access and of the AMOs only `amoswap.d`, because neither the interface specification nor the model defines a misaligned access.
-- Two waits inside the condition of the walker-overhead figure have no test, because both come from when a walker context is free, which the ports do not show.
-- A page whose fill the front end drops early (while six or more finished walks hold entries) is walked again, and no test counts how often, because the ports do not show a dropped fill.
+- A miss that reaches L3 in the cycle a queued miss takes the walk start at a sweep-pass end starts one cycle late (4 cycles of overhead for one read in `walk_wait_sweep_end`, a known failure), because the front end has one walk start a cycle and gives it to the older miss.
+- A queued miss walks from the tables cached at its lookup, not from tables cached while it waited, because it keeps the walk start descriptor of its own lookup.
+- A page whose fill the front end drops early (while six or more finished walks hold entries) is walked again, up to 32 of 160 pages behind back-to-back address fences in `walk_again_early_free`, because a walk entry is kept free for every free walker context.
 - The walk caches' replacement is checked only for walks one at a time after a reset, with no fence, retirement or fault between them, because only that case is specified exactly.
 - `super_array_full` checks a fill whose place the specification leaves open only once the pointer has passed it, because any place is correct for such a fill.
 - A cover point taken from a measured figure counts as seen when any run has that figure above zero, because the coverage report reads only the end-of-test summary.

@@ -179,6 +179,7 @@ the notes below the table say otherwise.
 | walker overhead beyond the AXI round trips, one walk | at most 3 cycles a read | 2n+1 cycles for n reads (3, 7, 9, 11, 31 and 49 cycles for 1, 3, 4, 5, 15 and 24 reads) | `make test-top` (`walk_overhead`) |
 | walker overhead, six walks | at most 3 cycles a read | 2.01 cycles a read on average over 12,085 reads at the walker (2.02 over 7,388 with `HYP=0`), and one more for the lane register. The check leaves out the cycles a read waits for the AR channel behind another walk, and counts the 135 walks (125 with `HYP=0`) that waited apart | `make test-ptw` |
 | walker overhead, six walks at once at the top level | at most 3 cycles a read | at most 2n+1 cycles for n reads with AR waits counted, in waves of six walks with ARREADY high and with 25% ARREADY stalls and R gaps, and in a stream that presents a new miss whenever one of six answers, where all 144 walks of four runs met 2n+1 (7 cycles for 3 reads, against 13 before walker contexts were freed at the finish), and in the same stream with 25 to 36 address fences and 3 to 9 slot kills presented 1 to 3 cycles after a walk's finish, with ARREADY high and with 25% ARREADY stalls and R gaps, where all 288 walks of eight runs met 2n+1 with AR waits counted (default and `HYP=0` builds, seeds 1 and 2) | `make test-top` (`walk_overhead_six`, `walk_overhead_stream`, `walk_overhead_stream_fence`, `walk_overhead_stream_stall`) |
+| walker overhead after six walks are cancelled, and at a sweep-pass end | at most 3 cycles a read, with the two waits that the requirements force counted as round trip (`doc/interface.rst`, timing) | at most 6 cycles for 3 reads for requests presented again at once and 50 cycles after an address fence cancelled six walks, and after a slot retirement (without the forced waits: up to 95). At a sweep-pass end, 4 cycles for one read in the two `HYP=1` builds, a miss (known issues), and within the figure in the two `HYP=0` builds | `make test-top` (`walk_wait_cancel`, `walk_wait_sweep_end`) |
 | reads of one walk from the root | 24 for Sv48 over Sv48x4 | 24 in every cold walk of that kind, and no walk reads past its bound (proof at 2 walks) | `make test-top` (`walk_overhead`, `fence_storm_sv48`), `make formal` |
 | reads outstanding on AXI | at most 6, one per ID | 6 reached (`hit_latency`, and `random_fastmem` with 0 to 3 cycles of latency and short slow stretches), at most 6 and one per ID checked by the AXI checker, one per ID proven at 3 walks | `make test-top` (every test, `random_fastmem`), `make formal` |
 | walks saved by deduplication, 8 contexts of 400 pages, 300 of them identical | at least 40% fewer | 52% fewer (3,371 walks against 7,041 with `DEDUP=0`) | `make dedup-compare` |

@@ -58,6 +58,7 @@ package vt_test_pkg;
     `include "vt_tests_superpage.svh"
     `include "vt_tests_capacity.svh"
     `include "vt_tests_walker.svh"
+    `include "vt_tests_gfence.svh"
 
   endclass
 

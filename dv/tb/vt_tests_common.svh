@@ -275,6 +275,7 @@
         "walk_wait_cancel": test_walk_wait_cancel();
         "walk_wait_sweep_end": test_walk_wait_sweep_end();
         "walk_again_early_free": test_walk_again_early_free();
+        "gvma_gleaf_window": test_gvma_gleaf_window();
         default: begin
           fail($sformatf("unknown test %s", name));
         end

@@ -739,6 +739,20 @@ the block still shows.
        page follows the walk's last R beat by -2 to 10 cycles, from a fresh
        reset each time. Every fence must be accepted when presented and
        acknowledged within 14 cycles, and at least one must take 14.
+   * - ``gvma_gleaf_window``
+     - Two address spaces of VMID 5 (Sv39 over one Sv39x4 G stage) map a
+       page and its neighbour to guest page 0x5000. From a fresh reset, with
+       the memory latency fixed at 40 cycles, the first space stores to the
+       page, and hfence.gvma is placed so that the walk's G-stage leaf read
+       returns 5 cycles before to 5 cycles after the fence is accepted. Two
+       cycles before the fence is presented the leaf moves the guest page to
+       a new frame or loses its write permission, so only reads that return
+       3 or more cycles before acceptance carry the old leaf. The fence has
+       an address or not and names the VMID or not. After the acknowledge
+       both spaces store to both pages, and every answer must come from the
+       new leaf, with RETRY judged by the scoreboard. The log prints the
+       read's offset from the acceptance for every round, and the test
+       fails if any offset from -4 to 4 was not reached in every fence form.
 
 Corner cases at the ports
 -------------------------

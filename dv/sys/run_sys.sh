@@ -1,11 +1,12 @@
 #!/usr/bin/env bash
 # Run the system tests of the list, several at a time, and report them in list order
-# usage: run_sys.sh <build dir> <list> [test ...]
+# usage: run_sys.sh <build dir> <build name> <list> [test ...]
 set -uo pipefail
 
 build=$1
-list=$2
-shift 2
+label=$2
+list=$3
+shift 3
 only=" $* "
 jobs=${SYS_JOBS:-2}
 mkdir -p "$build/logs"
@@ -40,7 +41,7 @@ printf '%s\n' "${runs[@]}" | xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$1" "$
 # runs that fail for a reason listed as a known issue still run and are reported
 known_list="$(dirname "$list")/known_failures.txt"
 is_known() {
-  [ -f "$known_list" ] && grep -qE "^$1 +$2( |$)" "$known_list"
+  [ -f "$known_list" ] && grep -qE "^$label +$1 +$2( |$)" "$known_list"
 }
 
 passed=0

@@ -1,7 +1,10 @@
-# System testbench: two shootdown agents in front of two Veldt-TLB instances
+# System testbench: shootdown agents in front of Veldt-TLB instances, built
+# with two nodes and with four
 
 SYS_BUILD := $(BUILD)/sys
+SYS4_BUILD := $(BUILD)/sys4
 SYS_LIST ?= $(VT_ROOT)/dv/sys/sys.list
+SYS4_LIST ?= $(VT_ROOT)/dv/sys/sys4.list
 SYS_TESTS ?=
 SYS_JOBS ?= 2
 
@@ -20,25 +23,39 @@ SYS_SOURCES := \
 # every checker of both blocks
 SYS_CHECKERS = $(wildcard $(VT_ROOT)/rtl/sva/*.sv)
 
-SYS_DEPS = $(SYS_SOURCES) $(VT_ROOT)/dv/sys/vt_sys_tests.svh $(wildcard $(VT_ROOT)/rtl/*.v) \
+SYS_DEPS = $(SYS_SOURCES) $(wildcard $(VT_ROOT)/dv/sys/*.svh) $(wildcard $(VT_ROOT)/rtl/*.v) \
   $(wildcard $(VT_ROOT)/rtl/*.vh) $(SYS_CHECKERS) $(VT_ROOT)/rtl/vt_tlb.f $(VT_ROOT)/rtl/vt_sda.f
 
-# Warnings are lint's job; the testbench build only has to succeed.
+# Warnings are lint's job; the testbench build only has to succeed. The
+# C++ is compiled in twelve groups whatever the job count, because one group
+# of the whole design needs more than 2 GB in the compiler.
 SYS_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   --x-initial unique --x-assign unique --timescale 1ns/1ps \
-  -CFLAGS -O1 --output-split 20000 --output-split-cfuncs 2000 \
+  -CFLAGS -O1 --output-split 20000 --output-split-cfuncs 2000 --output-groups 12 \
   --build-jobs $(SYS_JOBS) --top-module tb_sys \
   +incdir+$(VT_ROOT)/rtl +incdir+$(VT_ROOT)/dv/tb +incdir+$(VT_ROOT)/dv/sys
 
-$(SYS_BUILD)/Vtb_sys: $(SYS_DEPS)
-	@mkdir -p $(SYS_BUILD)
-	VT_ROOT=$(VT_ROOT) $(VERILATOR) $(SYS_FLAGS) --Mdir $(SYS_BUILD) \
+# build dir, node count
+define sys_build
+	@mkdir -p $(1)
+	VT_ROOT=$(VT_ROOT) $(VERILATOR) $(SYS_FLAGS) -GNODES=$(2) --Mdir $(1) \
 	  -f $(VT_ROOT)/rtl/vt_tlb.f -f $(VT_ROOT)/rtl/vt_sda.f $(SYS_CHECKERS) $(SYS_SOURCES) \
-	  > $(SYS_BUILD)/build.log 2>&1 || { tail -n 40 $(SYS_BUILD)/build.log; exit 1; }
+	  > $(1)/build.log 2>&1 || { tail -n 40 $(1)/build.log; exit 1; }
+endef
+
+$(SYS_BUILD)/Vtb_sys: $(SYS_DEPS)
+	$(call sys_build,$(SYS_BUILD),2)
+
+$(SYS4_BUILD)/Vtb_sys: $(SYS_DEPS)
+	$(call sys_build,$(SYS4_BUILD),4)
 
 .PHONY: test-sys sys-build
 
-sys-build: $(SYS_BUILD)/Vtb_sys
+sys-build: $(SYS_BUILD)/Vtb_sys $(SYS4_BUILD)/Vtb_sys
 
-test-sys: $(SYS_BUILD)/Vtb_sys
-	@bash $(VT_ROOT)/dv/sys/run_sys.sh $(SYS_BUILD) $(SYS_LIST) $(SYS_TESTS)
+# both lists run, and the target fails if either does
+test-sys: $(SYS_BUILD)/Vtb_sys $(SYS4_BUILD)/Vtb_sys
+	@status=0; \
+	echo "two nodes:"; bash $(VT_ROOT)/dv/sys/run_sys.sh $(SYS_BUILD) two $(SYS_LIST) $(SYS_TESTS) || status=1; \
+	echo "four nodes:"; bash $(VT_ROOT)/dv/sys/run_sys.sh $(SYS4_BUILD) four $(SYS4_LIST) $(SYS_TESTS) || status=1; \
+	exit $$status

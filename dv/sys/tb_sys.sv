@@ -1,10 +1,11 @@
-// System testbench: two shootdown agents in front of two Veldt-TLB instances
+// System testbench: shootdown agents in front of Veldt-TLB instances, one node each
 
 module tb_sys
   import vt_model_pkg::*;
   import vt_tb_pkg::*;
   import vt_sys_pkg::*;
 #(
+    parameter int NODES = 2,
     parameter int TLB_SETS = 16,
     parameter int TLB_SP_ENTRIES = 8,
     parameter int TLB_SLOTS = 8,
@@ -12,9 +13,6 @@ module tb_sys
     parameter int TLB_NLC_ENTRIES = 8,
     parameter int SDA_TQ_DEPTH = 4
 );
-
-  // The firmware and the hart hooks name the two nodes directly.
-  localparam int NODES = 2;
 
   // agent message widths at these sizes
   localparam int NODE_W = $clog2(NODES);
@@ -39,10 +37,31 @@ module tb_sys
   localparam bit [11:0] REG_EVENT = 12'h024;
   localparam bit [11:0] REG_IRQ_ENABLE = 12'h028;
   localparam bit [11:0] REG_GEN = 12'h02C;
+  localparam bit [11:0] REG_TIMEOUT = 12'h030;
   localparam bit [11:0] REG_RANGE_MAX = 12'h034;
+  localparam bit [11:0] REG_TIMEOUT_NODE = 12'h038;
+  localparam bit [11:0] REG_ERROR_NODE = 12'h03C;
+  localparam bit [11:0] REG_NODE_ID = 12'h040;
+  localparam bit [11:0] REG_CONFIG = 12'h044;
+  localparam bit [11:0] REG_NODES = 12'h048;
   localparam bit [11:0] REG_CMD_MASK = 12'h100;
   localparam bit [31:0] EV_COMPLETE_BIT = 32'h01;
+  localparam bit [31:0] EV_CQ_FULL = 32'h02;
+  localparam bit [31:0] EV_NO_GEN = 32'h04;
+  localparam bit [31:0] EV_MALFORMED = 32'h08;
+  localparam bit [31:0] EV_TIMEOUT = 32'h10;
+  localparam bit [31:0] EV_ERR_ANSWER = 32'h20;
+  localparam bit [31:0] EV_TGT_LIMIT = 32'h40;
+  localparam bit [31:0] EV_STRAY = 32'h80;
   localparam bit [31:0] EV_BAD = 32'hfe;
+  localparam bit [31:0] STATUS_GEN_NEEDED = 32'h100;
+  localparam bit [31:0] STATUS_GEN_HOLD = 32'h200;
+  localparam bit [31:0] STATUS_CQ_FULL = 32'h400;
+
+  // agent sizes of this build, default CQ_DEPTH
+  localparam int SDA_CQ_DEPTH = 4;
+  localparam int SDA_TIMEOUT_RESET = 65536;
+  localparam int SDA_RANGE_MAX_RESET = 64;
 
   // bounds
   localparam int TLB_FENCE_ACK_MAX = 16;
@@ -65,7 +84,24 @@ module tb_sys
   always #5 clk = ~clk;
   always @(posedge clk) cycle <= cycle + 1;
 
+  // power-on reset of the system, and one reset domain per node
   logic rst_n = 1'b1;
+  bit node_reset[NODES];
+  logic [NODES-1:0] node_rst_n;
+
+  // hangs of one node's hart side, set by the tests
+  bit drain_hang[NODES];
+  bit flush_hang[NODES];
+
+  // hart requests and the counters of the per-node models
+  vt_fence_t hart_requests[NODES][$];
+  bit hart_quiet[NODES];
+  int unsigned model_errors[NODES];
+  int unsigned hart_fences_done[NODES];
+  int unsigned hart_ack_max[NODES];
+  int unsigned flush_count[NODES];
+  int unsigned drain_count[NODES];
+  int unsigned node_resets[NODES];
 
   // APB and interrupt of every node
   logic apb_psel[NODES];
@@ -174,6 +210,7 @@ module tb_sys
 
   // nodes
   for (genvar n = 0; n < NODES; n++) begin : node
+    logic node_rst;
     logic ireq_valid;
     logic ireq_ready;
     logic [ID_W-1:0] ireq_id;
@@ -226,6 +263,9 @@ module tb_sys
     logic drain_req;
     logic drain_ack;
 
+    assign node_rst = node_rst_n[n];
+    assign node_rst_n[n] = rst_n && !node_reset[n];
+
     vt_tlb #(
         .SETS(TLB_SETS),
         .SP_ENTRIES(TLB_SP_ENTRIES),
@@ -234,7 +274,7 @@ module tb_sys
         .NLC_ENTRIES(TLB_NLC_ENTRIES)
     ) u_tlb (
         .clk(clk),
-        .rst_n(rst_n),
+        .rst_n(node_rst),
         .ireq_valid(ireq_valid),
         .ireq_id(ireq_id),
         .ireq_vpn(ireq.vpn),
@@ -345,7 +385,7 @@ module tb_sys
         .LAT_MAX(40)
     ) u_mem (
         .clk(clk),
-        .rst_n(rst_n),
+        .rst_n(node_rst),
         .m_axi_arvalid(m_axi_arvalid),
         .m_axi_arready(m_axi_arready),
         .m_axi_arid({{(3 - AXI_ID_W) {1'b0}}, m_axi_arid}),
@@ -368,7 +408,7 @@ module tb_sys
         .PORT(0)
     ) u_l1i (
         .clk(clk),
-        .rst_n(rst_n),
+        .rst_n(node_rst),
         .cycle(cycle),
         .init_done(init_done[n]),
         .quiet(1'b0),
@@ -389,7 +429,7 @@ module tb_sys
         .PORT(1)
     ) u_l1d (
         .clk(clk),
-        .rst_n(rst_n),
+        .rst_n(node_rst),
         .cycle(cycle),
         .init_done(init_done[n]),
         .quiet(1'b0),
@@ -414,7 +454,7 @@ module tb_sys
         .GEN_W(SDA_GEN_W)
     ) u_sda (
         .clk(clk),
-        .rst_n(rst_n),
+        .rst_n(node_rst),
         .node_id(NODE_W'(n)),
         .apb_psel(apb_psel[n]),
         .apb_penable(apb_penable[n]),
@@ -477,7 +517,7 @@ module tb_sys
         .ACK_MAX(HART_FENCE_ACK_MAX)
     ) u_hart (
         .clk(clk),
-        .rst_n(rst_n),
+        .rst_n(node_rst),
         .cycle(cycle),
         .init_done(init_done[n]),
         .fence_valid(core_fence_valid),
@@ -490,8 +530,9 @@ module tb_sys
         .NODE(n)
     ) u_flush (
         .clk(clk),
-        .rst_n(rst_n),
+        .rst_n(node_rst),
         .cycle(cycle),
+        .hang(flush_hang[n]),
         .flush_valid(l1_flush_valid),
         .flush_ready(l1_flush_ready),
         .flush_ack(l1_flush_ack)
@@ -501,8 +542,9 @@ module tb_sys
         .NODE(n)
     ) u_drain (
         .clk(clk),
-        .rst_n(rst_n),
+        .rst_n(node_rst),
         .cycle(cycle),
+        .hang(drain_hang[n]),
         .drain_req(drain_req),
         .drain_ack(drain_ack)
     );
@@ -518,11 +560,12 @@ module tb_sys
 
     // end of the init pass
     always @(negedge clk) begin
-      if (!rst_n) init_done[n] = 1'b0;
+      if (!node_rst) init_done[n] = 1'b0;
       else if (ireq_ready || dreq_ready || tlb_fence_ready) init_done[n] = 1'b1;
     end
 
     // requests, answers and fences at the TLB ports
+    bit in_reset;
     bit fence_busy;
     bit fence_shown;
     bit ack_due;
@@ -531,7 +574,16 @@ module tb_sys
     longint unsigned fence_present;
 
     always @(negedge clk) begin
-      if (rst_n && tlb_board[n] != null) begin
+      if (!node_rst && !in_reset && tlb_board[n] != null) begin
+        in_reset = 1;
+        fence_busy = 0;
+        fence_shown = 0;
+        ack_due = 0;
+        tlb_board[n].reset(cycle);
+        cmd_board[n].reset(cycle);
+      end
+      if (node_rst) in_reset = 0;
+      if (node_rst && tlb_board[n] != null) begin
         if (ireq_valid && ireq_ready) observe_request(n, 0, ireq_id, ireq);
         if (dreq_valid && dreq_ready) observe_request(n, 1, dreq_id, dreq);
         if (irsp_hit_valid) observe_answer(n, 0, LANE_HIT, irsp_hit_id, irsp_hit);
@@ -577,6 +629,17 @@ module tb_sys
       end
     end
 
+    // hart requests in, model counters out
+    always @(negedge clk) begin
+      while (hart_requests[n].size() != 0) u_hart.requests.push_back(hart_requests[n].pop_front());
+      hart_quiet[n] = u_hart.idle();
+      model_errors[n] = u_hart.errors + u_flush.errors + u_drain.errors + u_mem.protocol_errors;
+      hart_fences_done[n] = u_hart.fences_done;
+      hart_ack_max[n] = u_hart.max_ack_latency;
+      flush_count[n] = u_flush.flushes;
+      drain_count[n] = u_drain.drains;
+    end
+
     // the scoreboard takes an acknowledge after the answers of its cycle
     always @(posedge clk) begin
       if (ack_due) begin
@@ -593,7 +656,7 @@ module tb_sys
       .W(REQ_W)
   ) u_req_net (
       .clk(clk),
-      .rst_n(rst_n),
+      .node_rst_n(node_rst_n),
       .cycle(cycle),
       .tx_valid(req_tx_valid),
       .tx_ready(req_tx_ready),
@@ -610,7 +673,7 @@ module tb_sys
       .W(RSP_W)
   ) u_rsp_net (
       .clk(clk),
-      .rst_n(rst_n),
+      .node_rst_n(node_rst_n),
       .cycle(cycle),
       .tx_valid(rsp_tx_valid),
       .tx_ready(rsp_tx_ready),
@@ -621,6 +684,7 @@ module tb_sys
   );
 
   `include "vt_sys_tests.svh"
+  `include "vt_sys_tests_fault.svh"
 
   // watchdog
   always @(posedge clk) begin

@@ -6,6 +6,7 @@ module vt_sys_drain #(
     input logic clk,
     input logic rst_n,
     input longint unsigned cycle,
+    input logic hang,
     input logic drain_req,
     output logic drain_ack
 );
@@ -50,7 +51,7 @@ module vt_sys_drain #(
         armed = 1;
         due   = cycle + 1 + longint'($urandom_range(delay_max));
       end
-      ack_next = drain_req && armed && !acked && cycle + 1 >= due && !drain_ack;
+      ack_next = drain_req && armed && !acked && cycle + 1 >= due && !drain_ack && !hang;
       req_q = drain_req;
     end
   end

@@ -6,6 +6,7 @@ module vt_sys_flush #(
     input logic clk,
     input logic rst_n,
     input longint unsigned cycle,
+    input logic hang,
     input logic flush_valid,
     output logic flush_ready,
     output logic flush_ack
@@ -45,7 +46,7 @@ module vt_sys_flush #(
         flushes++;
         due = cycle + longint'($urandom_range(ack_max, ack_min));
       end
-      ack_next   = busy && cycle + 1 >= due && !flush_ack;
+      ack_next   = busy && cycle + 1 >= due && !flush_ack && !hang;
       ready_next = !busy && $urandom_range(99) < ready_pct;
     end
   end

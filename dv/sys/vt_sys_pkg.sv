@@ -37,11 +37,18 @@ package vt_sys_pkg;
     endfunction
   endclass
 
+  // Fabric log kinds: presented at a node output, accepted from it,
+  // delivered to a node input, or discarded at a node in reset
+  localparam int LOG_PRESENT = 0;
+  localparam int LOG_SEND = 1;
+  localparam int LOG_DELIVER = 2;
+  localparam int LOG_DISCARD = 3;
+
   // one pushed command, as firmware staged it
   typedef struct {
     vt_fence_t f;
     bit [31:0] count;
-    bit [1:0] mask;
+    bit [31:0] mask;
     int unsigned version;
     longint unsigned push_cycle;
   } vt_sys_cmd_t;

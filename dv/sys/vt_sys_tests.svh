@@ -13,6 +13,9 @@ vt_sys_cmd_t open_cmds[NODES][$];
 int unsigned pushes[NODES];
 int unsigned completed[NODES];
 int tag_next = 1;
+
+// generation memory of every node's firmware, kept across its resets
+int unsigned gen_value[NODES];
 bit random_running;
 int firmware_finished;
 
@@ -80,9 +83,14 @@ function automatic void change(int c, int i, int stage, int how);
   end
 endfunction
 
-// APB master of one node: setup and access phase, fields held throughout
+// APB master of one node: setup and access phase, fields held throughout.
+// A reset of the node ends the access, since the hart is reset with it.
+bit apb_aborted[NODES];
+
 task automatic apb_access(int n, bit write, bit [11:0] addr, bit [31:0] wdata,
                           output bit [31:0] rdata, output bit err);
+  bit aborted;
+  aborted = 0;
   @(posedge clk);
   apb_psel[n] <= 1'b1;
   apb_penable[n] <= 1'b0;
@@ -94,29 +102,43 @@ task automatic apb_access(int n, bit write, bit [11:0] addr, bit [31:0] wdata,
   apb_penable[n] <= 1'b1;
   forever begin
     @(negedge clk);
+    if (node_reset[n]) begin
+      aborted = 1;
+      break;
+    end
     if (apb_pready[n]) break;
   end
-  rdata = apb_prdata[n];
-  err   = apb_pslverr[n];
-  @(posedge clk);
-  apb_psel[n] <= 1'b0;
-  apb_penable[n] <= 1'b0;
+  if (aborted) begin
+    rdata = 0;
+    err   = 1;
+    apb_psel[n] <= 1'b0;
+    apb_penable[n] <= 1'b0;
+    wait (node_reset[n] == 1'b0);
+  end else begin
+    rdata = apb_prdata[n];
+    err   = apb_pslverr[n];
+    @(posedge clk);
+    apb_psel[n] <= 1'b0;
+    apb_penable[n] <= 1'b0;
+  end
+  apb_aborted[n] = aborted;
 endtask
 
 task automatic fw_write(int n, bit [11:0] addr, bit [31:0] data);
   bit [31:0] unused;
   bit err;
   apb_access(n, 1, addr, data, unused, err);
-  if (err) fail($sformatf("node %0d: PSLVERR on a write to %h", n, addr));
+  if (err && !apb_aborted[n]) fail($sformatf("node %0d: PSLVERR on a write to %h", n, addr));
 endtask
 
 task automatic fw_read(int n, bit [11:0] addr, output bit [31:0] data);
   bit err;
   apb_access(n, 0, addr, 0, data, err);
-  if (err) fail($sformatf("node %0d: PSLVERR on a read of %h", n, addr));
+  if (err && !apb_aborted[n]) fail($sformatf("node %0d: PSLVERR on a read of %h", n, addr));
 endtask
 
 task automatic fw_init(int n);
+  gen_value[n] = n + 1;
   fw_write(n, REG_GEN, 32'(n + 1));
   fw_write(n, REG_RANGE_MAX, RANGE_MAX);
   fw_write(n, REG_IRQ_ENABLE, EV_COMPLETE_BIT);
@@ -125,7 +147,7 @@ endtask
 
 // Stage and push one command. The image version at the push covers every
 // store made before it.
-task automatic fw_push(int n, vt_fence_t f, bit [31:0] count, bit [NODES-1:0] mask);
+task automatic fw_push(int n, vt_fence_t f, bit [31:0] count, bit [31:0] mask);
   bit [31:0] unused;
   bit err;
   vt_sys_cmd_t cmd;
@@ -137,11 +159,11 @@ task automatic fw_push(int n, vt_fence_t f, bit [31:0] count, bit [NODES-1:0] ma
   fw_write(n, REG_CMD_START_LO, f.addr[31:0]);
   fw_write(n, REG_CMD_START_HI, 32'(f.addr[VPN_W-1:32]));
   fw_write(n, REG_CMD_COUNT, count);
-  fw_write(n, REG_CMD_MASK, 32'(mask));
+  fw_write(n, REG_CMD_MASK, mask);
   apb_access(n, 1, REG_PUSH, 0, unused, err);
   cmd.f = f;
   cmd.count = count;
-  cmd.mask = 2'(mask);
+  cmd.mask = mask;
   cmd.version = image.version;
   cmd.push_cycle = cycle;
   if (err) begin
@@ -320,7 +342,7 @@ task automatic directed_case(string what, int init, int tgt, int c, int stage, v
   end
 
   fw_write(init, REG_EVENT, 32'hff);
-  fw_push(init, cmd, count, NODES'(1) << tgt);
+  fw_push(init, cmd, count, 32'(1) << tgt);
   fw_complete(init, use_irq);
 
   foreach (changed[k]) begin
@@ -342,7 +364,7 @@ task automatic fence_type_test(int c, int stage, vt_fence_t f);
   int changed[$];
   int hows[$];
   int kept[$];
-  for (int dir = 0; dir < NODES; dir++) begin
+  for (int dir = 0; dir < 2; dir++) begin
     for (int round = 0; round < 2; round++) begin
       int base;
       int page;
@@ -359,8 +381,8 @@ task automatic fence_type_test(int c, int stage, vt_fence_t f);
       hows.push_back(round == 0 ? CHANGE_REMAP : CHANGE_INVALID);
       kept.push_back(base + 2);
       kept.push_back(base + 9);
-      directed_case($sformatf("%s round %0d", test_name, round), dir, 1 - dir, c, stage, cmd, 1,
-                    changed, hows, kept, round == 0);
+      directed_case($sformatf("%s round %0d", test_name, round), dir, (dir + 1) % NODES, c, stage,
+                    cmd, 1, changed, hows, kept, round == 0);
     end
   end
 endtask
@@ -372,7 +394,7 @@ task automatic range_test(bit over);
   int changed[$];
   int hows[$];
   int kept[$];
-  for (int dir = 0; dir < NODES; dir++) begin
+  for (int dir = 0; dir < 2; dir++) begin
     for (int round = 0; round < 2; round++) begin
       int base;
       int start;
@@ -397,8 +419,8 @@ task automatic range_test(bit over);
         hows = {CHANGE_REMAP, CHANGE_INVALID, CHANGE_REMAP};
         kept = {base, start + 5};
       end
-      directed_case($sformatf("%s round %0d", test_name, round), dir, 1 - dir, c, STAGE_FIRST, cmd,
-                    count, changed, hows, kept, round == over);
+      directed_case($sformatf("%s round %0d", test_name, round), dir, (dir + 1) % NODES, c,
+                    STAGE_FIRST, cmd, count, changed, hows, kept, round == over);
     end
   end
 endtask
@@ -446,14 +468,26 @@ function automatic void random_command(int c, int i, int stage, output vt_fence_
   endcase
 endfunction
 
-// Firmware of one node: page-table changes, each fenced on the other node
-// by one command, one or two commands in flight
+// Any nonempty set of the other nodes, or with two nodes the other one
+function automatic bit [31:0] random_targets(int n);
+  bit [31:0] mask;
+  if (NODES == 2) return 32'(1) << (1 - n);
+  do begin
+    mask = 32'($urandom_range((1 << NODES) - 1));
+    mask[n] = 1'b0;
+  end while (mask == 0);
+  return mask;
+endfunction
+
+// Firmware of one node: page-table changes, each fenced on its targets by
+// one command, one or two commands in flight
 task automatic random_firmware(int n, int iterations);
   vt_l1_answer_t a;
   for (int iter = 0; iter < iterations; iter++) begin
     int commands;
     int probe_context[$];
     int probe_page[$];
+    int probe_node[$];
     commands = 1 + $urandom_range(1);
     fw_write(n, REG_EVENT, 32'hff);
     for (int k = 0; k < commands; k++) begin
@@ -461,16 +495,21 @@ task automatic random_firmware(int n, int iterations);
       int i;
       int stage;
       int how;
-      bit [NODES-1:0] mask;
+      bit [31:0] mask;
       vt_fence_t f;
       bit [31:0] count;
       c = $urandom_range(CONTEXTS - 1);
       i = $urandom_range(15);
-      probe_context.push_back(c);
-      probe_page.push_back(i);
+      mask = random_targets(n);
 
-      // the target holds the translation before it changes
-      ask(1 - n, 1, ctxs[c], page_vpn(i), make_attr(ACC_LOAD, 0), a);
+      // the targets hold the translation before it changes
+      for (int t = 0; t < NODES; t++) begin
+        if (!mask[t]) continue;
+        probe_context.push_back(c);
+        probe_page.push_back(i);
+        probe_node.push_back(t);
+        ask(t, 1, ctxs[c], page_vpn(i), make_attr(ACC_LOAD, 0), a);
+      end
       stage = (ctxs[c].v && $urandom_range(1)) ? STAGE_G : STAGE_FIRST;
       if (stage == STAGE_FIRST) how = invalid_first[c][i] ? CHANGE_REMAP : $urandom_range(1);
       else how = invalid_g[c][i] ? CHANGE_REMAP : $urandom_range(1);
@@ -479,7 +518,6 @@ task automatic random_firmware(int n, int iterations);
 
       // the target may answer from the old entry until the command completes
       repeat ($urandom_range(300)) @(negedge clk);
-      mask = NODES'(1) << (1 - n);
       if ($urandom_range(3) == 0) mask[n] = 1'b1;
       fw_push(n, f, count, mask);
     end
@@ -487,20 +525,24 @@ task automatic random_firmware(int n, int iterations);
 
     // and asks for it again once the command has completed
     foreach (probe_page[k])
-    ask(1 - n, $urandom_range(1), ctxs[probe_context[k]], page_vpn(probe_page[k]), make_attr(
-        ACC_LOAD, 0), a);
+    ask(probe_node[k], $urandom_range(1), ctxs[probe_context[k]], page_vpn(probe_page[k]),
+        make_attr(ACC_LOAD, 0), a);
     repeat ($urandom_range(100)) @(negedge clk);
   end
   firmware_finished++;
 endtask
 
 task automatic hart_fence(int n, vt_fence_t f);
-  if (n == 0) node[0].u_hart.requests.push_back(f);
-  else node[1].u_hart.requests.push_back(f);
+  hart_requests[n].push_back(f);
 endtask
 
 function automatic bit hart_idle(int n);
-  return (n == 0) ? node[0].u_hart.idle() : node[1].u_hart.idle();
+  return hart_requests[n].size() == 0 && hart_quiet[n];
+endfunction
+
+function automatic bit l1_idle();
+  for (int n = 0; n < NODES; n++) if (!l1[n][0].idle() || !l1[n][1].idle()) return 0;
+  return 1;
 endfunction
 
 // the hart's own fences, of every form, while the firmware runs
@@ -578,40 +620,66 @@ task automatic random_test(int iterations, int unsigned requests);
       l1[n][p].add_random(requests);
     end
   end
+  // One call a node: the simulator keeps the locals of a task call at its
+  // call site, so two processes must never run the same call.
   random_running = 1;
   fork
     random_firmware(0, iterations);
     random_firmware(1, iterations);
+    if (NODES > 2) random_firmware(2, iterations);
+    if (NODES > 3) random_firmware(3, iterations);
     random_hart(0);
     random_hart(1);
-    begin
-      while (firmware_finished != NODES) begin
-        repeat (200) @(negedge clk);
-        for (int n = 0; n < NODES; n++)
-        for (int p = 0; p < 2; p++) if (l1[n][p].random_left < 100) l1[n][p].add_random(200);
-      end
-      while (!(firmware_finished == NODES && l1[0][0].idle() && l1[0][1].idle() && l1[1][0].idle() &&
-               l1[1][1].idle()))
-      @(negedge clk);
-      random_running = 0;
-    end
-  join
+    if (NODES > 2) random_hart(2);
+    if (NODES > 3) random_hart(3);
+  join_none
+  while (firmware_finished != NODES) begin
+    repeat (200) @(negedge clk);
+    for (int n = 0; n < NODES; n++)
+    for (int p = 0; p < 2; p++) if (l1[n][p].random_left < 100) l1[n][p].add_random(200);
+  end
+  while (!l1_idle()) @(negedge clk);
+  random_running = 0;
+  wait fork;
 endtask
+
+function automatic bit harts_idle();
+  for (int n = 0; n < NODES; n++) if (!hart_idle(n)) return 0;
+  return 1;
+endfunction
 
 task automatic run_test(string name);
   int iterations;
   if (!$value$plusargs("ITERATIONS=%d", iterations)) iterations = 30;
-  for (int n = 0; n < NODES; n++) fw_init(n);
+  if (NODES > 4) begin
+    fail($sformatf("the tests start one firmware process a node for at most four nodes, not %0d",
+                   NODES));
+    return;
+  end
+  if (NODES < 4 && name inside {"reset_target", "reset_busy", "hung_drain", "hung_flush", "hung_fabric",
+                                 "malformed"}) begin
+    fail($sformatf("test %s needs four nodes, this build has %0d", name, NODES));
+    return;
+  end
+  if (name != "malformed") for (int n = 0; n < NODES; n++) fw_init(n);
+  // Each test runs as its own process, so that the simulator compiles it as
+  // its own function and not as one large one.
   case (name)
-    "sfence_asid": fence_type_test(0, STAGE_FIRST, make_fence(FT_SFENCE, 1, 0, 1, 5));
-    "sfence": fence_type_test(0, STAGE_FIRST, make_fence(FT_SFENCE, 1, 0, 0, 0));
-    "hvvma_asid": fence_type_test(2, STAGE_FIRST, make_fence(FT_HVVMA, 1, 0, 1, 7, 1, 3));
-    "hvvma": fence_type_test(2, STAGE_FIRST, make_fence(FT_HVVMA, 1, 0, 0, 0, 1, 3));
-    "hgvma_vmid": fence_type_test(2, STAGE_G, make_fence(FT_HGVMA, 1, 0, 0, 0, 1, 3));
-    "hgvma": fence_type_test(4, STAGE_G, make_fence(FT_HGVMA, 1, 0, 0, 0, 0, 0));
-    "range_pages": range_test(0);
-    "range_over_max": range_test(1);
-    "random": random_test(iterations, 1000);
+    "sfence_asid": fork fence_type_test(0, STAGE_FIRST, make_fence(FT_SFENCE, 1, 0, 1, 5)); join
+    "sfence": fork fence_type_test(0, STAGE_FIRST, make_fence(FT_SFENCE, 1, 0, 0, 0)); join
+    "hvvma_asid": fork fence_type_test(2, STAGE_FIRST, make_fence(FT_HVVMA, 1, 0, 1, 7, 1, 3)); join
+    "hvvma": fork fence_type_test(2, STAGE_FIRST, make_fence(FT_HVVMA, 1, 0, 0, 0, 1, 3)); join
+    "hgvma_vmid": fork fence_type_test(2, STAGE_G, make_fence(FT_HGVMA, 1, 0, 0, 0, 1, 3)); join
+    "hgvma": fork fence_type_test(4, STAGE_G, make_fence(FT_HGVMA, 1, 0, 0, 0, 0, 0)); join
+    "range_pages": fork range_test(0); join
+    "range_over_max": fork range_test(1); join
+    "random": fork random_test(iterations, 1000); join
+    "reset_target": fork reset_test(0, 12); join
+    "reset_busy": fork reset_test(1, 12); join
+    "hung_drain": fork hung_test("drain"); join
+    "hung_flush": fork hung_test("flush"); join
+    "hung_fabric": fork hung_test("fabric"); join
+    "malformed": fork malformed_test(); join
     default: fail($sformatf("no test named %s", name));
   endcase
 endtask
@@ -619,25 +687,27 @@ endtask
 // let the traffic drain, then every message must have arrived
 task automatic finish_test();
   longint unsigned start;
+  int quiet;
   start = cycle;
-  while (!(l1[0][0].idle() && l1[0][1].idle() && l1[1][0].idle() && l1[1][1].idle() && hart_idle(
-      0
-  ) && hart_idle(
-      1
-  ) && u_req_net.idle() && u_rsp_net.idle())) begin
+  quiet = 0;
+  while (quiet < 200) begin
     @(negedge clk);
+    if (l1_idle() && harts_idle() && u_req_net.idle() && u_rsp_net.idle()) quiet++;
+    else quiet = 0;
     if (cycle - start > 50000) begin
       fail("traffic still running 50000 cycles after the test");
       break;
     end
   end
-  repeat (50) @(negedge clk);
-  if (u_req_net.accepted != u_req_net.delivered || u_rsp_net.accepted != u_rsp_net.delivered)
+  if (u_req_net.accepted != u_req_net.delivered + u_req_net.discarded ||
+      u_rsp_net.accepted != u_rsp_net.delivered + u_rsp_net.discarded)
     fail($sformatf(
-         "fabric: %0d/%0d requests and %0d/%0d responses delivered",
+         "fabric: %0d+%0d/%0d requests and %0d+%0d/%0d responses delivered or discarded",
          u_req_net.delivered,
+         u_req_net.discarded,
          u_req_net.accepted,
          u_rsp_net.delivered,
+         u_rsp_net.discarded,
          u_rsp_net.accepted
          ));
   for (int n = 0; n < NODES; n++) begin
@@ -650,10 +720,8 @@ function automatic int unsigned total_errors();
   sum = errors + u_req_net.errors + u_rsp_net.errors;
   for (int n = 0; n < NODES; n++) begin
     sum += tlb_board[n].errors + cmd_board[n].errors + l1[n][0].errors + l1[n][1].errors;
+    sum += model_errors[n];
   end
-  sum += node[0].u_hart.errors + node[1].u_hart.errors + node[0].u_flush.errors +
-      node[1].u_flush.errors + node[0].u_drain.errors + node[1].u_drain.errors;
-  sum += node[0].u_mem.protocol_errors + node[1].u_mem.protocol_errors;
   return sum;
 endfunction
 
@@ -667,13 +735,12 @@ function automatic void summary();
     tlb_board[n].report();
     cmd_board[n].report();
     $display("  node %0d: %0d command fences checked after completion", n, cmd_board[n].commands);
+    $display("  node %0d: hart %0d fences, longest ack %0d; %0d L1 flushes, %0d drains, %0d resets",
+             n, hart_fences_done[n], hart_ack_max[n], flush_count[n], drain_count[n],
+             node_resets[n]);
   end
-  $display("  harts: %0d and %0d fences, longest ack %0d and %0d", node[0].u_hart.fences_done,
-           node[1].u_hart.fences_done, node[0].u_hart.max_ack_latency,
-           node[1].u_hart.max_ack_latency);
-  $display("  l1 flushes %0d and %0d, drains %0d and %0d", node[0].u_flush.flushes,
-           node[1].u_flush.flushes, node[0].u_drain.drains, node[1].u_drain.drains);
-  $display("  fabric: %0d requests, %0d responses", u_req_net.accepted, u_rsp_net.accepted);
+  $display("  fabric: %0d requests, %0d responses, %0d and %0d discarded", u_req_net.accepted,
+           u_rsp_net.accepted, u_req_net.discarded, u_rsp_net.discarded);
   $display("  directed: %0d changed pages checked, %0d stale before the command, %0d kept pages",
            changed_checked, stale_before, kept_checked);
 endfunction

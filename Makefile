@@ -40,7 +40,7 @@ help:
 	@echo "make test          $(TESTS)"
 	@echo "make test-build    build the binaries of make test and run nothing"
 	@echo "make test-sda      shootdown agent top-level tests, three builds (SDA_TESTS=\"<tests>\")"
-	@echo "make test-sys      system test: two shootdown agents in front of two TLBs (SYS_TESTS=\"<tests>\")"
+	@echo "make test-sys      system test: shootdown agents in front of TLBs, builds of two and four nodes (SYS_TESTS=\"<tests>\")"
 	@echo "make elab          Yosys elaboration: no latch, loop, undriven or multiply driven net"
 	@echo "make mutants       run the dv/mutants.tsv rows of UNITS=\"<units>\" (or only IDS=\"<ids>\") against their tests"
 	@echo "make mutants-draw  append 30 newly drawn rows to dv/mutants.tsv, or three from each of FILES=\"<modules>\""

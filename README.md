@@ -227,7 +227,7 @@ before placement, with wire loads ignored.
 | last answer to `irq` | at most 5 cycles | 4 cycles | `make test-sda` (`measure_latency`) |
 | `PUSH` to `irq`, one page | none stated | 47, 50, 53 and 54 cycles for 1, 4, 7 and 8 targets, with a fabric delay of 10 cycles each way, TLB acknowledge after 4 cycles, L1 flush after 2 and drain after 8 | `make test-sda` (`measure_latency`) |
 | no command completes without error before every target applied and drained it | every command | checked on every command of 91 runs on three builds (8 agents at `NODES` 8, 9 agents at `NODES` 64, 4 agents with queues of two), with random fabric delay, reordering and backpressure, time-outs, errors and resets of single nodes and of the whole system | `make test-sda` |
-| no hit returns a translation that a completed remote fence removed | every fence type and range | checked on two agents in front of two TLBs sharing page tables, 11 runs (each fence type, page ranges, a range over `RANGE_MAX`, three random seeds) | `make test-sys` |
+| no hit returns a translation that a completed remote fence removed | every fence type and range | checked on two agents in front of two TLBs sharing page tables, 11 runs (each fence type, page ranges, a range over `RANGE_MAX`, three random seeds), and on four agents in front of four TLBs, 10 runs (refused, empty and malformed commands and fabric messages, four lone resets of one node while it is fenced and while it fences the others, a hung drain, L1 flush or response output, two random seeds of overlapping fences from every node), all passing | `make test-sys` |
 | protocol model | no early completion, no stray answer counted, every operation can end | passes in 6 configurations, and each of 13 rules switched off gives its expected result | `make model-sda` |
 | slow-corner slack of each unit alone, before placement | 0 ps or more at 3,125 ps | reg +1,353 ps (1,753 cells), ini +1,525 ps (9,897), tgt +1,342 ps (6,900), seq +1,479 ps (1,565), each at full size | `make sta-unit-vt_sda_reg` (and `_ini`, `_tgt`, `_seq`) |
 

@@ -237,7 +237,7 @@ change (see Known issues).
 | target cycles: request to first TLB fence, TLB acknowledge to L1 flush and to the next fence, L1 acknowledge to `drain_req`, `drain_ack` to answer, answer to next answer, hart fence to the TLB port | at most 3, 2, 2, 3, 2, 1 and 1 cycles | 2, 1, 1, 1, 1, 1 and 0 cycles, at `NODES` 8 and 64 | `make test-sda` (`measure_target`) |
 | `PUSH` to `irq`, one page | within the sum of the agent's timing bounds (none in the requirements) | 47, 50, 53 and 54 cycles for 1, 4, 7 and 8 targets, with a fabric delay of 10 cycles each way, TLB acknowledge after 4 cycles, L1 flush after 2 and drain after 8 | `make test-sda` (`measure_latency`) |
 | no command completes without error before every target applied and drained it | every command | checked on every command of 91 runs on three builds (8 agents at `NODES` 8, 9 agents at `NODES` 64, 4 agents with queues of two), with random fabric delay, reordering and backpressure, time-outs, errors and resets of single nodes and of the whole system | `make test-sda` |
-| no hit returns a translation that a completed remote fence removed | every fence type and range | checked on two agents in front of two TLBs sharing page tables, 11 runs (each fence type, page ranges, a range over `RANGE_MAX`, three random seeds) | `make test-sys` |
+| no hit returns a translation that a completed remote fence removed | every fence type and range | checked on two agents in front of two TLBs sharing page tables, 11 runs (each fence type, page ranges, a range over `RANGE_MAX`, three random seeds), and on four agents in front of four TLBs, 10 runs (refused, empty and malformed commands and fabric messages, four lone resets of one node while it is fenced and while it fences the others, a hung drain, L1 flush or response output, two random seeds of overlapping fences from every node), all passing | `make test-sys` |
 | protocol model | no early completion, no stray answer counted, every operation can end | passes in 6 configurations, and each of 13 rules switched off gives its expected result | `make model-sda` |
 | RTL line and branch coverage of the agent, agent cover points | 90% each, every cover point | 100% of lines (93 of 93) and of branches (178 of 178) over the three builds, every one of the 45 cover points of `doc/test_plan.rst` seen. Verilator puts few points in the agent, since most of it is continuous assignments, so the cover points are the stronger measure | `make coverage` |
 | planted RTL faults in the agent | its share of the mutant rows, at most two waived | (this release, pending) | `make mutants` |

@@ -341,29 +341,35 @@ sequencer proof of ``make formal`` bounds the hart's acknowledge at 33 cycles
 once the TLB has left its init pass, and the measured worst case is in the
 README's results.
 
-Agent runs still to come
-~~~~~~~~~~~~~~~~~~~~~~~~
+Agent layout
+~~~~~~~~~~~~
 
-The agent has no mutant rows, ``make coverage`` does not measure its RTL, and
-it has no layout. Its RTL came late in this release, and these runs have not
-been made yet.
+The agent's layout at 64 nodes is in ``doc/implementation.rst`` once
+``make pnr`` has finished it. Its synthesis alone gives 19,882 cells and a
+negative slack before placement on the unbuffered reset net of 1,968 flops,
+which only placement buffers (``doc/sda_microarchitecture.rst``, whole
+agent).
 
-The agent's testbench counts its own cover points from the port traffic
-(the ``cover:`` line of each run), which is not line or branch coverage of
-the RTL.
+Agent line coverage
+~~~~~~~~~~~~~~~~~~~
 
-Agent timing unit by unit
-~~~~~~~~~~~~~~~~~~~~~~~~~
+The agent's 100% of lines and branches in ``make coverage`` says little on
+its own. Verilator puts few points in the agent (93 lines, 178 branches),
+because most of it is continuous assignments and ``vt_sda.v`` holds only
+instances, and the list before its cover tests already reached all but one
+line. The 45 cover points of ``doc/test_plan.rst`` are the stronger measure,
+and the hart-fence and range points are counted by their tests after their
+checks pass rather than from the port traffic.
 
-The agent has been synthesized and timed only unit by unit, not as a whole.
-Each unit was run alone with ``make sta-unit-<unit>``, and no run took
-``vt_sda`` with its units joined.
+Agent timing
+~~~~~~~~~~~~
 
-Every unit has over a nanosecond of slack at the slow corner before
-placement. The paths that cross units, such as ``ini_timeout_node`` into the
-register interface and the abort path from the ``TIMEOUT`` flop through the
-target's compare and the sequencer's grant to the TLB fence port, are
-estimated in ``doc/sda_microarchitecture.rst`` and not timed.
+Before placement, the agent as a whole has no positive slack figure from a
+make target. ``make sta-unit-vt_sda`` reports -8,777 ps, all of it on the
+reset net that the synchronizer drives through one inverter into 1,968
+flops. With that net left out by hand the worst path has +1,127 ps, and
+each unit alone has over a nanosecond (``make sta-unit-<unit>``). The
+layout's own figures replace these.
 
 Commands behind a hung node
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -382,9 +388,11 @@ can serve both the operation and the entry (``doc/interface.rst``,
 time-out). An operation that has timed out holds the output in the same way,
 since its presented request stays until the fabric takes it.
 
-``s4_hung_drain`` checks that every command that does not name the hung node
-completes without error. No test or model run measures how long such a
-command is delayed.
+``s4_hung_drain`` and the four-node system tests ``hung_drain``,
+``hung_flush`` and ``hung_fabric`` check that every command that does not
+name the hung node completes without error. The specification gives no
+figure for the delay, which was 775 cycles behind a hung drain or flush and
+about 3,700 behind a held response output (``make test-sys``).
 
 Liveness in the protocol model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -419,9 +427,11 @@ rule, and no test breaks it on purpose.
 System test of the agent
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-The system test runs no reset, time-out or malformed command, and only two
-nodes. It was written for the fence guarantee at the TLB, and those cases
-are tested only against the TLB fence-port model of ``make test-sda``.
+The system test reaches four nodes at most, and it does not test a TLB that
+never acknowledges a fence. Its tasks keep their local variables at the call
+site, so each node has a call of its own, and the agent's checker flags a
+late TLB acknowledge as the fault it is, with no way to switch it off for
+one node. ``hung_fabric`` stops a node's answers instead.
 
 Its TLBs are built at reduced sizes with at most five contexts each, so the
 slot table never retires a slot for lack of room (``doc/test_plan.rst``,

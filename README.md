@@ -277,9 +277,9 @@ The whole case behind each line is in [doc/known_issues.rst](doc/known_issues.rs
 - `make model` does not check a second miss of the same page and slot meeting a queued miss, because `case3_queue_keeps_desc` is cut to one request to stay inside five minutes.
 - `rtl/vt_tlb.v` has about 840 non-comment lines and is not split, because nearly all of them are wire declarations and instance connections.
 - The hart's own fence is acknowledged within 34 cycles through the agent, not the 16 of the TLB's own port, because the agent shares that port with remote fences (design review S2).
-- The agent has no mutant rows, no RTL coverage and no layout yet, because its RTL came late in this release.
-- The agent is synthesized and timed only unit by unit, because no run has taken `vt_sda` with its units joined.
+- The agent's line and branch coverage of 100% rests on few Verilator points (93 lines), because most of the agent is continuous assignments, so its 45 cover points are the stronger measure.
+- The whole agent has no positive slack figure before placement (`make sta-unit-vt_sda` gives -8,777 ps on the unbuffered reset net of 1,968 flops), because only placement buffers that net.
 - A command to healthy nodes waits behind a request to a hung node, though it does not time out, because the initiator has one request output and fans out one command at a time.
 - The agent's protocol model shows that every operation can end, not that it must, because Rumur has no fairness, and the three-node runs leave out the hang to stay inside five minutes.
 - The agent relies on firmware to keep the generation rule and on the fabric to keep its fairness contract (`doc/interface.rst`, Generations), because it cannot check either in hardware.
-- The system test runs no reset, time-out or malformed command and only two nodes, because it was written for the fence guarantee at the TLB, and the agent's testbench covers those cases.
+- The system test reaches four nodes at most and has no TLB that never acknowledges, because its tasks keep local variables per call site and the agent's checker flags such a TLB.

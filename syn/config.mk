@@ -8,7 +8,10 @@ VT_SIZE ?= chosen
 
 # layout sizes
 VT_PARAMS_vt_gtlb = GTLB_ENTRIES 32
-VT_PARAMS_vt_ptw = GTLB_ENTRIES 16 NLC_ENTRIES 8
+# At 16 and 8 entries the walker's detailed routing ran out of the machine's
+# 24 GB, so its caches are small here. vt_nlc (full size) and vt_gtlb (32
+# entries) are laid out alone.
+VT_PARAMS_vt_ptw = GTLB_ENTRIES 4 NLC_ENTRIES 4
 
 ifneq ($(VT_SIZE),full)
 export VERILOG_TOP_PARAMS = $(VT_PARAMS_$(VT_UNIT))

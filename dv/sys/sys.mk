@@ -55,7 +55,10 @@ sys-build: $(SYS_BUILD)/Vtb_sys $(SYS4_BUILD)/Vtb_sys
 
 # both lists run, and the target fails if either does
 test-sys: $(SYS_BUILD)/Vtb_sys $(SYS4_BUILD)/Vtb_sys
-	@status=0; \
-	echo "two nodes:"; bash $(VT_ROOT)/dv/sys/run_sys.sh $(SYS_BUILD) two $(SYS_LIST) $(SYS_TESTS) || status=1; \
-	echo "four nodes:"; bash $(VT_ROOT)/dv/sys/run_sys.sh $(SYS4_BUILD) four $(SYS4_LIST) $(SYS_TESTS) || status=1; \
+	@status=0; log=$(SYS_BUILD)/lists.log; : > $$log; \
+	echo "two nodes:"; bash $(VT_ROOT)/dv/sys/run_sys.sh $(SYS_BUILD) two $(SYS_LIST) $(SYS_TESTS) | tee -a $$log; \
+	[ $${PIPESTATUS[0]} -eq 0 ] || status=1; \
+	echo "four nodes:"; bash $(VT_ROOT)/dv/sys/run_sys.sh $(SYS4_BUILD) four $(SYS4_LIST) $(SYS_TESTS) | tee -a $$log; \
+	[ $${PIPESTATUS[0]} -eq 0 ] || status=1; \
+	awk '/^[0-9]+ passed, [0-9]+ failed$$/ { p += $$1; f += $$3 } END { print p " passed, " f " failed" }' $$log; \
 	exit $$status

@@ -32,6 +32,8 @@ module vt_axi_mem #(
     vt_axi_read_t rec;
     longint unsigned due;
     bit sending;
+    bit held;
+    bit [127:0] data;
   } inflight_t;
 
   vt_image image;
@@ -44,6 +46,7 @@ module vt_axi_mem #(
   int unsigned error_per_mille = 0;
   bit [1:0] error_kind = RESP_SLVERR;
   bit quiet = 0;
+  bit data_at_ar = 0;
 
   // statistics, kept across resets
   int unsigned reads;
@@ -74,6 +77,12 @@ module vt_axi_mem #(
   function void set_error_rate(int unsigned per_mille, bit [1:0] resp);
     error_per_mille = per_mille;
     error_kind = resp;
+  endfunction
+
+  // Off by default. When on, a read returns the image as it was at its AR
+  // handshake, as real memory does for a read that got there before a store.
+  function void set_data_at_ar(bit on);
+    data_at_ar = on;
   endfunction
 
   function void reseed(int unsigned seed);
@@ -178,6 +187,12 @@ module vt_axi_mem #(
         entry.rec.resp = RESP_OKAY;
         entry.due = cycle + 64'(lat_min) + 64'(draw(lat_max - lat_min + 1));
         entry.sending = 0;
+        entry.held = data_at_ar && image != null;
+        entry.data = '0;
+        if (entry.held)
+          entry.data = {
+            image.read({m_axi_araddr[55:4], 4'h8}), image.read({m_axi_araddr[55:4], 4'h0})
+          };
         inflight.push_back(entry);
         reads++;
         if (inflight.size() > max_outstanding) max_outstanding = inflight.size();
@@ -205,6 +220,7 @@ module vt_axi_mem #(
           m_axi_rresp <= resp;
           m_axi_rlast <= 1'b1;
           if (image == null || resp != RESP_OKAY) m_axi_rdata <= '0;
+          else if (inflight[pick].held) m_axi_rdata <= inflight[pick].data;
           else m_axi_rdata <= {image.read({addr[55:4], 4'h8}), image.read({addr[55:4], 4'h0})};
         end
       end

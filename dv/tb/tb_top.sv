@@ -296,6 +296,7 @@ module tb_top
     if (st.mem_dirty) begin
       u_mem.configure(st.mem_lat_min, st.mem_lat_max, st.mem_stall_pct, st.mem_gap_pct);
       u_mem.set_error_rate(st.mem_error_per_mille, st.mem_error_kind);
+      u_mem.set_data_at_ar(st.mem_data_at_ar);
       st.mem_dirty = 0;
     end
     st.mem_cycle = u_mem.cycle;

@@ -135,6 +135,7 @@ package vt_tb_pkg;
     int unsigned mem_gap_pct;
     int unsigned mem_error_per_mille;
     bit [1:0] mem_error_kind = RESP_SLVERR;
+    bit mem_data_at_ar;
 
     // memory model statistics, copied by tb_top every cycle
     longint unsigned mem_cycle;

@@ -765,6 +765,11 @@ the block still shows.
        new leaf, with RETRY judged by the scoreboard. The log prints the
        read's offset from the acceptance for every round, and the test
        fails if any offset from -4 to 4 was not reached in every fence form.
+       The rounds are then repeated with the memory model taking each read's
+       data at its AR handshake, so the leaf read, issued about 40 cycles
+       before the change, carries the old leaf wherever it returns. The walk
+       itself may answer from the old leaf before the acknowledge but not
+       after it, and the same offsets must be reached.
 
 Corner cases at the ports
 -------------------------

@@ -712,6 +712,14 @@ the block still shows.
        after the leaf changed, where the change can follow the read (for a
        leaf that is the walk's last read, only 2 and 3 cycles after it).
        After the acknowledge both ports must get the frame of the tables.
+       A last phase switches the memory model to take each read's data at
+       its AR handshake. The leaf is changed 2 cycles before an address fence
+       with or without the ASID, or a fence without an address, is presented,
+       and the fence is placed so that the leaf read, issued before the
+       change, returns the old leaf 5 cycles before to 5 cycles after the
+       acceptance. A walk answered after the acknowledge and both ports
+       after it must get the new frame, and every offset from -4 to 4 must
+       be reached in each space.
    * - ``same_set_burst``
      - Six contexts (V=0 Sv39, then six VMs with Sv39 over Sv39x4) miss on
        pages of set 0x35 in consecutive cycles with the memory latency fixed

@@ -3,6 +3,9 @@
     // A covering fence accepted 0 to 3 cycles after the leaf read of a walk,
     // with and without a change of the leaf, in every context kind and fence
     // form. After the acknowledge both ports must get the tables' frame.
+    // A last phase has the memory model return the image as it was at the AR
+    // handshake, and changes the first-stage leaf after its read was issued,
+    // so the old leaf comes back from 5 cycles before to 5 after the fence.
     task test_fence_leaf_window();
       test_space_t sp[3];
       bit [PPN_W-1:0] frame[3];
@@ -23,6 +26,16 @@
       bit change;
       bit g_change;
       bit last_read_changes;
+      longint unsigned leaf_rel[3];
+      longint unsigned present;
+      longint unsigned changed_at;
+      longint unsigned issued;
+      longint unsigned beat;
+      bit reached[3][int];
+      string old_offsets[3];
+      int offset_seen;
+      int held_rounds;
+      bit new_leaf;
 
       sp[0] = new_space(0, AMODE_SV39, 0, 16'd1);
       sp[1] = new_space(1, AMODE_SV39, 14'd2, 16'd1);
@@ -45,6 +58,7 @@
         t = send(PORT_D, sp[s].ctx, vpn, load_u());
         wait_done(PORT_D, t);
         rel[s] = last_beat(first) - l1[1].accepted_at[t];
+        leaf_rel[s] = beat_of_read(first, pte_host(sp[s].s1, vpn, 0)) - l1[1].accepted_at[t];
       end
 
       rounds = 0;
@@ -97,7 +111,74 @@
           end
         end
       end
-      $display("fence_leaf_window: %0d rounds", rounds);
+
+      // old first-stage leaf returned across the fence
+      st.mem_data_at_ar = 1;
+      st.mem_dirty = 1;
+      held_rounds = 0;
+      for (int s = 0; s < spaces; s++) begin
+        for (int form = 0; form < 3; form++) begin
+          for (int target = -5; target <= 5; target++) begin
+            start_block();
+            first = st.axi_log.size();
+            leaf = pte_host(sp[s].s1, vpn, 0);
+            t = send(PORT_D, sp[s].ctx, vpn, load_u());
+            wait_accepted(PORT_D, t);
+            accepted = l1[1].accepted_at[t];
+            present = accepted + leaf_rel[s] - longint'(target);
+
+            wait_until(present - 2);
+            gpn[s] = 52'h7000 + VPN_W'(s * 1024 + held_rounds);
+            next_frame = space_map(sp[s], vpn, gpn[s]);
+            changed_at = st.cycle;
+            f = space_fence(sp[s], form < 2, vpn, form == 0);
+            fence_now(f);
+
+            wait_done(PORT_D, t);
+            a = answer(PORT_D, t);
+            beat = beat_of_read(first, leaf);
+            issued = issue_of_read(first, leaf);
+            check(beat != 0, $sformatf("space %0d, %s: the walk read no leaf", s, fence_text(f)));
+            offset_seen = int'(longint'(beat) - longint'(core.accept_cycle));
+            check(issued < changed_at, $sformatf(
+                  "space %0d, %s: leaf read issued at %0d, not before the change at %0d", s,
+                  fence_text(f), int'(longint'(issued) - longint'(core.accept_cycle)),
+                  int'(longint'(changed_at) - longint'(core.accept_cycle))));
+            reached[s][offset_seen] = 1;
+            old_offsets[s] = {old_offsets[s], $sformatf(" %0d", offset_seen)};
+            new_leaf = a.rsp.status == ST_OK && a.rsp.ppn == next_frame;
+            $display("fence_leaf_window: space %0d, %s, old leaf returned at %0d, ack at %0d, %s",
+                     s, fence_text(f), offset_seen,
+                     int'(longint'(core.ack_cycle) - longint'(core.accept_cycle)), $sformatf(
+                     "walk answer %s at %0d after %0d RETRY",
+                     a.dropped ? "dropped" : new_leaf ? "new leaf" : "old leaf",
+                     int'(longint'(a.cycle) - longint'(core.accept_cycle)), a.retries));
+            if (!a.dropped && a.cycle > core.ack_cycle)
+              check(new_leaf, $sformatf(
+                    "space %0d, %s, old leaf returned at %0d: walk answered after the ack", s,
+                    fence_text(f), offset_seen));
+
+            for (int k = 0; k < 2; k++) begin
+              access(k, sp[s].ctx, vpn, load_u(), a);
+              expect_ok(a, next_frame, SIZE_4K, $sformatf(
+                        "space %0d, %s, old leaf returned at %0d", s, fence_text(f), offset_seen));
+            end
+            wait_idle();
+            frame[s] = next_frame;
+            held_rounds++;
+          end
+        end
+      end
+      st.mem_data_at_ar = 0;
+      st.mem_dirty = 1;
+
+      for (int s = 0; s < spaces; s++) begin
+        for (int wanted = -4; wanted <= 4; wanted++)
+          check(reached[s].exists(wanted), $sformatf(
+                "space %0d: no old leaf returned %0d cycles from the fence", s, wanted));
+        $display("fence_leaf_window: space %0d, old leaf returned at%s", s, old_offsets[s]);
+      end
+      $display("fence_leaf_window: %0d rounds, %0d with data at AR", rounds, held_rounds);
     endtask
 
     // Six walks of one set, started a cycle apart with equal memory latency,

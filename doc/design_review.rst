@@ -503,8 +503,10 @@ page table that software changed and fenced.
        flushes it and any fill from a check cycle whose slot is killed in
        that cycle. ``doc/microarchitecture.rst`` (retirement rules) now
        states both.
-     - no directed test with a G-stage leaf returning in P or P+1 of an
-       hfence.gvma, and no checker assertion yet
+     - ``gvma_gleaf_window``, which returns the G-stage leaf from 5 cycles
+       before to 5 after the fence's acceptance, with the new leaf and, in a
+       second phase, with the old one taken at the read's AR handshake, for
+       hfence.gvma with and without an address and a VMID
 
 
 Shootdown agent plan

@@ -98,11 +98,15 @@ that their pins can be routed.
 
 The slacks below are the worst of each corner on the extracted final layout,
 from the flow's own final report step. Cells are the standard cells after
-layout, tap cells and repair buffers included and fillers excluded. Every run
-is of the final RTL. Time and peak memory are the sums and the largest of the
-flow's steps, synthesis included, with other layout runs, synthesis or the
-test suite sharing an 8-core, 23 GB machine with swap, so they are far above
-a quiet machine's.
+layout, tap cells and repair buffers included and fillers excluded. The rows
+of vt_axi and vt_rsp were laid out on the released RTL. vt_fnc, vt_ctx,
+vt_nlc and vt_gtlb have not changed since their runs. vt_spa and vt_arr were
+laid out before the walk index grew by one bit when walker contexts were
+freed at the finish, which changed two lines in each, and have not been laid
+out again. Time and peak memory are the sums and the largest of the flow's
+steps, synthesis included, with other layout runs, synthesis or the test
+suite sharing an 8-core, 23 GB machine, so they are far above a quiet
+machine's.
 
 .. list-table::
    :header-rows: 1
@@ -121,27 +125,27 @@ a quiet machine's.
      - make target
    * - vt_axi
      - full
-     - 2,605
-     - 340
-     - 44.3%
-     - +1,362.9 ps
+     - 2,601
+     - 342
+     - 44.6%
+     - +1,282.2 ps
      - +20.0 ps
-     - +1,611.8 ps
-     - +14.9 ps
+     - +1,574.6 ps
+     - +13.7 ps
      - 0
-     - 14 min, 1.3 GB
+     - 14 min, 1.7 GB
      - ``make pnr PNR_UNITS=vt_axi``
    * - vt_rsp
      - full
-     - 6,329
-     - 637
-     - 10.1%
-     - +1,535.4 ps
-     - +34.0 ps
-     - +1,996.9 ps
-     - +10.3 ps
+     - 8,490
+     - 852
+     - 10.3%
+     - +1,336.0 ps
+     - +31.3 ps
+     - +1,906.3 ps
+     - +14.2 ps
      - 0
-     - 39 min, 3.6 GB
+     - 83 min, 5.4 GB
      - ``make pnr PNR_UNITS=vt_rsp``
    * - vt_fnc
      - full

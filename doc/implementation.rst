@@ -69,8 +69,12 @@ a negative slack.
      -
    * - vt_ptw with both walk caches
      - 94,355 (84,052 before the split)
-     - ``GTLB_ENTRIES`` 16, ``NLC_ENTRIES`` 8
-     - the G-stage TLB alone is over the budget, and at these sizes the walker synthesized to 38,845 cells before the split
+     - ``GTLB_ENTRIES`` 4, ``NLC_ENTRIES`` 4
+     - the G-stage TLB alone is over the budget, and at 16 and 8 entries (50,531 cells after clock tree) detailed routing needed more than the machine's 24 GB
+   * - vt_sda
+     - 19,882
+     - full (``NODES`` 64)
+     -
 
 
 The cell counts are from ``make synth-units`` (Yosys, before placement).
@@ -221,15 +225,15 @@ machine's.
      - ``make pnr PNR_UNITS=vt_nlc``
    * - vt_ptw
      - ``GTLB_ENTRIES`` 16, ``NLC_ENTRIES`` 8
+     - 50,531 after clock tree
+     -
+     -
+     - +228.7 ps after global routing
+     - +20.1 ps after global routing
      -
      -
      -
-     -
-     -
-     -
-     -
-     -
-     - stopped in the first pass of detailed routing
+     - detailed routing killed for lack of memory at 22.3 GB
      - ``make pnr PNR_UNITS=vt_ptw``
    * - vt_gtlb
      - ``GTLB_ENTRIES`` 32
@@ -247,13 +251,20 @@ machine's.
 
 The main array's detailed routing took 1 hour 58 minutes on 6 threads and
 peaked at 17.1 GB, and it went from 15,035 violations after the first pass
-to none after the fourth. The walker's detailed routing had to wait for that
-memory, and it was stopped in its first pass after 34 minutes, because on
-4 threads it would have needed several more hours. An earlier run of the walker
-was stopped the same way, after 3 hours 27 minutes at a peak of 13.7 GB.
-After global routing, with the flow's estimated parasitics, the walker had
-43,604 cells, +249.1 ps of setup slack at the slow corner and +10.6 ps of
-hold slack at the fast corner.
+to none after the fourth.
+
+The walker at ``GTLB_ENTRIES`` 16 and ``NLC_ENTRIES`` 8 has not finished a
+layout in three runs. The first was stopped after 3 hours 27 minutes at a
+peak of 13.7 GB beside the main array, and the second after 34 minutes on 4
+threads because it would have needed several more hours. The third, on the
+released RTL with 8 threads and only paused builds beside it, was killed by
+the kernel for lack of memory in its second detailed-routing pass, at 22.3 GB
+after 48 minutes of flow. Its best figures are those after global routing
+with the flow's estimated parasitics: 50,531 cells, +228.7 ps of setup slack
+at the slow corner and +20.1 ps of hold slack. ``syn/config.mk`` therefore
+lays the walker out with four entries in each walk cache from now on, while
+vt_nlc (full size) and vt_gtlb (32 entries) are laid out alone. That run has
+not been made yet.
 
 The detailed routing of vt_nlc was first run on 2 threads beside the main
 array. It had 5,969 violations after its first pass and was stopped in the
@@ -268,8 +279,6 @@ from 5,032 violations after the first to none after the fourth, and peaked
 at 11.1 GB. An earlier run at 40% and 0.55 on the same RTL did not finish its
 detailed routing.
 
-The detailed routing of the main array peaked at 17.1 GB, and the walker's is
-expected to need as much, so it must run alone on a 23 GB machine.
 
 Gate-level runs
 ---------------

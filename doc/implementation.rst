@@ -103,8 +103,9 @@ that their pins can be routed.
 The slacks below are the worst of each corner on the extracted final layout,
 from the flow's own final report step. Cells are the standard cells after
 layout, tap cells and repair buffers included and fillers excluded. The rows
-of vt_axi and vt_rsp were laid out on the released RTL. vt_fnc, vt_ctx,
-vt_nlc and vt_gtlb have not changed since their runs. vt_spa and vt_arr were
+of vt_axi, vt_rsp and vt_fnc were laid out on the released RTL (vt_fnc gave
+the same figures as its earlier run). vt_ctx, vt_nlc and vt_gtlb have not
+changed since their runs. vt_spa and vt_arr were
 laid out before the walk index grew by one bit when walker contexts were
 freed at the finish, which changed two lines in each, and have not been laid
 out again. Time and peak memory are the sums and the largest of the flow's
@@ -161,7 +162,7 @@ machine's.
      - +1,703.0 ps
      - +13.0 ps
      - 0
-     - 7 min, 1.3 GB
+     - 10 min, 1.3 GB
      - ``make pnr PNR_UNITS=vt_fnc``
    * - vt_spa
      - full

@@ -248,6 +248,18 @@ machine's.
      - 0
      - 134 min, 10.9 GB
      - ``make pnr PNR_UNITS=vt_gtlb``
+   * - vt_sda
+     - full (``NODES`` 64)
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - first run killed for lack of memory in detailed routing, second running
+     - ``make pnr PNR_UNITS=vt_sda``
 
 
 The main array's detailed routing took 1 hour 58 minutes on 6 threads and

@@ -194,8 +194,8 @@ the notes below the table say otherwise.
 | superpage array | 32 entries | every entry and victim checked against a 32-entry model (8,748 allocations with seed 1). At the top level, every hit and miss of a full array checked against the replacement rule (397 allocations and 243 evictions with seed 1) | `make test-arr`, `make test-top` (`super_array_full`) |
 | G-stage TLB and VS-stage non-leaf cache | 64 and 32 entries | the AXI reads of every walk were those of caches that keep their last 64 and 32 fills (`doc/interface.rst`, walk caches). With seed 1, 454 walks of ten address spaces made 678 non-leaf cache fills, 552 of them tables read again after eviction, and 496 walks of four VMs made 319 G-stage TLB fills, 199 of them translations walked again after eviction, with 201 hits (seeds 1 and 2, default, `DEDUP=0` and `HYP=0` builds, the last without a G-stage TLB) | `make test-top` (`wcache_capacity`) |
 | RTL line and branch coverage, test-plan cover points | 90% each, every cover point | 99.6% of lines (254 of 255) and 99.3% of branches (448 of 451) over the four builds, every cover point seen | `make coverage` |
-| planted RTL faults | 30, at most two waived | 49 rows, 2 waived. The last run of all rows before this release had 37 rows, 35 killed, 2 waived, 0 not killed (3,447 s with two jobs beside two layout runs). The 12 rows drawn on vt_gtlb, vt_nlc, vt_ptw_cache and vt_spa (m38 to m49) were each run against their killing test and killed. Rows m01, m17, m36 and m37 left the table with their walker lines when walker contexts were freed at the finish, and m50 to m53 put faults on the new lines; each was killed by its test (m50 survived `afence_piece_written`, since the arrays also drop a cancelled walk's fill at its write, and is killed by `make test-ptw`). The two waived rows proved equivalent at reduced sizes (280 s and 606 s) before the walker change | `make mutants`, `make mutants-eqy` |
-| CI run time | about 10 minutes for lint, test and elab, 30 for all six targets | 1,621 s (27 minutes) for the final RTL on eight cores with nothing else running: lint 29 s, elab 9 s, formal 72 s, build 383 s, test 225 s (991 runs), coverage 9 s, and the mutants step 1,166 s beside the tests, which is the critical path. Pinned to six cores (`taskset -c 2-7`) beside a two-core run, the same RTL took 1,920 s. Pinned to two cores (`taskset -c 0,1`), an earlier commit of this release, before the walker change, took 4,462 s (74 minutes: build 1,148 s, test 873 s, mutants 3,184 s), and its coverage step failed on a test-plan parsing fault fixed since. A clean run of the previous CI, which built every top-level mutant from scratch and ran the top-level tests twice, took 31 minutes on 8 cores and 195 CPU-minutes | `.ci/run` |
+| planted RTL faults | 30, at most two waived | 64 rows (15 of them on the shootdown agent), 2 waived: 62 killed, 0 not killed in the `.ci/run` of this release (3,233 s beside three layout runs). The waived rows m11 and m15 were proved equivalent on the released RTL at reduced sizes (606 s and 287 s) | `make mutants`, `make mutants-eqy` |
+| CI run time | about 10 minutes for lint, test and elab, 30 for all six targets | 4,640 s (77 minutes) for the released RTL on eight cores beside three layout runs, which were paused for the 71 s of the formal step: lint 22 s, elab 8 s, build 1,336 s, test 345 s (1,044 runs), coverage 16 s, and the mutants step 3,233 s as the critical path. The last quiet run, on an earlier commit of this release with fewer tests and no agent mutants, took 1,621 s on eight cores, and one pinned to two cores (`taskset -c 0,1`) 4,462 s. Neither has been repeated on the released RTL | `.ci/run` |
 | Murphi model run | at most 5 minutes each | 115 s for the longest TLB message-model run (`protocol`) on a host running a layout job. The six runs of the pipeline model with its second walk entry took up to 211 s each, run one at a time by hand. Shootdown agent: 54 s for the longest (`sda_reset`) at a load average of 15 to 24, 19 minutes for its 19 runs, most of it compiling | `make model`, `make model-sda` |
 | slow-corner slack at 320 MHz, before placement | 0 ps or more | +867 ps (the worst path ends at an output port; the worst inside a unit is +1,004 ps in vt_ctx) | `make synth` |
 | cells, full size | layout limit 40,000 | 178,008 (35,260 um2), over the limit, so the layout is unit by unit | `make synth` |
@@ -240,7 +240,7 @@ change (see Known issues).
 | no hit returns a translation that a completed remote fence removed | every fence type and range | checked on two agents in front of two TLBs sharing page tables, 11 runs (each fence type, page ranges, a range over `RANGE_MAX`, three random seeds), and on four agents in front of four TLBs, 10 runs (refused, empty and malformed commands and fabric messages, four lone resets of one node while it is fenced and while it fences the others, a hung drain, L1 flush or response output, two random seeds of overlapping fences from every node), all passing | `make test-sys` |
 | protocol model | no early completion, no stray answer counted, every operation can end | passes in 6 configurations, and each of 13 rules switched off gives its expected result | `make model-sda` |
 | RTL line and branch coverage of the agent, agent cover points | 90% each, every cover point | 100% of lines (93 of 93) and of branches (178 of 178) over the three builds, every one of the 45 cover points of `doc/test_plan.rst` seen. Verilator puts few points in the agent, since most of it is continuous assignments, so the cover points are the stronger measure | `make coverage` |
-| planted RTL faults in the agent | its share of the mutant rows, at most two waived | (this release, pending) | `make mutants` |
+| planted RTL faults in the agent | rows drawn on its lines, at most two waived in the whole table | 15 rows on its five files (m54 to m74, twelve in control logic), all killed by single-build tests. Six drawn rows that were equivalent were redrawn, not waived | `make mutants UNITS=sda` |
 | proofs of the agent's units | pass at their reduced sizes | `ini`, `sdatgt` and `sdaseq` prove by PDR, unbounded in depth, that an answer is counted once and only for its request, that the target answers each accepted request exactly once and within `TQ_DEPTH` free cycles of its limit, that an aborted job ends within 15 cycles, and that the TLB port carries one fence at a time with neither side waiting for more than one fence of the other (7 to 13 s each, sizes in `dv/formal/README.rst`). Each assertion has a twin of the same name in the bound checkers | `make formal` |
 | slow-corner slack of each unit alone, before placement | 0 ps or more at 3,125 ps | reg +1,353 ps (1,753 cells), ini +1,525 ps (9,897), tgt +1,342 ps (6,900), seq +1,479 ps (1,565), each at full size | `make sta-unit-vt_sda_reg` (and `_ini`, `_tgt`, `_seq`) |
 | layout of the agent | every net routed, no router DRC violation, no negative slack at either corner | not finished: the first run was killed for lack of memory in its fourth detailed-routing pass (295 violations left), and the second was still running | `make pnr` |

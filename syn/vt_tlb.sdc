@@ -12,10 +12,13 @@ set_clock_uncertainty -setup 50 [get_clocks core_clock]
 set_clock_uncertainty -hold 20 [get_clocks core_clock]
 
 # The neighbouring units launch and capture on flops of the same clock tree.
-# We give them a fifth of the period on each side, and a small hold margin
-# beyond their clock-to-output time.
+# We give them a fifth of the period on each side. Every input may change
+# 20 ps after the edge, so every output must hold until 20 ps plus the hold
+# margin. That way a path from one unit to the next keeps the margin, though
+# each unit is signed off alone.
 set io_max [expr {$clk_period * 0.2}]
-set io_min 20
+set in_min 20
+set out_min -20
 
 # Port delays are taken from the clock at one of our own flops, not from the
 # ideal edge, because the neighbour's flops see the same tree insertion delay
@@ -27,6 +30,6 @@ set tree_pin [lindex [all_registers -clock_pins] 0]
 # the reset synchronizer and its release must meet recovery at every flop.
 set inputs [delete_from_list [all_inputs] [get_ports clk]]
 set_input_delay -max $io_max -clock core_clock -reference_pin $tree_pin $inputs
-set_input_delay -min $io_min -clock core_clock -reference_pin $tree_pin $inputs
+set_input_delay -min $in_min -clock core_clock -reference_pin $tree_pin $inputs
 set_output_delay -max $io_max -clock core_clock -reference_pin $tree_pin [all_outputs]
-set_output_delay -min $io_min -clock core_clock -reference_pin $tree_pin [all_outputs]
+set_output_delay -min $out_min -clock core_clock -reference_pin $tree_pin [all_outputs]

@@ -520,8 +520,10 @@ A fence accepted in cycle P can make the block answer RETRY, on the walk lane,
 only to requests that are exposed to it: requests accepted no later than P+2
 and not answered before P. Of those, the table gives the ones that may get
 RETRY. A RETRY that neither this table nor the slot-table rule below allows
-is an error. A context answered by identity holds no slot and never gets
-RETRY.
+is an error. Every RETRY that a fence causes is given before its
+``fence_ack``, so a RETRY in the cycle of ``fence_ack`` or later comes only
+from the slot-table rule or from a later fence. A context answered by
+identity holds no slot and never gets RETRY.
 
 .. list-table::
    :header-rows: 1
@@ -758,8 +760,11 @@ Timing
      - one accepted request a cycle
 
 The first forced wait comes from the AXI port. It carries at most ``WALKS``
-reads, one for each walker context, and a walk cancelled by a fence or a
-slot retirement keeps its context until its read returns. An AXI ID is busy
+reads, one for each walker context. A walk cancelled by a fence or a slot
+retirement whose read is outstanding keeps its context until that read
+returns. A cancelled walk whose next read has not been presented on AR never
+presents it, and its context is free for a new walk from the cycle of the
+first RETRY to its waiters. An AXI ID is busy
 from its first ARVALID until 2 cycles after its R beat, since a new read of
 that ID can be on AR 3 cycles after the beat. Before a request's first read,
 every cycle in which every ID is busy and at least one busy ID holds a read
@@ -855,15 +860,27 @@ Agent clock and reset
 ---------------------
 
 The agent runs on ``clk``, the clock of its hart's TLB. ``rst_n`` is active
-low. It asserts asynchronously and is released at the second rising edge of
-``clk`` after it rises. The first cycle after that edge is the first cycle
-out of reset.
+low and may fall at any time. The agent samples it on ``clk`` through two
+flops, so that its own reset asserts and releases only at rising edges of
+``clk``. It enters reset at the second rising edge of ``clk`` after ``rst_n``
+falls and leaves it at the second rising edge after ``rst_n`` rises. The
+first cycle after that edge is the first cycle out of reset. ``rst_n`` must
+be low at two rising edges of ``clk`` at least, and ``clk`` must run while it
+is low.
+
+The fabric and the APB bridge are not reset with the node, and their flops
+sample the agent's ports on the same clock. So every output of the agent
+changes only at rising edges of ``clk``, also when ``rst_n`` falls between
+two edges. Until it enters reset the agent works as usual, and what it
+accepts or starts in those cycles is then dropped by the reset, as below.
 
 A node is one reset domain. The agent, its hart, the hart's Veldt-TLB, its L1
 TLBs and its drain logic are reset together, by one ``rst_n``, and nothing
-else is. The fabric keeps running while one node is in reset. Any node can
-be reset alone at any time, also in mid-traffic, and the whole system can be
-reset at once.
+else is. The TLB's AXI slave belongs to the node's domain as well: it is
+reset with ``rst_n``, or isolated so that no response to a read issued
+before the reset reaches the TLB after it. The fabric keeps running while one
+node is in reset. Any node can be reset alone at any time, also in
+mid-traffic, and the whole system can be reset at once.
 
 The agent must never be reset without the hart side of its ports. If it
 were, a ``drain_ack`` that the hart's drain logic gives for a request from
@@ -872,8 +889,8 @@ after the reset would be answered done without a drain that started after
 it.
 
 While the agent is in reset, no port accepts a transfer and no request leaves
-it. The outputs below are low from the cycle ``rst_n`` falls until the first
-cycle out of reset.
+it. The outputs below are low from the second rising edge of ``clk`` after
+``rst_n`` falls until the first cycle out of reset.
 
 .. list-table::
    :header-rows: 1
@@ -1382,7 +1399,9 @@ taken as it arrives.
   message.
 - While a node is in reset, the fabric accepts and discards every message
   addressed to it, including one that was waiting at its inputs when the
-  reset began. It accepts that a valid output of the node drops in reset
+  reset began. The fabric can take the node's reset from ``rst_n`` through a
+  synchronizer of its own, because a message that the agent takes in the
+  cycles before its own reset is dropped with the same outcome. It accepts that a valid output of the node drops in reset
   before its transfer. Messages that the node presented earlier and that the
   fabric accepted are delivered as usual. A message that reaches the node
   around the end of its reset may be discarded or delivered after the reset,

@@ -200,7 +200,8 @@ Misses and walks
        walk in entry ``ptw_fin_walk`` has finished with result
        ``ptw_fin_res`` (``RS_*`` format), and its walker context is free
        from the next cycle. A stale walk finishes at its next R beat with
-       the retry bit set. At most one finish a cycle.
+       the retry bit set, or at once if its next read is not yet on AR. At
+       most one finish a cycle.
    * - ``ptw_res_all``
      - Registered results of all walk entries, each held until its entry
        next finishes a walk.
@@ -366,7 +367,11 @@ Every walk index on the unit interfaces (``fe_wst_walk``, ``ptw_fin_walk``,
 A walk takes a free entry and a free context at its start. It gives the
 context back when it finishes, in its last check cycle (a last PTE, a fault,
 or the first R beat after a cancel or kill), and the context can start another
-walk from the next cycle. The AXI ID is free then too, since a walk finishes
+walk from the next cycle. A walk that is cancelled or killed while its next
+read waits in the walker or in the AR queue of ``vt_axi``, not yet presented,
+finishes in the cycle of the cancel or kill instead, and that read is
+dropped. A read on AR stays there until ARREADY, as AXI requires, and its
+walk then finishes at its R beat. The AXI ID is free then too, since a walk finishes
 only with no read outstanding. The entry stays busy after the finish for
 everything the finished walk still owes: its result for the waiters and for
 misses that merge before it settles, its fill until the arrays have written
@@ -428,12 +433,13 @@ most five, H can exceed 6 only when R is 3 or less, and R + H stays below 12
 when the miss reaches L3. The interface specification gives
 the overhead figure for such requests.
 
-Two waits are left, and both are known issues. A walk that a fence or a slot
-retirement cancels has no waiter but keeps its context until its outstanding
-read returns, so for up to one round trip after a walk-lane RETRY a miss can
-find every context busy. A queued miss whose slot goes LIVE at the end of a
-sweep pass takes the start of that cycle, and a miss that reaches L3 in the
-same cycle starts one cycle later.
+Two waits are left. A walk that a fence or a slot retirement cancels while
+its read is on AR has no waiter but keeps its context until that read
+returns, so for up to one round trip after a walk-lane RETRY a miss can find
+every context busy. The interface specification counts that wait as round
+trip. A queued miss whose slot goes LIVE at the end of a sweep pass takes the
+start of that cycle, and a miss that reaches L3 in the same cycle starts one
+cycle later, which is a known issue.
 
 Fills and array operations
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -738,6 +744,21 @@ without an address is acknowledged in P+5, and an address fence no earlier
 than P+6. With ``HYP=0`` the two hfence types have no targets, no set
 operation and no flush, and are also acknowledged in P+5.
 
+The acknowledge also waits for the requests that the fence turns stale,
+because their RETRY must come before it. A request that turns stale in P+2
+to P+4 (by the kill of P+2, by the cancel of an address fence's walks in
+P+2, or by the kill of splintered targets in P+3) is marked in
+``vt_fe_pend``, and ``vt_fnc`` acknowledges only once no marked request is
+left (``fe_fence_stale``, from flops). Stale requests are answered on the
+walk lane after a finishing walk and after finished walks, as any stale
+request is. From P+6 on, marked requests go first on their port instead, so
+eight of them on one port are answered by P+13, reach the port in P+14, and
+the acknowledge comes in P+15 at the latest. Before P+6 the walk lanes keep
+their usual order, so a walk that finishes while a fence runs is answered as
+before unless marked requests are still waiting in P+6. Stale requests of a
+slot retirement outside a fence are not marked and do not hold an
+acknowledge.
+
 Address fences and walks
 ^^^^^^^^^^^^^^^^^^^^^^^^
 
@@ -846,7 +867,8 @@ n whose region does not, both of target slots.
      - Nothing changes.
    * - P+3 on
      - ``fe_walk_dead[m]`` holds the cancel. m finishes at its next R beat
-       with the retry bit and fills nothing. A fill of m in either of
+       with the retry bit and fills nothing, or in P+2 if its next read is
+       not yet on AR, which is then never presented. A fill of m in either of
        ``vt_arr``'s two operation slots is dropped at its write. The stale
        waiters are answered RETRY, one per port and cycle.
      - n runs on, fills and answers its waiters OK, also after the
@@ -886,8 +908,9 @@ the 1 GiB piece that holds its page. An address fence anywhere in the same
 512 GiB cancels it, and a piece that it already wrote is splintered, so the
 slot retires in P+2.
 
-The acknowledge is decided as before by the set operation, the superpage
-clear and the retirement in P+2, so its worst case stays at 14 cycles. The
+The acknowledge is decided by the set operation, the superpage clear, the
+retirement in P+2 and the marked stale requests (see `Fences`_), so its worst
+case is 15 cycles. The
 cancel is in place from P+2, before the earliest acknowledge in P+6. Fills of
 cancelled walks still take their SRAM read and write, which the operation
 rule already counts, so the hit bound of 5 cycles is unchanged.

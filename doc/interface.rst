@@ -225,12 +225,13 @@ the reissued request is translated.
 
 The hit lane answers three cycles after the request is accepted. It carries
 hits (OK, or a first-stage permission fault), identity answers, address-range
-faults and RETRY for a context that could get no slot. The first of these
-that applies decides the answer: identity, address-range fault, no slot, and
-then the lookup result. A context with neither stage takes no slot. Every other answer
-(the outcome of a walk, RETRY for a request whose context was retired) comes on
-the walk lane, at most one per port per cycle, in no fixed order between
-requests.
+faults and RETRY for a context that could get no slot. The first of these that
+applies decides the answer: identity, address-range fault, no slot, and then
+the lookup result. A context with neither stage takes no slot. Every other
+context takes a slot with its first accepted request, also one answered by an
+address-range fault. Every other answer (the outcome of a walk, RETRY for a
+request whose context was retired) comes on the walk lane, at most one per port
+per cycle, in no fixed order between requests.
 
 Translation
 -----------
@@ -373,14 +374,14 @@ The non-leaf cache (``NLC_ENTRIES`` entries) holds first-stage page tables
 below the root. When a walk reads a first-stage pointer PTE, the table it
 points to is filled, keyed by the context, the table's level and the address
 bits above the range that the table maps. A table reached through a pointer
-with G set is never cached. A later walk of the same context starts at the
-deepest cached table that maps its address and reads from there down, or at
-the root if none does. Every context with a first stage uses it, V=0 or
-V=1. For example, once an Sv39 walk of VA 0x4020_3000
-has filled its level-1 and level-0 tables, a walk of VA 0x4020_5000 in the
-same context reads only its leaf PTE, one of VA 0x4060_0000 reads its level-1
-PTE and its leaf PTE, and a walk of either page in another context starts at
-the root.
+with G set, or through any pointer below one, is never cached. A later walk of
+the same context starts at the deepest cached table that maps its address and
+reads from there down, or at the root if none does. Every context with a first
+stage uses it, V=0 or V=1. For example, once an Sv39 walk of VA 0x4020_3000 has
+filled its level-1 and level-0 tables, a walk of VA 0x4020_5000 in the same
+context reads only its leaf PTE, one of VA 0x4060_0000 reads its level-1 PTE
+and its leaf PTE, and a walk of either page in another context starts at the
+root.
 
 The G-stage TLB (``GTLB_ENTRIES`` entries, absent with ``HYP`` = 0) holds
 G-stage translations keyed by VMID and guest page, at the size of the G-stage
@@ -392,13 +393,15 @@ the G-stage root, and fills an entry. Every context of a VMID shares these
 entries.
 
 Each cache fills its entries in turn, one entry per fill, and a hit changes
-nothing. After a reset, and with no fence and no slot retirement since, a
-cache therefore holds exactly its last 32 (non-leaf cache) or 64 (G-stage TLB)
-fills, and anything filled earlier is read from memory again when it is next
-needed. A walk that a fence cancels, or whose slot is retired, fills neither
-cache. A retired slot loses its non-leaf cache entries, and hfence.gvma drops
-the G-stage TLB entries of the VMIDs it covers. A walk that started from a
-cached table and ends in a first-stage page fault walks again from the root.
+nothing. After a reset, and with no fence and no slot retirement since, a cache
+therefore holds exactly its last 32 (non-leaf cache) or 64 (G-stage TLB) fills,
+and anything filled earlier is read from memory again when it is next needed. A
+walk makes no fill in either cache once a fence has cancelled it or its slot
+has been retired. Its earlier fills stay unless the fence or the retirement
+drops them, as below. A retired slot loses its non-leaf cache entries, and
+hfence.gvma drops the G-stage TLB entries of the VMIDs it covers. A walk that
+started from a cached table and ends in a first-stage page fault walks again
+from the root.
 
 Some cases are left open: the order of the fills of one walk, whether an entry
 emptied by a retirement or a flush is taken before the next one in turn,
@@ -454,7 +457,8 @@ ends counts as presented in the first cycle after it.
      - that ASID
    * - ``fence_vmid_valid``
      - 1
-     - hfence.gvma names a VMID
+     - hfence.gvma names a VMID (type 2 only, type 1 always uses
+       ``fence_vmid``)
    * - ``fence_vmid``
      - 14
      - the VMID: the current ``hgatp``.VMID for type 1, the named one for
@@ -478,10 +482,11 @@ A fence covers the contexts below.
    * - hfence.gvma
      - V=1, with ``fence_vmid`` if one is named
 
-The guarantee is the one the privileged specification gives the core: after
-``fence_ack``, no answer for a covered context reflects a page-table entry that
-the fence orders and that was changed before the fence was presented. An
-answer given before ``fence_ack`` may reflect either the old or the new entry.
+The guarantee is the one the privileged specification gives the core: from
+the cycle of ``fence_ack`` on, no answer for a covered context reflects a
+page-table entry that the fence orders and that was changed before the fence
+was presented. An answer given before that cycle may reflect either the old
+or the new entry.
 A fence may remove more than it covers.
 
 What a fence orders follows the privileged specification (Supervisor-Level
@@ -619,7 +624,7 @@ are those in which requests meet on one resource, with their outcome.
      - The answer is one of the two translations, never a mix of them.
    * - a fence and a request of a covered context in the same cycle
      - The request counts as accepted before the fence and may get the old
-       translation.
+       translation in an answer before ``fence_ack``.
    * - a request of a context that is waiting for a slot
      - It waits for the slot (at most until the running sweep pass and the
        next one end) and is then walked, or answered RETRY if a fence
@@ -708,9 +713,12 @@ occurrence. The numbering is also in ``include/vt_tlb_perf.h``.
    * - bit
      - event
    * - 0
-     - a lookup hit in either array (answered OK or page fault on a hit lane)
+     - a lookup hit in either array (answered OK or page fault on a hit
+       lane). Identity answers, address-range faults and RETRY for a context
+       that could get no slot count in neither bit 0 nor bit 1.
    * - 1
-     - a lookup missed
+     - a lookup missed. A hit that fails only the G-stage check counts here
+       and is answered on the walk lane.
    * - 2
      - a walk started
    * - 3
@@ -1367,8 +1375,9 @@ positions. The bit columns are for the default parameters.
 
 An ID field whose valid bit is clear, and START and COUNT when ADDR_VALID is
 clear, carry any value, and the receiver ignores them. The same holds for the
-fields of the TLB fence and L1 flush ports. The agent does not check the DST
-field of a message it receives.
+fields of the TLB fence and L1 flush ports, except the VMID of a type 1 fence,
+which is always used. The agent does not check the DST field of a message it
+receives.
 
 Fabric contract
 ---------------
@@ -2002,10 +2011,12 @@ The limit stops the entry's work as follows:
   the same entry.
 - An L1 flush of the entry that has been presented completes as usual. The
   entry's answer does not wait for its acknowledge, because an L1 that never
-  acknowledges is one cause of the limit. The acknowledge, whenever it
-  comes, counts for no entry, and the next L1 flush, of a later entry, waits
-  for it. No further flush of the entry is presented, also not for a page
-  whose TLB fence is acknowledged after the limit.
+  acknowledges is one cause of the limit. The acknowledge, whenever it comes,
+  also in the cycle in which the entry reaches its limit, counts for no
+  entry, so that entry is answered at its limit without a drain, and the next
+  L1 flush, of a later entry, waits for it. No further flush of the entry is
+  presented, also not for a page whose TLB fence is acknowledged after the
+  limit.
 - A drain that covers the entry goes on, and ``drain_req`` stays high until
   ``drain_ack``. The entry's answer does not wait for it.
 

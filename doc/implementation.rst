@@ -89,7 +89,11 @@ hour.
 
 The clock is 3,125 ps at the slow corner (WC: SS, 0.63 V, 100 C) and the fast
 corner (BC: FF, 0.77 V, 25 C). Every port other than ``clk`` has a maximum delay
-of 625 ps and a minimum delay of 20 ps. The port delays are measured from the
+of 625 ps. Inputs have a minimum delay of 20 ps and outputs one of -20 ps.
+With the hold uncertainty of 20 ps, every output must hold until 40 ps after
+the edge, which is the 20 ps that the next unit's inputs assume plus a 20 ps
+margin. A path from one unit to another therefore keeps the hold margin,
+although each unit is laid out and timed alone. The port delays are measured from the
 clock at one of the unit's own flops rather than from the ideal edge, because
 the neighbouring units sit on the same clock tree. Measured from the ideal
 edge, every input would need a tree insertion delay of hold buffers. The

@@ -772,12 +772,17 @@ reads, one for each walker context. A walk cancelled by a fence or a slot
 retirement whose read is outstanding keeps its context until that read
 returns. A cancelled walk whose next read has not been presented on AR never
 presents it, and its context is free for a new walk from the cycle of the
-first RETRY to its waiters. An AXI ID is busy
-from its first ARVALID until 2 cycles after its R beat, since a new read of
-that ID can be on AR 3 cycles after the beat. Before a request's first read,
-every cycle in which every ID is busy and at least one busy ID holds a read
-that was outstanding when a fence was acknowledged or a walk-lane RETRY was
-given counts as round trip.
+first RETRY to its waiters. An AXI ID is busy from its first ARVALID until 2
+cycles after its R beat, since a new read of that ID can be on AR 3 cycles
+after the beat. Call a read that was outstanding when a fence was
+acknowledged or a walk-lane RETRY was given a cancelled read. Before a
+request's first read, every cycle in which every ID is busy and at least one
+busy ID holds a cancelled read counts as round trip. If the request was
+accepted while ``WALKS``-1 other requests were outstanding, so does every
+cycle before its first read up to 2 cycles after the R beat of a cancelled
+read, because the other walker contexts can then be held by walks whose
+reads wait inside the block behind the cancelled read, where the ports do not
+show them.
 
 The second forced wait is the slot table's. A request of a context that may
 be waiting for a slot (a context that has lost its slot to a fence or to
@@ -872,23 +877,29 @@ low and may fall at any time. The agent samples it on ``clk`` through two
 flops, so that its own reset asserts and releases only at rising edges of
 ``clk``. It enters reset at the second rising edge of ``clk`` after ``rst_n``
 falls and leaves it at the second rising edge after ``rst_n`` rises. The
-first cycle after that edge is the first cycle out of reset. ``rst_n`` must
-be low at two rising edges of ``clk`` at least, and ``clk`` must run while it
-is low.
+first cycle after that edge is the first cycle out of reset. The node's
+``rst_n`` must be low at two rising edges of ``clk`` at least, and ``clk``
+must run while it is low, so that every part of the node sees the reset. A
+shorter pulse could reset the TLB, which takes ``rst_n`` asynchronously, and
+miss the agent.
 
-The fabric and the APB bridge are not reset with the node, and their flops
-sample the agent's ports on the same clock. So every output of the agent
-changes only at rising edges of ``clk``, also when ``rst_n`` falls between
-two edges. Until it enters reset the agent works as usual, and what it
-accepts or starts in those cycles is then dropped by the reset, as below.
+The fabric, the APB bridge and the interrupt controller are not reset with the
+node, and their flops sample the agent's ports on the same clock. So every
+output that they see (``fab_*``, ``apb_*`` and ``irq``) changes only at rising
+edges of ``clk``, also when ``rst_n`` falls between two edges. Until it enters
+reset the agent works as usual, and what it accepts or starts in those cycles
+is then dropped by the reset, as below. The outputs toward the hart
+(``core_fence_ready``, ``core_fence_ack``) pass on inputs from the TLB and can
+change between edges when the TLB enters its asynchronous reset, which is
+harmless because the hart is reset at the same time.
 
 A node is one reset domain. The agent, its hart, the hart's Veldt-TLB, its L1
-TLBs and its drain logic are reset together, by one ``rst_n``, and nothing
-else is. The TLB's AXI slave belongs to the node's domain as well: it is
-reset with ``rst_n``, or isolated so that no response to a read issued
-before the reset reaches the TLB after it. The fabric keeps running while one
-node is in reset. Any node can be reset alone at any time, also in
-mid-traffic, and the whole system can be reset at once.
+TLBs and its drain logic are reset together, by one ``rst_n``, and nothing else
+is. The TLB's AXI slave belongs to the node's domain as well and is reset with
+``rst_n``, so that no response to a read issued before the reset reaches the
+TLB after it. The fabric keeps running while one node is in reset. Any node can
+be reset alone at any time, also in mid-traffic, and the whole system can be
+reset at once.
 
 The agent must never be reset without the hart side of its ports. If it
 were, a ``drain_ack`` that the hart's drain logic gives for a request from
@@ -898,7 +909,8 @@ it.
 
 While the agent is in reset, no port accepts a transfer and no request leaves
 it. The outputs below are low from the second rising edge of ``clk`` after
-``rst_n`` falls until the first cycle out of reset.
+``rst_n`` falls until the first cycle out of reset (``core_fence_ready`` and
+``core_fence_ack`` can drop earlier, with the TLB).
 
 .. list-table::
    :header-rows: 1

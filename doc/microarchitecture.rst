@@ -497,10 +497,17 @@ high for its walk (``op_walk_q``) in the write cycle.
 
 The victim in the sharer build is a way that is invalid or that the fill's own
 removals leave empty (lowest index first), then the PLRU way, so a changed
-translation replaces its old entry instead of evicting another one. In the tag
-build a way matches a fill when tag, V, VMID (when V=1) and first-stage flag
-are equal and the ASID is equal or either side is global. The first match is
-rewritten and the other matches are invalidated.
+translation replaces its old entry instead of evicting another one.
+
+In the tag build a lookup hits a valid way whose tag, V, VMID (when V=1) and
+first-stage flag equal the request's and whose owner slot is LIVE. A global way
+hits for any ASID, and any other way only for the slot that filled it (with
+its ASID). Two contexts that differ only in root or mode have the same V, VMID
+and ASID, so the owner compare is what keeps them apart. A fill matches a way
+by the same rule, with the fill's slot in place of the requester's, and a
+global fill matches every ASID as well. The first match is rewritten and the
+other matches are invalidated. The superpage array matches its entries in the
+same way.
 
 The PLRU tree is a heap of ``WAYS``-1 bits. A node bit of 0 points the victim
 towards the lower half, and a touch points the path away from the way

@@ -464,6 +464,8 @@ module vt_arr (
         wire glob = rd[EN_G_BIT];
         wire vm_ok_c;
         wire vm_ok_l1;
+        wire own_c;
+        wire own_l1;
         wire ctx_c;
         wire ctx_l1;
         wire clear;
@@ -480,10 +482,12 @@ module vt_arr (
           assign vm_ok_l1 = 1'b1;
         end
 
-        assign ctx_c = vm_ok_c && s1 == c_tc[TC_S1_BIT] &&
-            (asid == c_tc[TC_ASID_LSB+:ASID_W] || glob || c_glob);
-        assign ctx_l1 = vm_ok_l1 && s1 == fe_tc_l1[TC_S1_BIT] &&
-            (asid == fe_tc_l1[TC_ASID_LSB+:ASID_W] || glob);
+        // A non-global entry serves only the slot that filled it, because
+        // contexts that differ only in root or mode share V, VMID and ASID.
+        assign own_c = owner == c_slot && asid == c_tc[TC_ASID_LSB+:ASID_W];
+        assign own_l1 = owner == fe_slot_l1 && asid == fe_tc_l1[TC_ASID_LSB+:ASID_W];
+        assign ctx_c = vm_ok_c && s1 == c_tc[TC_S1_BIT] && (own_c || glob || c_glob);
+        assign ctx_l1 = vm_ok_l1 && s1 == fe_tc_l1[TC_S1_BIT] && (own_l1 || glob);
 
         assign valid[w] = rd[EN_VALID_LSB];
         assign tag_hit[w] = valid[w] && rd[EN_TAG_LSB+:TAG_W] == c_tag;
@@ -509,10 +513,6 @@ module vt_arr (
       assign c_alloc = c_fill;
       assign c_way = way_index(victim);
       assign c_word_ctx = word_ctx | word_v;
-
-      /* verilator lint_off UNUSEDSIGNAL */  // tag entries match by context, not by slot
-      wire unused_slot = ^fe_slot_l1;
-      /* verilator lint_on UNUSEDSIGNAL */
     end
   endgenerate
 

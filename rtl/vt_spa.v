@@ -273,10 +273,13 @@ module vt_spa (
         wire [SLOT_W-1:0] owner = owner_q[e*SLOT_W+:SLOT_W];
         wire glob = ent_tr[e*TR_W+TR_P1_LSB+P1_G];
 
-        assign match[e] = overlap[e] && ctx_match(tc, glob, fill_tc, ptw_fill_glob);
+        wire ctx_fill = ctx_match(tc, glob, owner == ptw_fill_slot, fill_tc, ptw_fill_glob);
+        wire ctx_l1 = ctx_match(tc, glob, owner == fe_slot_l1, fe_tc_l1, 1'b0);
+
+        assign match[e] = overlap[e] && ctx_fill;
         assign free[e] = !valid_q[e];
         assign ent_valid[e] = valid_q[e];
-        assign entry_hit_l1[e] = valid_q[e] && ctx_match(tc, glob, fe_tc_l1, 1'b0) && live[owner];
+        assign entry_hit_l1[e] = valid_q[e] && ctx_l1 && live[owner];
       end
 
       // a kill or an address clear of the (new) owner wins over the fill
@@ -319,8 +322,8 @@ module vt_spa (
       assign spa_ev_merge = 1'b0;
       assign spa_ev_alloc = fill_go;
 
-      /* verilator lint_off UNUSEDSIGNAL */  // tag entries match by context and need no identity compare
-      wire unused_tag = (^fe_slot_l1) ^ (^same_tr);
+      /* verilator lint_off UNUSEDSIGNAL */  // tag entries need no translation compare
+      wire unused_tag = ^same_tr;
       /* verilator lint_on UNUSEDSIGNAL */
     end
   endgenerate
@@ -370,17 +373,21 @@ module vt_spa (
   assign spa_fill_done_walk = ptw_fill_walk;
   assign spa_splinter_set = (fill_go && ptw_fill_splinter) ? fill_add : {SLOTS{1'b0}};
 
-  // tag-build context match, where a global entry or fill matches every ASID
+  // Tag-build context match. A global entry or fill matches every ASID of its
+  // V and VMID, and any other entry only the slot that filled it, because
+  // contexts that differ only in root or mode share V, VMID and ASID.
   function ctx_match;
     input [TC_W-1:0] entry_tc;
     input entry_glob;
+    input same_owner;
     input [TC_W-1:0] tc;
     input glob;
     begin
       ctx_match = entry_tc[TC_S1_BIT] == tc[TC_S1_BIT] &&
           entry_tc[TC_V_BIT] == tc[TC_V_BIT] &&
           (!tc[TC_V_BIT] || entry_tc[TC_VMID_LSB+:VMID_W] == tc[TC_VMID_LSB+:VMID_W]) &&
-          (entry_tc[TC_ASID_LSB+:ASID_W] == tc[TC_ASID_LSB+:ASID_W] || entry_glob || glob);
+          ((same_owner && entry_tc[TC_ASID_LSB+:ASID_W] == tc[TC_ASID_LSB+:ASID_W]) ||
+           entry_glob || glob);
     end
   endfunction
 

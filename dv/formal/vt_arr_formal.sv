@@ -169,7 +169,7 @@ module vt_arr_formal (
 
   // One entry at most may match any (page, slot). Sharer entries must not
   // share a bit with a valid way of the same tag, and tag entries must not
-  // match one context.
+  // both match one slot's context.
   function automatic logic ctx_overlap(input logic [EN_W-1:0] a, input logic [EN_W-1:0] b);
     logic vm_eq;
     vm_eq = 1'b1;
@@ -178,7 +178,8 @@ module vt_arr_formal (
           (!a[EN_V_LSB] || a[EN_VMID_LSB+:VMID_W] == b[EN_VMID_LSB+:VMID_W]);
     end
     return vm_eq && a[EN_S1_BIT] == b[EN_S1_BIT] &&
-        (a[EN_ASID_LSB+:ASID_W] == b[EN_ASID_LSB+:ASID_W] || a[EN_G_BIT] || b[EN_G_BIT]);
+        ((a[EN_OWNER_LSB+:SLOT_W] == b[EN_OWNER_LSB+:SLOT_W] &&
+          a[EN_ASID_LSB+:ASID_W] == b[EN_ASID_LSB+:ASID_W]) || a[EN_G_BIT] || b[EN_G_BIT]);
   endfunction
 
   function automatic logic row_ok(input logic [WAYS*RAM_W-1:0] row);

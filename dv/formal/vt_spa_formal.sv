@@ -138,17 +138,20 @@ module vt_spa_formal (
   wire [SP_ENTRIES-1:0] valid = u_spa.ent_valid;
   reg [SP_ENTRIES*SLOTS-1:0] shr;
   reg [SP_ENTRIES*TC_W-1:0] tc;
+  reg [SP_ENTRIES*SLOT_W-1:0] owner;
 
   generate
     if (DEDUP != 0) begin : g_shr
       always @* begin
-        shr = u_spa.g_shr.ent_shr;
-        tc  = {(SP_ENTRIES * TC_W) {1'b0}};
+        shr   = u_spa.g_shr.ent_shr;
+        tc    = {(SP_ENTRIES * TC_W) {1'b0}};
+        owner = {(SP_ENTRIES * SLOT_W) {1'b0}};
       end
     end else begin : g_tag
       always @* begin
-        shr = {(SP_ENTRIES * SLOTS) {1'b0}};
-        tc  = u_spa.g_tag.tc_q;
+        shr   = {(SP_ENTRIES * SLOTS) {1'b0}};
+        tc    = u_spa.g_tag.tc_q;
+        owner = u_spa.g_tag.owner_q;
       end
     end
   endgenerate
@@ -171,12 +174,14 @@ module vt_spa_formal (
     tb = tc[b*TC_W+:TC_W];
     return ta[TC_S1_BIT] == tb[TC_S1_BIT] && ta[TC_V_BIT] == tb[TC_V_BIT] &&
         (!ta[TC_V_BIT] || ta[TC_VMID_LSB+:VMID_W] == tb[TC_VMID_LSB+:VMID_W]) &&
-        (ta[TC_ASID_LSB+:ASID_W] == tb[TC_ASID_LSB+:ASID_W] ||
+        ((owner[a*SLOT_W+:SLOT_W] == owner[b*SLOT_W+:SLOT_W] &&
+          ta[TC_ASID_LSB+:ASID_W] == tb[TC_ASID_LSB+:ASID_W]) ||
          tr[a*TR_W+TR_P1_LSB+P1_G] || tr[b*TR_W+TR_P1_LSB+P1_G]);
   endfunction
 
-  // Overlapping entries must not share a slot (sharer build) or a context
-  // (tag build), so at most one entry matches any (page, slot).
+  // Overlapping entries must not share a slot (sharer build) or both match
+  // one slot's context (tag build), so at most one entry matches any (page,
+  // slot).
   reg one_match;
 
   always @* begin

@@ -148,7 +148,7 @@ module vt_arr_chk (
 
   // One entry at most may match any (page, slot). For sharer entries two
   // valid ways with one tag must not share a sharer bit, for tag entries they
-  // must not match one context.
+  // must not both match one slot's context.
   function automatic logic row_ok(input logic [WAYS*RAM_W-1:0] row);
     logic [EN_W-1:0] a;
     logic [EN_W-1:0] b;
@@ -178,7 +178,8 @@ module vt_arr_chk (
           (!a[EN_V_LSB] || a[EN_VMID_LSB+:VMID_W] == b[EN_VMID_LSB+:VMID_W]);
     end
     return vm_eq && a[EN_S1_BIT] == b[EN_S1_BIT] &&
-        (a[EN_ASID_LSB+:ASID_W] == b[EN_ASID_LSB+:ASID_W] || a[EN_G_BIT] || b[EN_G_BIT]);
+        ((a[EN_OWNER_LSB+:SLOT_W] == b[EN_OWNER_LSB+:SLOT_W] &&
+          a[EN_ASID_LSB+:ASID_W] == b[EN_ASID_LSB+:ASID_W]) || a[EN_G_BIT] || b[EN_G_BIT]);
   endfunction
 
   // set lock

@@ -131,8 +131,8 @@ module vt_spa_chk (
         (ent_big[a] || ent_big[b] || pa[LVL_BITS-1:0] == pb[LVL_BITS-1:0]);
   endfunction
 
-  // Overlapping entries must not serve one slot (sharer build) or one
-  // context (tag build), so a lookup never finds two.
+  // Overlapping entries must not serve one slot (sharer build) or both
+  // match one slot's context (tag build), so a lookup never finds two.
   logic entries_ok;
 
   if (DEDUP != 0) begin : g_inv
@@ -167,6 +167,7 @@ module vt_spa_chk (
               ) && same_ctx(
                   tc[a*TC_W+:TC_W],
                   tc[b*TC_W+:TC_W],
+                  owner[a*SLOT_W+:SLOT_W] == owner[b*SLOT_W+:SLOT_W],
                   tr[a*TR_W+TR_P1_LSB+P1_G] || tr[b*TR_W+TR_P1_LSB+P1_G]
               )) begin
             entries_ok = 1'b0;
@@ -175,10 +176,11 @@ module vt_spa_chk (
       end
     end
 
-    function automatic logic same_ctx(logic [TC_W-1:0] a, logic [TC_W-1:0] b, logic glob);
+    function automatic logic same_ctx(logic [TC_W-1:0] a, logic [TC_W-1:0] b, logic same_owner,
+                                      logic glob);
       return a[TC_S1_BIT] == b[TC_S1_BIT] && a[TC_V_BIT] == b[TC_V_BIT] &&
           (!a[TC_V_BIT] || a[TC_VMID_LSB+:VMID_W] == b[TC_VMID_LSB+:VMID_W]) &&
-          (a[TC_ASID_LSB+:ASID_W] == b[TC_ASID_LSB+:ASID_W] || glob);
+          ((same_owner && a[TC_ASID_LSB+:ASID_W] == b[TC_ASID_LSB+:ASID_W]) || glob);
     endfunction
 
     logic [SP_ENTRIES-1:0] owner_killed;

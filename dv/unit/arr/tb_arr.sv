@@ -222,12 +222,13 @@ module tb_arr;
     return (DEDUP != 0) ? (e.shr != '0) : e.valid;
   endfunction
 
-  // tag-build context match, where a global request or entry matches every ASID
-  function automatic logic ctx_match(entry_t e, ctx_t c, logic req_glob);
+  // Tag-build context match. A global request or entry matches every ASID,
+  // any other entry only the slot that filled it.
+  function automatic logic ctx_match(entry_t e, ctx_t c, int slot, logic req_glob);
     logic vm_ok = 1'b1;
     if (HYP != 0) vm_ok = e.v == c.v && (!c.v || e.vmid == c.vmid);
     return vm_ok && e.tr[TR_SF_LSB+SF_S1] == c.s1 &&
-        (e.asid == c.asid || e.tr[TR_P1_LSB+P1_G] || req_glob);
+        ((e.owner == slot && e.asid == c.asid) || e.tr[TR_P1_LSB+P1_G] || req_glob);
   endfunction
 
   // slot table seen by the array
@@ -260,20 +261,14 @@ module tb_arr;
     return c;
   endfunction
 
-  function automatic logic ctx_in_use(ctx_t c, int except);
-    for (int s = 0; s < SLOTS; s++) begin
-      if (s != except && slot_state[s] == SLOT_LIVE && slot_ctx[s] == c) return 1'b1;
-    end
-    return 1'b0;
-  endfunction
-
   task automatic drive_slots();
     for (int s = 0; s < SLOTS; s++) begin
       logic [KEY_W-1:0] key = '0;
       key[KEY_V_BIT] = slot_ctx[s].v;
       key[KEY_VMID_LSB+:VMID_W] = slot_ctx[s].vmid;
       key[KEY_ASID_LSB+:ASID_W] = slot_ctx[s].asid;
-      key[KEY_S1MODE_LSB+:MODE_W] = slot_ctx[s].s1 ? MODE_SV39 : MODE_BARE;
+      key[KEY_S1MODE_LSB+:MODE_W] = !slot_ctx[s].s1 ? MODE_BARE : s[0] ? MODE_SV48 : MODE_SV39;
+      key[KEY_S1PPN_LSB+:PPN_W] = PPN_W'(s);
       ctx_state_all[2*s+:2] = slot_state[s];
       ctx_epoch_all[EPOCH_W*s+:EPOCH_W] = slot_epoch[s];
       ctx_key_all[KEY_W*s+:KEY_W] = key;
@@ -294,11 +289,8 @@ module tb_arr;
       SLOT_RETIRED: slot_state[s] = SLOT_SWEEPING;
       SLOT_SWEEPING: slot_state[s] = SLOT_FREE;
       default: begin
-        ctx_t c = random_ctx();
-        if (!ctx_in_use(c, s)) begin
-          slot_ctx[s]   = c;
-          slot_state[s] = SLOT_LIVE;
-        end
+        slot_ctx[s]   = random_ctx();
+        slot_state[s] = SLOT_LIVE;
       end
     endcase
     if ($urandom_range(7) == 0) slot_epoch[s] = slot_epoch[s] + 1'b1;
@@ -496,7 +488,7 @@ module tb_arr;
   // counters
   int n_lookups, n_hits, n_fills, n_merges, n_allocs, n_evicts, n_drops, n_fops, n_sops;
   int n_refused, n_held, max_wait, n_phase3_cycles, n_phase3_ops;
-  int n_back_to_back, n_global, n_conflicts;
+  int n_back_to_back, n_global, n_conflicts, n_alias;
   int max_fop_wait, n_fop_held;
   longint fop_since;
   longint last_fill_accept;
@@ -549,7 +541,12 @@ module tb_arr;
       entry_t e = model[set][w];
       logic hit;
       if (DEDUP != 0) hit = e.shr[fe_slot_l1] && e.tag == tag;
-      else hit = e.valid && e.tag == tag && ctx_match(e, fe_tc_l1, 1'b0) && live[e.owner];
+      else hit = e.valid && e.tag == tag && ctx_match(e, fe_tc_l1, fe_slot_l1, 1'b0) &&
+          live[e.owner];
+      if (DEDUP == 0 && e.valid && e.tag == tag && live[e.owner] && e.owner != fe_slot_l1 &&
+          !e.tr[TR_P1_LSB+P1_G] && ctx_match(e, fe_tc_l1, e.owner, 1'b0)) begin
+        n_alias++;
+      end
       if (hit && fe_live_l1) begin
         if (hits == 0) begin
           exp_hit = 1'b1;
@@ -616,7 +613,7 @@ module tb_arr;
     end else begin
       for (int w = 0; w < WAYS; w++) begin
         entry_t e = model[op.set][w];
-        match[w] = e.valid && e.tag == op.tag && ctx_match(e, op.ctx, op.glob);
+        match[w] = e.valid && e.tag == op.tag && ctx_match(e, op.ctx, op.slot, op.glob);
       end
       for (int w = WAYS - 1; w >= 0; w--) if (match[w]) victim = w;
       if (victim < 0) for (int w = WAYS - 1; w >= 0; w--) if (!model[op.set][w].valid) victim = w;
@@ -940,6 +937,7 @@ module tb_arr;
     n_back_to_back = 0;
     n_global = 0;
     n_conflicts = 0;
+    n_alias = 0;
     max_fop_wait = 0;
     n_fop_held = 0;
     fop_open = 1'b0;
@@ -958,16 +956,8 @@ module tb_arr;
     end
     for (int s = 0; s < SLOTS; s++) begin
       slot_epoch[s] = EPOCH_W'($urandom);
-      slot_state[s] = SLOT_FREE;
-      slot_ctx[s]   = '0;
-    end
-    for (int s = 0; s < SLOTS; s++) begin
-      ctx_t c;
-      c = random_ctx();
-      if (!ctx_in_use(c, s)) begin
-        slot_ctx[s]   = c;
-        slot_state[s] = SLOT_LIVE;
-      end
+      slot_state[s] = SLOT_LIVE;
+      slot_ctx[s]   = random_ctx();
     end
     drive_slots();
 
@@ -1011,6 +1001,9 @@ module tb_arr;
              n_back_to_back, n_global, n_conflicts);
     $display("  longest fence operation %0d cycles from offer to write, %0d cycles held for it",
              max_fop_wait, n_fop_held);
+    if (DEDUP == 0) begin
+      $display("  %0d lookups over an entry of another slot with the same context tags", n_alias);
+    end
     if (n_phase3_cycles > 0) begin
       $display("  idle sweep rate %0.3f operations per cycle", real'(n_phase3_ops) /
                real'(n_phase3_cycles));
@@ -1021,7 +1014,7 @@ module tb_arr;
     end
     if ((n_merges == 0 && DEDUP != 0) || n_evicts == 0 || n_drops == 0 || n_hits == 0 ||
         n_back_to_back == 0 || (n_global == 0 && DEDUP != 0) || n_conflicts == 0 ||
-        n_fops == 0 || n_sops == 0 || n_fop_held == 0) begin
+        n_fops == 0 || n_sops == 0 || n_fop_held == 0 || (n_alias == 0 && DEDUP == 0)) begin
       $display("ERROR stimulus missed a case");
       total_errors++;
     end

@@ -139,9 +139,11 @@ module tb_spa;
         (e.big || spn[LVL_BITS-1:0] == e.spn[LVL_BITS-1:0]);
   endfunction
 
-  function automatic logic ctx_match(entry_t e, ctx_t c, logic req_glob);
+  // Tag-build context match. A global request or entry matches every ASID,
+  // any other entry only the slot that filled it.
+  function automatic logic ctx_match(entry_t e, ctx_t c, int slot, logic req_glob);
     return e.ctx.s1 == c.s1 && e.ctx.v == c.v && (!c.v || e.ctx.vmid == c.vmid) &&
-        (e.ctx.asid == c.asid || e.tr[TR_P1_LSB+P1_G] || req_glob);
+        ((e.owner == slot && e.ctx.asid == c.asid) || e.tr[TR_P1_LSB+P1_G] || req_glob);
   endfunction
 
   function automatic ctx_t random_ctx();
@@ -160,7 +162,8 @@ module tb_spa;
       key[KEY_V_BIT] = slot_ctx[s].v;
       key[KEY_VMID_LSB+:VMID_W] = slot_ctx[s].vmid;
       key[KEY_ASID_LSB+:ASID_W] = slot_ctx[s].asid;
-      key[KEY_S1MODE_LSB+:MODE_W] = slot_ctx[s].s1 ? MODE_SV39 : MODE_BARE;
+      key[KEY_S1MODE_LSB+:MODE_W] = !slot_ctx[s].s1 ? MODE_BARE : s[0] ? MODE_SV48 : MODE_SV39;
+      key[KEY_S1PPN_LSB+:PPN_W] = PPN_W'(s);
       ctx_state_all[2*s+:2] = slot_state[s];
       ctx_epoch_all[EPOCH_W*s+:EPOCH_W] = slot_epoch[s];
       ctx_key_all[KEY_W*s+:KEY_W] = key;
@@ -320,7 +323,7 @@ module tb_spa;
   logic exp_big;
   logic [TR_W-1:0] exp_tr;
   int n_lookups, n_hits, n_fills, n_merges, n_allocs, n_drops, n_overlaps, n_clears;
-  int n_fences, n_kept;
+  int n_fences, n_kept, n_alias;
 
   task automatic error(string msg);
     errors++;
@@ -337,7 +340,12 @@ module tb_spa;
       logic hit;
       if (DEDUP != 0) hit = model[i].shr[fe_slot_l1] && covers(model[i], fe_page_l1);
       else hit = model[i].valid && covers(model[i], fe_page_l1) &&
-          ctx_match(model[i], fe_tc_l1, 1'b0) && live[model[i].owner];
+          ctx_match(model[i], fe_tc_l1, fe_slot_l1, 1'b0) && live[model[i].owner];
+      if (DEDUP == 0 && model[i].valid && covers(model[i], fe_page_l1) &&
+          live[model[i].owner] && model[i].owner != fe_slot_l1 && !model[i].tr[TR_P1_LSB+P1_G] &&
+          ctx_match(model[i], fe_tc_l1, model[i].owner, 1'b0)) begin
+        n_alias++;
+      end
       if (hit && fe_live_l1) begin
         if (hits == 0) begin
           exp_hit = 1'b1;
@@ -415,10 +423,10 @@ module tb_spa;
       end
     end else begin
       for (int i = SP_ENTRIES - 1; i >= 0; i--) begin
-        if (overlap[i] && ctx_match(model[i], c, ptw_fill_glob)) victim = i;
+        if (overlap[i] && ctx_match(model[i], c, ptw_fill_slot, ptw_fill_glob)) victim = i;
       end
       for (int i = 0; i < SP_ENTRIES; i++) begin
-        if (overlap[i] && ctx_match(model[i], c, ptw_fill_glob) && i != victim) begin
+        if (overlap[i] && ctx_match(model[i], c, ptw_fill_slot, ptw_fill_glob) && i != victim) begin
           model[i].valid = 1'b0;
         end
       end
@@ -582,6 +590,7 @@ module tb_spa;
     n_clears = 0;
     n_fences = 0;
     n_kept = 0;
+    n_alias = 0;
     for (int i = 0; i < HOT_GIGS; i++) hot_gig[i] = $urandom;
     for (int s = 0; s < SLOTS; s++) begin
       slot_epoch[s] = EPOCH_W'($urandom);
@@ -604,9 +613,12 @@ module tb_spa;
              n_clears);
     $display("  %0d address fences, %0d entries kept by LIVE targets through the kill",
              n_fences, n_kept);
+    if (DEDUP == 0) begin
+      $display("  %0d lookups over an entry of another slot with the same context tags", n_alias);
+    end
     if ((n_merges == 0 && DEDUP != 0) || n_overlaps == 0 || n_hits == 0 || n_drops == 0 ||
-        n_fences == 0 || n_kept == 0) begin
-      $display("ERROR stimulus missed a case (merges, overlaps, hits, drops or fences)");
+        n_fences == 0 || n_kept == 0 || (n_alias == 0 && DEDUP == 0)) begin
+      $display("ERROR stimulus missed a case (merges, overlaps, hits, drops, fences or aliases)");
       errors++;
     end
     if (errors == 0) $display("1 passed, 0 failed");

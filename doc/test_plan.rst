@@ -1125,6 +1125,15 @@ if any test fails that ``dv/tests/known_failures.txt`` does not list.
 ``TOP_TESTS="name ..."`` selects tests. Logs are in
 ``$(BUILD)/top/logs/<build>/<test>_<seed>.log``.
 
+An entry of a known-failure list gives the build, test and seed, the expected
+error message in double quotes (an extended regular expression) and the
+reason. A failed run counts as known only if it exits through its own verdict
+(``TEST <name> FAILED with N errors``, exit status 1) and its log holds N error
+lines, all matching the message. Any other line with ``ERROR``, ``%Error``,
+``%Fatal``, ``FAILED``, ``Assertion failed`` or ``watchdog`` fails the run, as
+does a crash or a time-out. The agent's and the system test's lists and
+``make coverage`` apply the same rule (``dv/tests/known_failures.py``).
+
 On 8 cores, once the builds were done, ``make test-top`` took about 2.5
 minutes and ``make test-top-variants`` about 3 minutes, most of it in the
 ``random`` and ``dedup_workload`` runs of the ``DEDUP=0`` build, and each

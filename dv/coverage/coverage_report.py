@@ -10,6 +10,9 @@ import subprocess
 import sys
 import tempfile
 
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests"))
+import known_failures
+
 problems = []
 
 
@@ -191,15 +194,18 @@ def stale_runs(build, runs, binary_name="Vtb_top"):
     return missing
 
 
-def read_known(path):
-    known = set()
-    if os.path.exists(path):
-        with open(path, encoding="utf-8") as text:
-            for line in text:
-                fields = line.split()
-                if len(fields) >= 3 and not fields[0].startswith("#"):
-                    known.add(f"{fields[0]}/{fields[1]}_{fields[2]}")
-    return known
+def unknown_failures(build, runs, known_list):
+    """Failed runs that are not the known failure that their list names."""
+    failed = []
+    for run in runs:
+        if run["passed"]:
+            continue
+        variant, name = run["run"].split("/")
+        test, seed = name.rsplit("_", 1)
+        log = os.path.join(build, "logs", variant, f"{name}.log")
+        if known_failures.check(known_list, variant, test, seed, log) is not None:
+            failed.append(run["run"])
+    return failed
 
 
 def read_summaries(build, expected):
@@ -539,7 +545,6 @@ def main():
         problem(f"{args.list}: no runs for the builds {args.variants}")
     for run in stale:
         problem(f"{run}: no result or no data newer than its build")
-    known = read_known(args.known)
     exclusions = read_exclusions(args.exclude, args.root)
     total = measure(args, "rtl/vt_*.v", data_files(args.build, expected), args.merged, args.annotate,
                     lambda base: fnmatch.fnmatch(base, "vt_*.v") and not is_agent(base), exclusions, out)
@@ -549,7 +554,7 @@ def main():
     out("test plan cover points")
     runs = read_summaries(args.build, expected)
     missed = cover_points(args.plan, runs, out)
-    failed_runs = [r["run"] for r in runs if not r["passed"] and r["run"] not in known]
+    failed_runs = unknown_failures(args.build, runs, args.known)
     out()
     out(f"runs: {len(runs)} read, {sum(r['passed'] for r in runs)} passed, "
         f"{len(runs) - sum(r['passed'] for r in runs) - len(failed_runs)} known failures, {len(failed_runs)} failed")
@@ -574,8 +579,7 @@ def main():
         out("agent cover points")
         sda_runs = read_agent_runs(args.sda_build, sda_expected)
         sda_missed = agent_cover(args.plan, sda_runs, out)
-        sda_known = read_known(args.sda_known)
-        sda_failed = [r["run"] for r in sda_runs if not r["passed"] and r["run"] not in sda_known]
+        sda_failed = unknown_failures(args.sda_build, sda_runs, args.sda_known)
         sda_passed = sum(r["passed"] for r in sda_runs)
         out()
         out(f"agent runs: {len(sda_runs)} read, {sda_passed} passed, "

@@ -21,7 +21,7 @@ run_one() {
   if [ $code -eq 0 ] && grep -q "^TEST $name PASSED" "$log" && ! grep -q "%Error" "$log"; then
     echo PASS > "$log.result"
   else
-    echo FAIL > "$log.result"
+    echo "FAIL $code" > "$log.result"
   fi
 }
 export -f run_one
@@ -38,10 +38,13 @@ done < "$list"
 
 printf '%s\n' "${runs[@]}" | xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$1" "$2" '"$build"
 
-# runs that fail for a reason listed as a known issue still run and are reported
+# Runs that fail for a reason listed as a known issue still run and are
+# reported, and do not fail the target as long as the log shows the listed
+# failure and no other.
 known_list="$(dirname "$list")/known_failures.txt"
+known_check="$(dirname "${BASH_SOURCE[0]}")/../tests/known_failures.py"
 is_known() {
-  [ -f "$known_list" ] && grep -qE "^$label +$1 +$2( |$)" "$known_list"
+  why=$(python3 "$known_check" "$known_list" "$label" "$1" "$2" "$3")
 }
 
 passed=0
@@ -54,7 +57,7 @@ for run in "${runs[@]}"; do
   if [ "$(cat "$log.result" 2> /dev/null)" = PASS ]; then
     passed=$((passed + 1))
     echo "PASS $name seed $seed"
-  elif is_known "$name" "$seed"; then
+  elif is_known "$name" "$seed" "$log"; then
     known=$((known + 1))
     echo "KNOWN FAIL $name seed $seed ($log)"
     grep -m 3 -E "ERROR|%Error|FAILED" "$log" | cut -c1-300 | sed 's/^/    /'
@@ -62,6 +65,7 @@ for run in "${runs[@]}"; do
     failed=$((failed + 1))
     failures="$failures $name/$seed"
     echo "FAIL $name seed $seed ($log)"
+    [ "$why" = "not listed" ] || echo "    known-failure entry does not hold: $why"
     grep -m 5 -E "ERROR|%Error|FAILED" "$log" | cut -c1-300 | sed 's/^/    /'
   fi
 done

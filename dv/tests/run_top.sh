@@ -26,7 +26,7 @@ run_one() {
   if [ $code -eq 0 ] && grep -q "^TEST $name PASSED" "$log" && ! grep -q "%Error" "$log"; then
     echo PASS > "$log.result"
   else
-    echo FAIL > "$log.result"
+    echo "FAIL $code" > "$log.result"
   fi
 }
 export -f run_one
@@ -49,10 +49,12 @@ done
 printf '%s\n' "${runs[@]}" | xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$1" "$2" "$3" '"$build"
 
 # Runs that fail for a reason listed in the README's known issues. Such a
-# run is still run and reported, but does not fail the target.
+# run is still run and reported, but does not fail the target as long as its
+# log shows the listed failure and no other.
 known_list="$(dirname "$list")/known_failures.txt"
+known_check="$(dirname "${BASH_SOURCE[0]}")/known_failures.py"
 is_known() {
-  [ -f "$known_list" ] && grep -qE "^$1 +$2 +$3( |$)" "$known_list"
+  why=$(python3 "$known_check" "$known_list" "$1" "$2" "$3" "$4")
 }
 
 passed=0
@@ -65,7 +67,7 @@ for run in "${runs[@]}"; do
   if [ "$(cat "$log.result" 2> /dev/null)" = PASS ]; then
     passed=$((passed + 1))
     echo "PASS $variant $name seed $seed"
-  elif is_known "$variant" "$name" "$seed"; then
+  elif is_known "$variant" "$name" "$seed" "$log"; then
     known=$((known + 1))
     echo "KNOWN FAIL $variant $name seed $seed ($log)"
     grep -m 3 -E "ERROR|%Error|FAILED" "$log" | cut -c1-300 | sed 's/^/    /'
@@ -73,6 +75,7 @@ for run in "${runs[@]}"; do
     failed=$((failed + 1))
     failures="$failures $variant/$name/$seed"
     echo "FAIL $variant $name seed $seed ($log)"
+    [ "$why" = "not listed" ] || echo "    known-failure entry does not hold: $why"
     grep -m 5 -E "ERROR|%Error|FAILED" "$log" | cut -c1-300 | sed 's/^/    /'
   fi
 done

@@ -135,8 +135,9 @@ Spike cross-check, and for the shootdown agent the unit testbenches of its
 register interface, initiator, target and sequencer, the top-level tests of
 `dv/sda/sda.list` on three builds and the system test of two agents in front
 of two TLBs (Verilator, SystemVerilog testbenches). A run listed in
-`dv/tests/known_failures.txt` or `dv/sda/known_failures.txt`, with its reason
-under Known issues, is still run and reported but does not fail the target. The top-level builds carry
+`dv/tests/known_failures.txt` or `dv/sda/known_failures.txt`, with the error it
+prints and its reason under Known issues, is still run and reported but does not
+fail the target unless its log shows another error. The top-level builds carry
 the RTL's coverage counters, so every run leaves the data that `make
 coverage` reads, and coverage runs no test again.
 

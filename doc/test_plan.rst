@@ -778,6 +778,40 @@ the block still shows.
        before the change, carries the old leaf wherever it returns. The walk
        itself may answer from the old leaf before the acknowledge but not
        after it, and the same offsets must be reached.
+   * - ``fence_retry_ack``
+     - One context presents a load and a store of each of seven cold 4 KiB
+       pages of one 1 GiB region on alternate ports, so that six walks start
+       and one miss queues, with 20 to 80 cycles of memory latency. A fence
+       is presented 0 to 40 cycles after the sixth root read: sfence.vma of
+       one of the pages with the ASID in 40 rounds, and in 8 rounds each
+       sfence.vma of the page with no ASID and without an address with and
+       without the ASID. The ``HYP`` builds add a nested Sv39 context with
+       the four hfence.vvma forms (8 rounds each) and hfence.gvma with and
+       without an address and a VMID (6 rounds each). Every walk-lane RETRY
+       that a fence gives to a request exposed to it must come before its
+       ``fence_ack``, and the acknowledge must come at most 16 cycles after
+       presentation (interface specification, RETRY after a fence). Only two
+       contexts take slots, so the slot table retires none. Each late RETRY
+       is printed with its cycle and acceptance relative to the fence's
+       acceptance, and every form must give at least one RETRY.
+   * - ``tag_ctx_isolation``
+     - Contexts that share an ASID, or a VMID and an ASID, and differ only in
+       root, first-stage mode or G stage: two Sv39 roots with ASID 7, an
+       Sv48 and an Sv39 root with ASID 8, and one root read as Sv39 and as
+       Sv48 with ASID 9. The ``HYP`` builds add two vsatp roots over one G
+       stage of VMID 5, and one vsatp root over the G stages of VMIDs 6 and
+       7. Each maps twelve addresses 1 GiB apart with 4 KiB, 2 MiB and 1 GiB
+       leaves, none global, to frames of its own, and half the addresses
+       have the same leaf size in every context. 400 loads of random pages
+       by random contexts are sent one at a time with 2 to 20 cycles of
+       memory latency. Every answer must carry the context's own frame and
+       size, because a new satp takes effect with no fence and the block
+       never answers one context with another's translation, in the
+       ``DEDUP=0`` build as in the default one (interface specification,
+       request ports, build parameters and ordering between requests). A
+       wrong answer is printed with the context whose frame it carries, and
+       at least 20 hit-lane answers must be for pages that another context
+       had loaded before.
 
 Corner cases at the ports
 -------------------------

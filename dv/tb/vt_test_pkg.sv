@@ -59,6 +59,7 @@ package vt_test_pkg;
     `include "vt_tests_capacity.svh"
     `include "vt_tests_walker.svh"
     `include "vt_tests_gfence.svh"
+    `include "vt_tests_retry.svh"
 
   endclass
 

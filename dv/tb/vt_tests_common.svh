@@ -276,6 +276,8 @@
         "walk_wait_sweep_end": test_walk_wait_sweep_end();
         "walk_again_early_free": test_walk_again_early_free();
         "gvma_gleaf_window": test_gvma_gleaf_window();
+        "fence_retry_ack": test_fence_retry_ack();
+        "tag_ctx_isolation": test_tag_ctx_isolation();
         default: begin
           fail($sformatf("unknown test %s", name));
         end

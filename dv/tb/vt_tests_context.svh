@@ -494,3 +494,159 @@
       expect_ok(a, frame, SIZE_4K, "context 1 again");
       expect_lane(a, LANE_WALK, "context 1 after retire-ahead");
     endtask
+
+    localparam int ISO_VAS = 12;
+
+    // Frame of context c at address k, aligned for every leaf size, so that
+    // its owner can be read back from the PPN
+    function bit [PPN_W-1:0] iso_frame(int c, int k);
+      return (PPN_W'(c + 1) << 26) | (PPN_W'(k) << 18);
+    endfunction
+
+    function bit [VPN_W-1:0] iso_gpn(int c, int k);
+      return (VPN_W'(c + 1) << 22) | (VPN_W'(k) << 18);
+    endfunction
+
+    // Addresses 1 GiB apart from VA 0x4000_0000. The first half has one leaf
+    // size in every context, the second half a size per context.
+    function bit [VPN_W-1:0] iso_page(int k);
+      return VPN_W'(k + 1) << 18;
+    endfunction
+
+    function int iso_size(int c, int k);
+      return (k < ISO_VAS / 2) ? k % 3 : (k + c) % 3;
+    endfunction
+
+    function void iso_map(vt_table_t t, int c);
+      for (int k = 0; k < ISO_VAS; k++)
+        builder.map(t, iso_page(k), iso_frame(c, k), F_URWX, iso_size(c, k));
+    endfunction
+
+    // The same page through a VS leaf over a G leaf of one size, with the
+    // guest page given by gpn_owner
+    function void iso_map_nested(vt_table_t vs, vt_table_t g, int c, int gpn_owner);
+      for (int k = 0; k < ISO_VAS; k++) begin
+        builder.map(vs, iso_page(k), PPN_W'(iso_gpn(gpn_owner, k)), F_URWX, iso_size(c, k));
+        builder.map(g, iso_gpn(gpn_owner, k), iso_frame(c, k), F_G_ALL, iso_size(c, k));
+      end
+    endfunction
+
+    // Contexts that differ only in root, first-stage mode or G stage map the
+    // same twelve addresses to frames of their own, none global. Loads of
+    // random pages by random contexts go one at a time, and each must get
+    // its own context's frame, on either lane.
+    task test_tag_ctx_isolation();
+      localparam int LOADS = 400;
+      localparam int ALIAS_HITS_MIN = 20;
+      bit [VPN_W-1:0] offsets[5];
+      vt_context_t ctx[$];
+      string label[$];
+      vt_table_t t;
+      vt_table_t g;
+      vt_table_t vs;
+      int unsigned answered_by[bit [VPN_W-1:0]];
+      bit [VPN_W-1:0] offset;
+      bit [VPN_W-1:0] vpn;
+      bit [PPN_W-1:0] own;
+      vt_l1_answer_t a;
+      int c;
+      int k;
+      int size;
+      int owner;
+      int hits;
+      int alias_hits;
+      int wrong;
+      int confused[string];
+      string whose;
+      string pair;
+      string lane;
+
+      offsets = '{52'h0, 52'h1, 52'h2, 52'h203, 52'h3_0005};
+
+      // A and B: ASID 7, two Sv39 roots. C and D: ASID 8, Sv48 and Sv39.
+      for (int n = 0; n < 4; n++) begin
+        t = builder.new_s1((n == 2) ? AMODE_SV48 : AMODE_SV39);
+        ctx.push_back(make_context(0, 0, (n < 2) ? 16'd7 : 16'd8, t, bare_table()));
+        iso_map(t, n);
+      end
+
+      // E and F: ASID 9 and one root, read as Sv39 and as Sv48. F's walks
+      // go through root entry 0, which E never reads.
+      t = builder.new_s1(AMODE_SV39);
+      ctx.push_back(make_context(0, 0, 16'd9, t, bare_table()));
+      iso_map(t, 4);
+      t.mode = AMODE_SV48;
+      ctx.push_back(make_context(0, 0, 16'd9, t, bare_table()));
+      iso_map(t, 5);
+
+      if (hyp != 0) begin
+        // G and H: VMID 5 and ASID 10 over one G stage, two vsatp roots
+        g = builder.new_g(AMODE_SV39);
+        for (int n = 6; n < 8; n++) begin
+          vs = builder.new_vs(AMODE_SV39, g);
+          ctx.push_back(make_context(1, 14'd5, 16'd10, vs, g));
+          iso_map_nested(vs, g, n, n);
+        end
+
+        // I and J: VMIDs 6 and 7, ASID 10, the same vsatp root and guest
+        // pages over G stages of their own
+        for (int n = 8; n < 10; n++) begin
+          g = builder.new_g(AMODE_SV39);
+          vs = builder.new_vs(AMODE_SV39, g);
+          ctx.push_back(make_context(1, 14'(n - 2), 16'd10, vs, g));
+          iso_map_nested(vs, g, n, 8);
+        end
+        check(ctx[8].s1_ppn == ctx[9].s1_ppn, $sformatf(
+              "I and J were built with vsatp roots %h and %h", ctx[8].s1_ppn, ctx[9].s1_ppn));
+      end
+      foreach (ctx[n]) label.push_back($sformatf("%c", 8'(65 + n)));
+      foreach (ctx[n]) $display("tag_ctx_isolation: context %s is %s", label[n], ctx_text(ctx[n]));
+
+      image.seal();
+      mem_configure(2, 20, 0, 0);
+      start_block();
+
+      hits = 0;
+      alias_hits = 0;
+      wrong = 0;
+      for (int n = 0; n < LOADS; n++) begin
+        c = $urandom_range(ctx.size() - 1);
+        k = $urandom_range(ISO_VAS - 1);
+        size = iso_size(c, k);
+        do offset = offsets[$urandom_range(4)]; while (offset >= pages_of(size));
+        vpn = iso_page(k) + offset;
+        own = iso_frame(c, k) + PPN_W'(offset);
+        access(n % 2, ctx[c], vpn, load_u(), a);
+        if (a.rsp.status == ST_OK && a.rsp.ppn == own && a.rsp.size == SIZE_W'(size)) begin
+          if (a.lane == LANE_HIT) begin
+            hits++;
+            if (answered_by.exists(vpn) && (answered_by[vpn] & ~(32'd1 << c)) != 0) alias_hits++;
+          end
+          answered_by[vpn] = (answered_by.exists(vpn) ? answered_by[vpn] : 0) | (32'd1 << c);
+          continue;
+        end
+
+        // name the context whose frame came back
+        wrong++;
+        lane = (a.lane == LANE_HIT) ? "hit" : "walk";
+        owner = int'(a.rsp.ppn >> 26) - 1;
+        if (a.rsp.status == ST_OK && owner >= 0 && owner < ctx.size() && owner != c) begin
+          whose = $sformatf("%s's frame (%s's own is ppn %h, size %0d)", label[owner], label[c],
+                            own, size);
+          pair = $sformatf("%s answered with %s's frame on the %s lane", label[c], label[owner],
+                           lane);
+        end else begin
+          whose = $sformatf("expected ppn %h, size %0d", own, size);
+          pair = $sformatf("%s answered on the %s lane with no context's frame", label[c], lane);
+        end
+        confused[pair] = confused.exists(pair) ? confused[pair] + 1 : 1;
+        fail($sformatf("load by %s of VA %h answered on the %s lane in cycle %0d with %s, %s",
+                       label[c], {vpn, 12'h000}, lane, a.cycle, rsp_text(a.rsp), whose));
+      end
+
+      $display("tag_ctx_isolation: %0d loads in %0d contexts, %0d hit-lane answers, %0d of them for a page that another context had loaded, %0d wrong answers",
+               LOADS, ctx.size(), hits, alias_hits, wrong);
+      foreach (confused[p]) $display("tag_ctx_isolation: %s %0d times", p, confused[p]);
+      check(alias_hits >= ALIAS_HITS_MIN, $sformatf(
+            "only %0d hit-lane answers for pages that another context had loaded", alias_hits));
+    endtask

@@ -972,6 +972,8 @@ APB slave
 An APB4 slave with 32-bit data and a 4 KiB register region. It has no wait
 states: ``apb_pready`` is high whenever the agent is out of reset, so every
 access completes in its first access phase. ``apb_paddr[1:0]`` is ignored.
+``apb_prdata`` is zero in every cycle in which ``apb_psel`` is low or
+``apb_pwrite`` is high.
 
 .. list-table::
    :header-rows: 1

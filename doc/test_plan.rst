@@ -1183,6 +1183,7 @@ These run in every test, whatever it drives:
 - ``core_fence_ack`` in the cycle of the TLB's acknowledge of a hart fence,
   never otherwise, and at most 34 cycles after the hart presented it;
 - ``PSLVERR`` only on a refused ``PUSH``, ``PREADY`` in every access phase
+  and ``PRDATA`` zero whenever ``PSEL`` is low or ``PWRITE`` is high, both
   out of reset, the response input always ready, the request input ready
   whenever the target queue has room;
 - in reset and until the first cycle out of reset, no ready, valid,

@@ -169,6 +169,9 @@ package vt_sda_env_pkg;
         check(outs[a].rsp_rx_ready, $sformatf("node %0d: response input not ready", ids[a]));
         if (cur[a].psel && cur[a].penable)
           check(outs[a].pready, $sformatf("node %0d: PREADY low in an access phase", ids[a]));
+        if (!cur[a].psel || cur[a].pwrite)
+          check(outs[a].prdata == 0, $sformatf(
+                "node %0d: PRDATA %08h outside a read", ids[a], outs[a].prdata));
         if (model.held(a) < model.tq_depth)
           check(outs[a].req_rx_ready, $sformatf(
                 "node %0d: request input not ready with %0d entries held", ids[a], model.held(a)));

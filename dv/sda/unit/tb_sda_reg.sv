@@ -315,6 +315,10 @@ module tb_sda_reg;
       $display("ERROR %0t: configuration outputs differ", $time);
       errors++;
     end
+    if ((!apb_psel || apb_pwrite) && apb_prdata !== '0) begin
+      $display("ERROR %0t: PRDATA %08h outside a read", $time, apb_prdata);
+      errors++;
+    end
     if (!apb_pwrite || !apb_psel || !apb_penable || (apb_paddr & ~12'h3) != 12'h018) begin
       if (reg_push_valid !== 1'b0 || apb_pslverr !== 1'b0) begin
         $display("ERROR %0t: push or PSLVERR outside a PUSH write", $time);

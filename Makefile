@@ -44,7 +44,7 @@ help:
 	@echo "make elab          Yosys elaboration: no latch, loop, undriven or multiply driven net"
 	@echo "make mutants       run the dv/mutants.tsv rows of UNITS=\"<units>\" (or only IDS=\"<ids>\") against their tests"
 	@echo "make mutants-draw  append 30 newly drawn rows to dv/mutants.tsv, or three from each of FILES=\"<modules>\""
-	@echo "make mutants-eqy   eqy proofs that the waived mutants m11 and m15 are equivalent (not in CI)"
+	@echo "make mutants-eqy   eqy proofs of the mutants that no port can show, dv/formal/m*.eqy (EQY_MUTANTS=\"<ids>\", not in CI)"
 	@echo "make coverage      line, branch and cover-point coverage of the TLB and agent tests"
 	@echo "make formal        SymbiYosys proofs of the units at small sizes"
 	@echo "make model         Murphi models of the fence, fill and sweep protocol and of the shootdown agent (not in CI)"

@@ -27,7 +27,12 @@ HEADER = """\
 # tree under build/mutants/<id>, never to the sources, and runs the test there.
 # scripts/mutants.py draw appends rows and never rewrites one. A row is removed
 # only when it no longer builds or its line is gone.
-id\tunit\tfile\tline\told text\tnew text\tkilling test
+#
+# The last column is the make goal that kills the row, or "eqy
+# dv/formal/<id>.eqy" for a row proved equivalent by make mutants-eqy, or
+# "waived" for one of at most two rows waived by a line "# waived <id>:
+# reason".
+id\tunit\tfile\tline\told text\tnew text\ttest or proof
 """
 
 # helper modules belong to the unit that instantiates them
@@ -88,10 +93,22 @@ def read_table():
     return rows
 
 
-# A survivor that cannot be killed is waived by a header line of the form
-# "# waived m07: reason", and is not run.
+# A row is killed by the make goal of its last column, or is equivalent to
+# the design, with "eqy dv/formal/<id>.eqy" there and the proof run by make
+# mutants-eqy, or is waived, with "waived" there and a header line of the
+# form "# waived m07: reason". Neither of the last two is run here.
 WAIVER = re.compile(r"^#\s*waived\s+(m\d+)\s*:\s*(\S.*)$")
 MAX_WAIVERS = 2
+
+
+def proof_of(row):
+    """The eqy file that an equivalent row names, or None."""
+    words = row["test"].split()
+    return words[1] if len(words) == 2 and words[0] == "eqy" else None
+
+
+def is_killed_row(row):
+    return proof_of(row) is None and row["test"] != "waived"
 
 
 def read_waivers():
@@ -677,10 +694,13 @@ def run(args):
         wanted = set(args.ids.replace(",", " ").split())
         listed = [r for r in listed if r["id"] in wanted]
     waivers = read_waivers()
-    stray = sorted(set(waivers) - {r["id"] for r in rows})
-    if len(waivers) > MAX_WAIVERS or stray:
-        print("mutants: %d waivers, at most %d allowed, unknown ids: %s" % (
-            len(waivers), MAX_WAIVERS, " ".join(stray) or "none"))
+    waived_rows = {r["id"] for r in rows if r["test"] == "waived"}
+    stray = sorted(set(waivers) - waived_rows)
+    if len(waived_rows) > MAX_WAIVERS:
+        print("mutants: %d rows waived, at most %d allowed" % (len(waived_rows), MAX_WAIVERS))
+        return 1
+    if stray:
+        print("mutants: waiver reasons for rows that are not waived: %s" % " ".join(stray))
         return 1
     for row in listed:
         wrong = outside_builds(row)
@@ -695,6 +715,18 @@ def run(args):
         print("mutants: no rows to run")
         return 1
 
+    # An equivalent row counts only with its own proof file, and a waived
+    # row only with its reason.
+    results = {}
+    for row in listed:
+        proof = proof_of(row)
+        if proof is not None:
+            found = proof == "dv/formal/%s.eqy" % row["id"] and os.path.exists(
+                os.path.join(ROOT, proof))
+            results[row["id"]] = ("equivalent" if found else "no proof", 0.0)
+        elif row["test"] == "waived":
+            results[row["id"]] = ("waived" if row["id"] in waivers else "no reason", 0.0)
+
     # The copies share the compiler cache of the tree.
     os.environ.setdefault("CCACHE_DIR", os.path.join(ROOT, args.build, "ccache"))
     if not os.environ.get("OBJCACHE") and shutil.which("ccache"):
@@ -704,8 +736,7 @@ def run(args):
     # build gets its share of the cores.
     cores = len(os.sched_getaffinity(0))
     build_jobs = os.environ.get("TOP_JOBS", str(max(1, cores // args.jobs)))
-    order = sorted((r for r in listed if r["id"] not in waivers), key=lambda r: not is_top(r))
-    results = {r["id"]: ("waived", 0.0) for r in listed if r["id"] in waivers}
+    order = sorted((r for r in listed if is_killed_row(r)), key=lambda r: not is_top(r))
     start = time.time()
     if not build_reference(order, args, build_jobs):
         print("mutants: the unmutated binaries do not build, nothing run")
@@ -717,21 +748,25 @@ def run(args):
             results[row["id"]] = (result, seconds)
             print("mutants: %s %s after %.0f s" % (row["id"], result, seconds), flush=True)
 
-    print("%-5s %-5s %-20s %-9s %5s  %s" % ("id", "unit", "line", "result", "time", "test"))
+    print("%-5s %-5s %-20s %-10s %5s  %s" % ("id", "unit", "line", "result", "time", "test"))
     for row in listed:
         result, seconds = results[row["id"]]
         where = "%s:%s" % (os.path.basename(row["file"]), row["line"])
-        print("%-5s %-5s %-20s %-9s %4.0fs  %s" % (
+        print("%-5s %-5s %-20s %-10s %4.0fs  %s" % (
             row["id"], row["unit"], where, result, seconds, row["test"]))
-    killed = sum(1 for result, _ in results.values() if result == "killed")
-    waived = sum(1 for result, _ in results.values() if result == "waived")
+    counts = {}
+    for result, _ in results.values():
+        counts[result] = counts.get(result, 0) + 1
+    killed = counts.get("killed", 0)
+    equivalent = counts.get("equivalent", 0)
+    waived = counts.get("waived", 0)
     for row in listed:
-        if row["id"] in waivers:
+        if results[row["id"]][0] == "waived":
             print("mutants: %s waived: %s" % (row["id"], waivers[row["id"]]))
     print("mutants: %d rows in %.0f s, %d at a time" % (len(results), time.time() - start, args.jobs))
-    print("mutants: %d killed, %d waived, %d not killed" % (
-        killed, waived, len(results) - killed - waived))
-    return 0 if killed + waived == len(results) else 1
+    print("mutants: %d killed, %d equivalent, %d waived, %d not killed" % (
+        killed, equivalent, waived, len(results) - killed - equivalent - waived))
+    return 0 if killed + equivalent + waived == len(results) else 1
 
 
 def apply_one(args):

@@ -42,9 +42,9 @@ $(FORMAL_OUT)/%.result:
 	result=$$(cut -d' ' -f1 $(FORMAL_OUT)/$$name/status 2>/dev/null); \
 	echo "$${result:-ERROR} $$(( $$(date +%s) - start ))" > $@
 
-# Equivalence of the waived mutants (make mutants-eqy, not in CI)
+# Equivalence of the mutants that no port can show (make mutants-eqy, not in CI)
 
-EQY_MUTANTS := m11 m15
+EQY_MUTANTS ?= $(sort $(patsubst $(FORMAL_DIR)/%.eqy,%,$(wildcard $(FORMAL_DIR)/m*.eqy)))
 EQY_OUT := $(abspath $(BUILD)/mutants-eqy)
 
 # Each mutant is checked in a folder of its own, with the sources under
@@ -52,13 +52,14 @@ EQY_OUT := $(abspath $(BUILD)/mutants-eqy)
 # their sources relative to it. Anything but PASS from eqy fails the target.
 .PHONY: mutants-eqy
 mutants-eqy:
+	@[ -n "$(strip $(EQY_MUTANTS))" ] || { echo "mutants-eqy: no proof named"; exit 1; }
 	@failed=0; \
 	for id in $(EQY_MUTANTS); do \
 	  dir=$(EQY_OUT)/$$id; \
 	  rm -rf $$dir; \
 	  mkdir -p $$dir/gold; \
 	  cp -r rtl $$dir/gold/; \
-	  cp $(FORMAL_DIR)/vt_ptw_equiv.sv $$dir/; \
+	  cp $(FORMAL_DIR)/*_equiv.sv $$dir/; \
 	  $(PYTHON) scripts/mutants.py apply --ids $$id --dest $$dir/gate || exit 1; \
 	  start=$$(date +%s); \
 	  ( cd $$dir && setsid -w eqy -j 1 -f $(abspath $(FORMAL_DIR))/$$id.eqy -d work ) > $$dir/eqy.log 2>&1; \

@@ -1,5 +1,10 @@
 # Mutant m11 against the walker, at two walks, two slots and two entries in each walk cache
 
+# chk_self is read only by the check-stage decode, where every use is
+# qualified by chk_vld. Both flops reset together and reload at the first
+# clock after reset, so the reset value of chk_self never reaches a valid
+# output.
+
 [gold]
 read_slang -I gold/rtl -G WALKS=2 -G SLOTS=2 -G GTLB_ENTRIES=2 -G NLC_ENTRIES=2 --top vt_ptw_equiv vt_ptw_equiv.sv gold/rtl/vt_ptw.v gold/rtl/vt_ptw_step.v gold/rtl/vt_ptw_cache.v gold/rtl/vt_gtlb.v gold/rtl/vt_nlc.v
 

@@ -1,5 +1,8 @@
 # Mutant m15 against the main array, at four sets, four ways and four slots
 
+# In a fill the victim way takes c_word ahead of the clear term, so the clear
+# of the victim way is never used and dropping !victim[w] changes no row.
+
 [gold]
 read_slang -I gold/rtl -G SETS=4 -G SLOTS=4 -G WAYS=4 -G DEDUP=1 --top vt_arr gold/rtl/vt_arr.v gold/rtl/vt_ram_1rw.v
 

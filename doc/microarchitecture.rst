@@ -174,8 +174,8 @@ Misses and walks
      - Walk start descriptor for the lookup in L3 (``WS_*`` format), from the
        walk caches. With ``WS_HIT_BIT`` clear the walk starts at the root.
    * - ``ptw_start_rdy``
-     - From flops: a walker context is free. A context freed by a finish in
-       cycle c is free from c+1.
+     - From flops: a walker context is free. A context freed by a finish or
+       a drop in cycle c is free from c+1.
    * - ``fe_wst_*``
      - Start a walk in walk entry ``fe_wst_walk`` for (page, slot, epoch)
        from descriptor ``fe_wst_ws``. At most one start a cycle, and only
@@ -189,19 +189,30 @@ Misses and walks
        cycle for the first read, and in the check cycle for the others.
        ``ptw_rd_id`` is the walker context, which is also the AXI ID.
        ``vt_axi`` registers the request onto AR, so AR is valid the next
-       cycle. ``axi_rd_rdy`` is high whenever the AR queue has room, which it
-       always has with one read per context.
+       cycle, unless older reads wait, and then queues it. ``axi_rd_rdy`` is
+       tied high, since the AR queue has an entry for every context. No read
+       is requested for a walk that is stale in that cycle.
+   * - ``ptw_rd_addr_all``, ``ptw_rd_slot_all``, ``ptw_rd_walk_all``,
+       ``ptw_rd_stale``
+     - Registered, per walker context: the next read address, the slot, the
+       walk entry and the stale bit (the walk was killed or cancelled in an
+       earlier cycle and still holds the context). The address is written in
+       the cycle the read is requested and is held until its R beat.
+   * - ``axi_rd_queued``
+     - Registered, one bit a walker context: the context's read waits in the
+       AR queue and has not been presented on AR.
    * - ``axi_rsp_*``
      - Combinational from the R channel: the beat's walker context
        (``axi_rsp_id``), the PTE lane picked by address bit 3 of its read,
        and an error flag for SLVERR or DECERR.
    * - ``ptw_fin_vld``, ``ptw_fin_walk``, ``ptw_fin_res``
-     - Combinational in the check cycle, the cycle after the last R beat: the
-       walk in entry ``ptw_fin_walk`` has finished with result
-       ``ptw_fin_res`` (``RS_*`` format), and its walker context is free
-       from the next cycle. A stale walk finishes at its next R beat with
-       the retry bit set, or at once if its next read is not yet on AR. At
-       most one finish a cycle.
+     - Combinational: the walk in entry ``ptw_fin_walk`` has finished with
+       result ``ptw_fin_res`` (``RS_*`` format). A walk finishes in its check
+       cycle, the cycle after its last R beat, and its walker context is
+       free from the next cycle. A stale walk finishes at its next R beat
+       with the retry bit set. A dropped walk (see walk entries below)
+       finishes in a later cycle whose check stage is empty, with the retry
+       bit set and the other fields undefined. At most one finish a cycle.
    * - ``ptw_res_all``
      - Registered results of all walk entries, each held until its entry
        next finishes a walk.
@@ -231,8 +242,9 @@ Misses and walks
        fence) or its slot was killed (from the cycle after the kill), until
        the entry is freed. It is low in the cycle a walk starts. The walker
        treats it like ``ctx_kill`` for that walk alone, on the context that
-       runs it and on its held fill, ``vt_arr`` drops the walk's fill at its
-       write, and ``vt_spa`` does not write it.
+       runs it and on its held fill, ``vt_axi`` holds back the walk's queued
+       read, ``vt_arr`` drops the walk's fill at its write, and ``vt_spa``
+       does not write it.
 
 Walk answers
 ~~~~~~~~~~~~
@@ -367,17 +379,44 @@ Every walk index on the unit interfaces (``fe_wst_walk``, ``ptw_fin_walk``,
 A walk takes a free entry and a free context at its start. It gives the
 context back when it finishes, in its last check cycle (a last PTE, a fault,
 or the first R beat after a cancel or kill), and the context can start another
-walk from the next cycle. A walk that is cancelled or killed while its next
-read waits in the walker or in the AR queue of ``vt_axi``, not yet presented,
-finishes in the cycle of the cancel or kill instead, and that read is
-dropped. A read on AR stays there until ARREADY, as AXI requires, and its
-walk then finishes at its R beat. The AXI ID is free then too, since a walk finishes
+walk from the next cycle. The AXI ID is free then too, since a walk finishes
 only with no read outstanding. The entry stays busy after the finish for
 everything the finished walk still owes: its result for the waiters and for
 misses that merge before it settles, its fill until the arrays have written
 or dropped it, and its cancel by an address fence or a slot kill until then.
 It is freed as before, three cycles after ``ptw_filled`` and after its last
 waiter's answer.
+
+A walk that is cancelled or killed before its next read is on AR is dropped.
+In the cycle in which ``fe_walk_cancel`` or ``ctx_kill`` first names it, a
+walk whose next read waits in its context register or in the AR queue
+(``axi_rd_queued``), or that needs no read, gives up its context, and the
+context can start another walk from the next cycle. Several walks can be
+dropped in one cycle. ``vt_axi`` works out the same stale bit from the same
+inputs and the walker's context registers (``ptw_rd_slot_all``,
+``ptw_rd_walk_all``, ``ptw_rd_stale``) and removes the queued read in that
+cycle, so the read is never presented. A read already on AR stays there until
+ARREADY, as AXI requires, and its walk keeps the context until the R beat.
+The waiters of a dropped walk turn stale in the same cycle and are answered
+RETRY by the front end from the next one, so the context is free before the
+first RETRY reaches the port.
+
+The entry of a dropped walk is still running, without a context. The walker
+marks it in ``ent_drop`` and finishes it through ``ptw_fin_*`` in the first
+cycle whose check stage is empty, that is, after a cycle without an R beat
+and without a walk that needs no read, lowest entry first. From there on it
+is handled as any cancelled walk. It fills nothing, pulses ``ptw_filled`` in
+the next cycle and is freed once its waiters have their RETRY. No miss can
+join it in between, since a cancelled walk takes no merge and a killed slot
+has a new epoch.
+
+For example, ARREADY is low, the read of context 0 is on AR and the reads of
+contexts 1 to 5 wait in the AR queue. A fence without an address retires
+their slots, and the kill comes in cycle c. Contexts 1 to 5 are dropped in c,
+and their reads leave the queue. A miss of another slot that reaches L3 in
+c+1 starts on context 1, and its read waits in the queue behind the read of
+context 0. The five dropped entries finish in c+1 to c+5 if no R beat
+arrives, and the walk of context 0 finishes at its R beat.
 
 For example, a 3-read walk in entry 4 on context 2 finishes in cycle c and
 answers its first waiter. In c+1 the miss queue starts a walk in entry 7,
@@ -417,26 +456,42 @@ the guest-physical range) ends in a fault without a fill, and the early free
 takes its entry as soon as it is needed, so a string of such walks on one
 context cannot hold entries either.
 
-Say R walks are running and H finished walks hold entries. A start can
-happen when R is below 6, and it finds an entry when R + H is below 12. At
-most one walk finishes in a cycle, and one entry is freed in every cycle in
-which H is 6 or more, as long as one of the held walks can go. A held walk
-cannot go only while a request still waits on it, while its fill is
-presented or in the main array (three walks at most, since the main array
-holds two operations), or while the miss in L3 matches it (one at most). So
-H rises above 6 only when a walk finishes while at least two held walks have
-requests waiting on them, and then by one for each such finish. Every
-running walk that was not cancelled also has a request waiting on it, and
-these are all different requests. When at most five other requests are
+Say R walks are running on walker contexts, D dropped walks wait for their
+finish (see walk entries above) and H finished walks hold entries. A start can
+happen when R is below 6, and it finds an entry when R + D + H is below 12.
+Take D as 0 first. At most one walk finishes in a cycle, and one entry is
+freed in every cycle in which H is 6 or more, as long as one of the held walks
+can go. A held walk cannot go only while a request still waits on it, while
+its fill is presented or in the main array (three walks at most, since the
+main array holds two operations), or while the miss in L3 matches it (one at
+most). So H rises above 6 only when a walk finishes while at least two held
+walks have requests waiting on them, and then by one for each such finish.
+Every running walk that was not cancelled also has a request waiting on it,
+and these are all different requests. When at most five other requests are
 outstanding as a miss is accepted, R plus the held walks with waiters is at
 most five, H can exceed 6 only when R is 3 or less, and R + H stays below 12
-when the miss reaches L3. The interface specification gives
-the overhead figure for such requests.
+when the miss reaches L3. The interface specification gives the overhead
+figure for such requests.
 
-Two waits are left. A walk that a fence or a slot retirement cancels while
-its read is on AR has no waiter but keeps its context until that read
-returns, so for up to one round trip after a walk-lane RETRY a miss can find
-every context busy. The interface specification counts that wait as round
+A dropped walk has no waiter and no context, and the front end does not
+count it for the early free, because it sees the walk as running. It finishes
+in the first cycle with an empty check stage after the dropped walks with
+lower entries, so D falls by one in every cycle that follows a cycle without
+an R beat and without a walk that needs no read. A context gets at most one R
+beat in any T+2 cycles, where T is the shortest time from an AR handshake to
+its R beat, because its next read is requested in the check cycle and is on
+AR a cycle later. With T of 40 cycles, as in the memory the block is verified
+with, at most six R beats arrive in any 42 cycles, and D dropped walks have
+all finished D+6 cycles after the last drop at the latest, plus one cycle for
+every walk without a read that starts in between. Until then R + D + H can
+reach 12 while R is below 6, and a start then waits for an entry. With round
+trips of a few cycles, R beats can arrive in every cycle, and dropped walks
+then hold their entries for longer.
+
+Two waits are left. A walk that a fence or a slot retirement cancels while its
+read is on AR or outstanding has no waiter but keeps its context until that
+read returns, so for up to one round trip after a walk-lane RETRY a miss can
+find every context busy. The interface specification counts that wait as round
 trip. A queued miss whose slot goes LIVE at the end of a sweep pass takes the
 start of that cycle, and a miss that reaches L3 in the same cycle starts one
 cycle later, which is a known issue.
@@ -536,6 +591,17 @@ register for a cycle. A first-stage root whose guest-physical address is out
 of range needs no read, and the walk finishes with an implicit guest-page
 fault in the next cycle that has no R beat.
 
+The AR queue of ``vt_axi`` has one entry per walker context, a valid bit
+(``axi_rd_queued``), and an age order over the entries kept like that of the
+miss queue. When AR is free (ARVALID low, or ARREADY high), the oldest
+queued read whose walk is not stale goes onto AR for the next cycle, and if
+none waits, a read requested in that cycle goes straight there. Otherwise
+the request is queued. The queue keeps no addresses. It takes the address
+from ``ptw_rd_addr_all`` when it presents the read, and the PTE lane of the
+R beat from address bit 3 there, since the walker holds a context's read
+address from the request to the R beat. A queued read of a stale walk leaves
+the queue in the cycle its walk is dropped.
+
 Two walk caches sit under the walker. The VS-stage non-leaf cache
 (``vt_nlc``, 32 entries in flops) is keyed by slot, table level and the page
 bits above that level, and holds the host PPN of the next table. It is looked
@@ -572,9 +638,10 @@ walks for another entry. A restart from the root sets it back to the top
 level. A walk without a first stage keeps ``ptw_s1_all`` low.
 
 ``fe_walk_cancel`` acts like ``ctx_kill`` of the walk's slot, for that walk
-alone: a running walk becomes stale on its context, finishes at its next R
-beat with the retry bit set and fills neither array nor walk cache, and a
-fill that a finished walk holds is dropped with ``ptw_filled``. The context
+alone. A running walk becomes stale on its context and fills neither array
+nor walk cache. It finishes at its next R beat with the retry bit set, or is
+dropped if its next read is not on AR. A fill that a finished walk holds is
+dropped with ``ptw_filled``. The context
 reads the cancel bit of the entry it runs, so a cancel of a finished walk
 never reaches the walk that its context has started since. In the cycle a
 walk starts the cancel bit of its entry is low, and the start wins.
@@ -610,8 +677,8 @@ fields and the page-table arithmetic that they share are in
        levels, next read address and state), the walk entries (page, slot,
        epoch, first-stage level, result and fill), the walk start with the
        pick of a free context, the check-stage registers that take the R beat
-       and its context's entry, the read issue, and the fill queue and
-       presentation.
+       and its context's entry, the read issue, the drop of stale walks and
+       the finish of their entries, and the fill queue and presentation.
    * - ``vt_ptw_step``
      - The check cycle, all combinational: the PTE checks, the next address in
        either stage, the use of the G-stage TLB lookup of the address that the

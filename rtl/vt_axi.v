@@ -1,4 +1,7 @@
-// AXI4 read master for the walker, one 8-byte read per walk with ARID = walk index
+// AXI4 read master for the walker, one 8-byte read per walk with ARID =
+// walker context. The AR queue holds one read per context, takes its address
+// from the walker's context register and presents the oldest read first. A
+// queued read of a stale walk is dropped before it reaches AR.
 
 module vt_axi (
     clk,
@@ -6,11 +9,18 @@ module vt_axi (
     ptw_rd_vld,
     ptw_rd_id,
     ptw_rd_addr,
+    ptw_rd_addr_all,
+    ptw_rd_slot_all,
+    ptw_rd_walk_all,
+    ptw_rd_stale,
     axi_rd_rdy,
+    axi_rd_queued,
     axi_rsp_vld,
     axi_rsp_id,
     axi_rsp_data,
     axi_rsp_err,
+    ctx_kill,
+    fe_walk_cancel,
     m_axi_arvalid,
     m_axi_arready,
     m_axi_arid,
@@ -40,11 +50,20 @@ module vt_axi (
   input ptw_rd_vld;
   input [AXI_ID_W-1:0] ptw_rd_id;
   input [PA_W-1:0] ptw_rd_addr;
+  input [PA_W*WALKS-1:0] ptw_rd_addr_all;
+  input [SLOT_W*WALKS-1:0] ptw_rd_slot_all;
+  input [WALK_W*WALKS-1:0] ptw_rd_walk_all;
+  input [WALKS-1:0] ptw_rd_stale;
   output axi_rd_rdy;
+  output [WALKS-1:0] axi_rd_queued;
   output axi_rsp_vld;
   output [AXI_ID_W-1:0] axi_rsp_id;
   output [PTE_W-1:0] axi_rsp_data;
   output axi_rsp_err;
+
+  // kill and cancel
+  input [SLOTS-1:0] ctx_kill;
+  input [WALK_ENTRIES-1:0] fe_walk_cancel;
 
   // AXI4 read address channel
   output m_axi_arvalid;
@@ -70,76 +89,127 @@ module vt_axi (
   output axi_ev_read;
 
   // AR queue
-  localparam QCNT_W = $clog2(WALKS + 1);
-  localparam [QCNT_W-1:0] QUEUE_FULL = WALKS;
-  localparam [AXI_ID_W-1:0] LAST_ENTRY = WALKS - 1;
+  localparam AGE_PAIRS = (WALKS * (WALKS - 1)) >> 1;
 
   reg ar_valid;
   reg [AXI_ID_W-1:0] ar_id;
   reg [PA_W-1:0] ar_addr;
 
-  reg [AXI_ID_W-1:0] queue_walk[0:WALKS-1];
-  reg [PA_W-1:0] queue_addr[0:WALKS-1];
-  reg [AXI_ID_W-1:0] queue_head;
-  reg [AXI_ID_W-1:0] queue_tail;
-  reg [QCNT_W-1:0] queue_count;
+  reg [WALKS-1:0] queued;
+  reg [AGE_PAIRS-1:0] queue_age;
 
-  reg [WALKS-1:0] lane_high;
+  // The walker drops the read of a stale walk in the cycle of the kill or
+  // cancel, so the queue works out the same stale bit from the inputs of
+  // that cycle and holds the read back.
+  reg [WALKS-1:0] queue_stale;
+
+  always @(*) begin : find_stale
+    integer id;
+    for (id = 0; id < WALKS; id = id + 1) begin
+      queue_stale[id] = ptw_rd_stale[id] || ctx_kill[ptw_rd_slot_all[id*SLOT_W+:SLOT_W]] ||
+          fe_walk_cancel[ptw_rd_walk_all[id*WALK_W+:WALK_W]];
+    end
+  end
 
   localparam [1:0] RESP_SLVERR = 2'b10;
   localparam [1:0] RESP_DECERR = 2'b11;
 
   wire take = ptw_rd_vld && axi_rd_rdy;
+  wire [WALKS-1:0] take_hot = {{(WALKS - 1) {1'b0}}, take} << ptw_rd_id;
+  wire [WALKS-1:0] queue_ready = queued & ~queue_stale;
   wire ar_free = !ar_valid || m_axi_arready;
-  wire queue_empty = (queue_count == {QCNT_W{1'b0}});
-  wire pop = ar_free && !queue_empty;
-  wire bypass = ar_free && queue_empty && take;
+  wire pop = ar_free && (|queue_ready);
+  wire bypass = ar_free && !(|queue_ready) && take;
   wire push = take && !bypass;
 
-  assign axi_rd_rdy = (queue_count != QUEUE_FULL);
+  // Each context has one read at most, so its entry is always free.
+  assign axi_rd_rdy = 1'b1;
+  assign axi_rd_queued = queued;
 
-  function automatic [AXI_ID_W-1:0] wrap_next;
-    input [AXI_ID_W-1:0] ptr;
-    begin
-      wrap_next = (ptr == LAST_ENTRY) ? {AXI_ID_W{1'b0}} : ptr + 1'b1;
+  // Bit (i, j) with i < j of the age order is set when the read of context
+  // i was queued before that of context j.
+  wire [WALKS*WALKS-1:0] queue_older;
+  wire [WALKS-1:0] queue_pick;
+  wire [WALKS-1:0] push_hot = push ? take_hot : {WALKS{1'b0}};
+
+  genvar row;
+  genvar col;
+  generate
+    for (row = 0; row < WALKS; row = row + 1) begin : g_older_row
+      for (col = 0; col < WALKS; col = col + 1) begin : g_older_col
+        if (col < row) begin : g_below
+          localparam integer PAIR = ((col * (2 * WALKS - col - 1)) >> 1) + row - col - 1;
+          assign queue_older[col*WALKS+row] = queue_age[PAIR];
+        end else if (col > row) begin : g_above
+          localparam integer PAIR = ((row * (2 * WALKS - row - 1)) >> 1) + col - row - 1;
+          assign queue_older[col*WALKS+row] = ~queue_age[PAIR];
+        end else begin : g_self
+          assign queue_older[col*WALKS+row] = 1'b0;
+        end
+      end
     end
-  endfunction
 
+    for (row = 0; row < WALKS; row = row + 1) begin : g_pick
+      wire [WALKS-1:0] ahead;
+
+      for (col = 0; col < WALKS; col = col + 1) begin : g_ahead
+        assign ahead[col] = queue_ready[col] & queue_older[col*WALKS+row];
+      end
+
+      assign queue_pick[row] = queue_ready[row] & ~|ahead;
+    end
+
+    for (row = 0; row < WALKS; row = row + 1) begin : g_age_row
+      for (col = row + 1; col < WALKS; col = col + 1) begin : g_age_col
+        localparam integer PAIR = ((row * (2 * WALKS - row - 1)) >> 1) + col - row - 1;
+
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            queue_age[PAIR] <= 1'b0;
+          end else if (push_hot[col]) begin
+            queue_age[PAIR] <= 1'b1;
+          end else if (push_hot[row]) begin
+            queue_age[PAIR] <= 1'b0;
+          end
+        end
+      end
+    end
+  endgenerate
+
+  // oldest queued read
+  reg [AXI_ID_W-1:0] pick_id;
+  reg [PA_W-1:0] pick_addr;
+
+  always @(*) begin : find_pick
+    integer id;
+    pick_id   = {AXI_ID_W{1'b0}};
+    pick_addr = {PA_W{1'b0}};
+    for (id = 0; id < WALKS; id = id + 1) begin
+      pick_id   = pick_id | ({AXI_ID_W{queue_pick[id]}} & id[AXI_ID_W-1:0]);
+      pick_addr = pick_addr | ({PA_W{queue_pick[id]}} & ptw_rd_addr_all[id*PA_W+:PA_W]);
+    end
+  end
+
+  // A dropped read leaves the queue without reaching AR.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ar_valid <= 1'b0;
-      queue_head <= {AXI_ID_W{1'b0}};
-      queue_tail <= {AXI_ID_W{1'b0}};
-      queue_count <= {QCNT_W{1'b0}};
+      queued   <= {WALKS{1'b0}};
     end else begin
       if (ar_free) begin
-        ar_valid <= !queue_empty || take;
+        ar_valid <= (|queue_ready) || take;
       end
-      if (pop) begin
-        queue_head <= wrap_next(queue_head);
-      end
-      if (push) begin
-        queue_tail <= wrap_next(queue_tail);
-      end
-      if (push && !pop) begin
-        queue_count <= queue_count + 1'b1;
-      end else if (pop && !push) begin
-        queue_count <= queue_count - 1'b1;
-      end
+      queued <= (queued & ~queue_stale & ~(pop ? queue_pick : {WALKS{1'b0}})) | push_hot;
     end
   end
 
   always @(posedge clk) begin
     if (pop) begin
-      ar_id   <= queue_walk[queue_head];
-      ar_addr <= queue_addr[queue_head];
+      ar_id   <= pick_id;
+      ar_addr <= pick_addr;
     end else if (bypass) begin
       ar_id   <= ptw_rd_id;
       ar_addr <= ptw_rd_addr;
-    end
-    if (push) begin
-      queue_walk[queue_tail] <= ptw_rd_id;
-      queue_addr[queue_tail] <= ptw_rd_addr;
     end
   end
 
@@ -155,21 +225,16 @@ module vt_axi (
   assign m_axi_arprot = 3'b001;
   assign axi_ev_read = m_axi_arvalid && m_axi_arready;
 
-  // PTE lane per walk
-  always @(posedge clk) begin
-    if (take) begin
-      lane_high[ptw_rd_id] <= ptw_rd_addr[3];
-    end
-  end
-
+  // PTE lane, from address bit 3 of the read, which the walker holds until
+  // the R beat
   reg rsp_high;
 
   always @(*) begin : find_lane
-    integer walk;
+    integer id;
     rsp_high = 1'b0;
-    for (walk = 0; walk < WALKS; walk = walk + 1) begin
-      if (m_axi_rid == walk[AXI_ID_W-1:0]) begin
-        rsp_high = lane_high[walk];
+    for (id = 0; id < WALKS; id = id + 1) begin
+      if (m_axi_rid == id[AXI_ID_W-1:0]) begin
+        rsp_high = ptw_rd_addr_all[id*PA_W+3];
       end
     end
   end

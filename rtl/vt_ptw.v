@@ -24,7 +24,12 @@ module vt_ptw (
     ptw_rd_vld,
     ptw_rd_id,
     ptw_rd_addr,
+    ptw_rd_addr_all,
+    ptw_rd_slot_all,
+    ptw_rd_walk_all,
+    ptw_rd_stale,
     axi_rd_rdy,
+    axi_rd_queued,
     axi_rsp_vld,
     axi_rsp_id,
     axi_rsp_data,
@@ -89,7 +94,12 @@ module vt_ptw (
   output ptw_rd_vld;
   output [AXI_ID_W-1:0] ptw_rd_id;
   output [PA_W-1:0] ptw_rd_addr;
+  output [PA_W*WALKS-1:0] ptw_rd_addr_all;
+  output [SLOT_W*WALKS-1:0] ptw_rd_slot_all;
+  output [WALK_W*WALKS-1:0] ptw_rd_walk_all;
+  output [WALKS-1:0] ptw_rd_stale;
   input axi_rd_rdy;
+  input [WALKS-1:0] axi_rd_queued;
   input axi_rsp_vld;
   input [AXI_ID_W-1:0] axi_rsp_id;
   input [PTE_W-1:0] axi_rsp_data;
@@ -163,6 +173,7 @@ module vt_ptw (
   reg [WALK_ENTRIES-1:0] ent_fill_pend;
   reg [WALK_ENTRIES-1:0] ent_fill_out;
   reg [WALK_ENTRIES-1:0] ent_has_s1;
+  reg [WALK_ENTRIES-1:0] ent_drop;
 
   reg [PAGE_W-1:0] ent_page[0:WALK_ENTRIES-1];
   reg [SLOT_W-1:0] ent_slot[0:WALK_ENTRIES-1];
@@ -213,6 +224,16 @@ module vt_ptw (
       start_s2_ppn, start_s2_mode, start_gpa
   ) : start_vs_addr);
 
+  // A walk is stale from the cycle of its kill or cancel on.
+  reg [WALKS-1:0] stale_now;
+
+  always @(*) begin : find_stale
+    integer id;
+    for (id = 0; id < WALKS; id = id + 1) begin
+      stale_now[id] = wk_stale[id] || ctx_kill[wk_slot[id]] || fe_walk_cancel[wk_walk[id]];
+    end
+  end
+
   // check stage
   reg chk_vld;
   reg chk_self;
@@ -221,12 +242,15 @@ module vt_ptw (
   reg [PTE_W-1:0] chk_pte;
   reg chk_err;
 
+  // A stale walk that has not presented its next read is dropped instead
+  // (see read drop below).
+  wire [WALKS-1:0] self_ready = wk_self & ~stale_now;
   reg [AXI_ID_W-1:0] self_id;
   always @(*) begin : find_self
     integer id;
     self_id = {AXI_ID_W{1'b0}};
     for (id = WALKS - 1; id >= 0; id = id - 1) begin
-      if (wk_self[id]) begin
+      if (self_ready[id]) begin
         self_id = id[AXI_ID_W-1:0];
       end
     end
@@ -234,7 +258,7 @@ module vt_ptw (
 
   // A walk whose VS root address is out of the guest-physical range needs no
   // read. It takes the check stage in a cycle without an R beat.
-  wire self_take = !axi_rsp_vld && (|wk_self);
+  wire self_take = !axi_rsp_vld && (|self_ready);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -285,6 +309,7 @@ module vt_ptw (
   wire [SIZE_W-1:0] gtlb_glk_size;
   wire chk_fin;
   wire chk_fill;
+  wire [RS_W-1:0] chk_res;
   wire chk_rd;
   wire [PA_W-1:0] chk_rd_addr;
   wire chk_gstep;
@@ -341,7 +366,7 @@ module vt_ptw (
       .gtlb_glk_size(gtlb_glk_size),
       .chk_fin(chk_fin),
       .chk_fill(chk_fill),
-      .chk_res(ptw_fin_res),
+      .chk_res(chk_res),
       .chk_rd(chk_rd),
       .chk_rd_addr(chk_rd_addr),
       .chk_gstep(chk_gstep),
@@ -361,8 +386,38 @@ module vt_ptw (
       .chk_gfill_perm(chk_gfill_perm)
   );
 
-  assign ptw_fin_vld  = chk_fin;
-  assign ptw_fin_walk = chk_walk;
+  // read drop
+  // In the cycle of its kill or cancel, a walk whose next read is held here,
+  // waits in the AR queue of vt_axi or is not needed gives up its context,
+  // and vt_axi drops the queued read in the same cycle. Its entry finishes
+  // later, in the first cycle with an empty check stage.
+  wire [WALKS-1:0] drop = stale_now & (wk_rd_pend | wk_self | axi_rd_queued);
+  reg [WALK_ENTRIES-1:0] drop_hot;
+  reg [WALK_W-1:0] drop_walk;
+
+  always @(*) begin : find_drop
+    integer id;
+    integer walk;
+    drop_hot = {WALK_ENTRIES{1'b0}};
+    for (id = 0; id < WALKS; id = id + 1) begin
+      drop_hot = drop_hot | ({{(WALK_ENTRIES - 1) {1'b0}}, drop[id]} << wk_walk[id]);
+    end
+    drop_walk = {WALK_W{1'b0}};
+    for (walk = WALK_ENTRIES - 1; walk >= 0; walk = walk - 1) begin
+      if (ent_drop[walk]) begin
+        drop_walk = walk[WALK_W-1:0];
+      end
+    end
+  end
+
+  wire drop_fin = !chk_vld && (|ent_drop);
+  wire fin_vld = chk_fin || drop_fin;
+  wire [WALK_W-1:0] fin_walk = chk_vld ? chk_walk : drop_walk;
+
+  assign ptw_fin_vld = fin_vld;
+  assign ptw_fin_walk = fin_walk;
+  assign ptw_fin_res[RS_RETRY_BIT] = chk_res[RS_RETRY_BIT] || !chk_vld;
+  assign ptw_fin_res[RS_RETRY_BIT-1:0] = chk_res[RS_RETRY_BIT-1:0];
 
   // walk caches
   vt_ptw_cache #(
@@ -422,7 +477,7 @@ module vt_ptw (
     pend_found = 1'b0;
     scan = rr_ptr;
     for (id = 0; id < WALKS; id = id + 1) begin
-      if (!pend_found && wk_rd_pend[scan]) begin
+      if (!pend_found && wk_rd_pend[scan] && !stale_now[scan]) begin
         pend_found = 1'b1;
         pend_id = scan;
       end
@@ -543,7 +598,7 @@ module vt_ptw (
     end else begin
       for (id = 0; id < WALKS; id = id + 1) begin
         // kill or cancel
-        if (ctx_kill[wk_slot[id]] || fe_walk_cancel[wk_walk[id]]) begin
+        if (wk_busy[id] && stale_now[id]) begin
           wk_stale[id] <= 1'b1;
         end
 
@@ -558,9 +613,12 @@ module vt_ptw (
           wk_self[id] <= 1'b0;
         end
 
-        // The context is free from the cycle after the finish.
-        if (chk_fin && chk_id == id[AXI_ID_W-1:0]) begin
+        // The context is free from the cycle after the finish or the drop.
+        if ((chk_fin && chk_id == id[AXI_ID_W-1:0]) || drop[id]) begin
           wk_busy[id] <= 1'b0;
+          wk_stale[id] <= 1'b0;
+          wk_rd_pend[id] <= 1'b0;
+          wk_self[id] <= 1'b0;
         end
 
         // start
@@ -582,6 +640,7 @@ module vt_ptw (
     if (!rst_n) begin
       ent_fill_pend <= {WALK_ENTRIES{1'b0}};
       ent_fill_out <= {WALK_ENTRIES{1'b0}};
+      ent_drop <= {WALK_ENTRIES{1'b0}};
       filled <= {WALK_ENTRIES{1'b0}};
     end else begin
       for (walk = 0; walk < WALK_ENTRIES; walk = walk + 1) begin
@@ -606,8 +665,14 @@ module vt_ptw (
           filled[walk] <= 1'b1;
         end
 
-        // finish
-        if (chk_fin && chk_walk == walk[WALK_W-1:0]) begin
+        // drop and finish
+        if (drop_hot[walk]) begin
+          ent_drop[walk] <= 1'b1;
+        end
+        if (drop_fin && drop_walk == walk[WALK_W-1:0]) begin
+          ent_drop[walk] <= 1'b0;
+        end
+        if (fin_vld && fin_walk == walk[WALK_W-1:0]) begin
           if (chk_fill) begin
             ent_fill_pend[walk] <= 1'b1;
           end else begin
@@ -685,14 +750,25 @@ module vt_ptw (
       if (chk_vld && chk_walk == walk[WALK_W-1:0]) begin
         ent_s1_lvl[walk] <= chk_s1_lvl;
       end
-      if (chk_fin && chk_walk == walk[WALK_W-1:0]) begin
+      if (fin_vld && fin_walk == walk[WALK_W-1:0]) begin
         ent_res[walk] <= ptw_fin_res;
       end
     end
   end
 
-  // results and first-stage levels for the front end
+  // context registers for the AR queue
   genvar slice;
+  generate
+    for (slice = 0; slice < WALKS; slice = slice + 1) begin : g_rd_ctx
+      assign ptw_rd_addr_all[slice*PA_W+:PA_W] = wk_rd_addr[slice];
+      assign ptw_rd_slot_all[slice*SLOT_W+:SLOT_W] = wk_slot[slice];
+      assign ptw_rd_walk_all[slice*WALK_W+:WALK_W] = wk_walk[slice];
+    end
+  endgenerate
+
+  assign ptw_rd_stale = wk_stale;
+
+  // results and first-stage levels for the front end
   generate
     for (slice = 0; slice < WALK_ENTRIES; slice = slice + 1) begin : g_res
       assign ptw_res_all[slice*RS_W+:RS_W] = ent_res[slice];

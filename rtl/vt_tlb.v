@@ -325,6 +325,10 @@ module vt_tlb (
   wire ptw_rd_vld;
   wire [AXI_ID_W-1:0] ptw_rd_id;
   wire [PA_W-1:0] ptw_rd_addr;
+  wire [PA_W*WALKS-1:0] ptw_rd_addr_all;
+  wire [SLOT_W*WALKS-1:0] ptw_rd_slot_all;
+  wire [WALK_W*WALKS-1:0] ptw_rd_walk_all;
+  wire [WALKS-1:0] ptw_rd_stale;
   wire ptw_fin_vld;
   wire [WALK_W-1:0] ptw_fin_walk;
   wire [RS_W-1:0] ptw_fin_res;
@@ -342,6 +346,7 @@ module vt_tlb (
   wire ptw_fill_glob;
   wire ptw_fill_splinter;
   wire axi_rd_rdy;
+  wire [WALKS-1:0] axi_rd_queued;
   wire axi_rsp_vld;
   wire [AXI_ID_W-1:0] axi_rsp_id;
   wire [PTE_W-1:0] axi_rsp_data;
@@ -680,7 +685,12 @@ module vt_tlb (
       .ptw_rd_vld(ptw_rd_vld),
       .ptw_rd_id(ptw_rd_id),
       .ptw_rd_addr(ptw_rd_addr),
+      .ptw_rd_addr_all(ptw_rd_addr_all),
+      .ptw_rd_slot_all(ptw_rd_slot_all),
+      .ptw_rd_walk_all(ptw_rd_walk_all),
+      .ptw_rd_stale(ptw_rd_stale),
       .axi_rd_rdy(axi_rd_rdy),
+      .axi_rd_queued(axi_rd_queued),
       .axi_rsp_vld(axi_rsp_vld),
       .axi_rsp_id(axi_rsp_id),
       .axi_rsp_data(axi_rsp_data),
@@ -732,7 +742,14 @@ module vt_tlb (
       .ptw_rd_vld(ptw_rd_vld),
       .ptw_rd_id(ptw_rd_id),
       .ptw_rd_addr(ptw_rd_addr),
+      .ptw_rd_addr_all(ptw_rd_addr_all),
+      .ptw_rd_slot_all(ptw_rd_slot_all),
+      .ptw_rd_walk_all(ptw_rd_walk_all),
+      .ptw_rd_stale(ptw_rd_stale),
       .axi_rd_rdy(axi_rd_rdy),
+      .ctx_kill(ctx_kill),
+      .fe_walk_cancel(fe_walk_cancel),
+      .axi_rd_queued(axi_rd_queued),
       .axi_rsp_vld(axi_rsp_vld),
       .axi_rsp_id(axi_rsp_id),
       .axi_rsp_data(axi_rsp_data),

@@ -19,7 +19,9 @@ module vt_ptw_chk (
     ptw_rd_vld,
     ptw_rd_id,
     ptw_rd_addr,
+    ptw_rd_stale,
     axi_rd_rdy,
+    axi_rd_queued,
     axi_rsp_vld,
     axi_rsp_id,
     axi_rsp_data,
@@ -38,6 +40,7 @@ module vt_ptw_chk (
     chk_id,
     chk_walk,
     start_id,
+    drop,
     chk_nfill_vld,
     chk_gfill_vld,
     ptw_fill_vld,
@@ -89,7 +92,9 @@ module vt_ptw_chk (
   input ptw_rd_vld;
   input [AXI_ID_W-1:0] ptw_rd_id;
   input [PA_W-1:0] ptw_rd_addr;
+  input [WALKS-1:0] ptw_rd_stale;
   input axi_rd_rdy;
+  input [WALKS-1:0] axi_rd_queued;
   input axi_rsp_vld;
   input [AXI_ID_W-1:0] axi_rsp_id;
   input [PTE_W-1:0] axi_rsp_data;
@@ -114,6 +119,7 @@ module vt_ptw_chk (
   input [AXI_ID_W-1:0] chk_id;
   input [WALK_W-1:0] chk_walk;
   input [AXI_ID_W-1:0] start_id;
+  input [WALKS-1:0] drop;
   input chk_nfill_vld;
   input chk_gfill_vld;
 
@@ -158,6 +164,7 @@ module vt_ptw_chk (
   reg [WALK_ENTRIES-1:0] fill_owed;
   reg [WALK_ENTRIES-1:0] fill_taken;
   reg [WALK_ENTRIES-1:0] fill_out;
+  reg [WALK_ENTRIES-1:0] dropped;
 
   // walker contexts: each runs at most one walk, with at most one read
   reg [WALKS-1:0] id_busy;
@@ -203,10 +210,15 @@ module vt_ptw_chk (
       fill_owed <= '0;
       fill_taken <= '0;
       fill_out <= '0;
+      dropped <= '0;
     end else begin
       for (walk = 0; walk < WALK_ENTRIES; walk = walk + 1) begin
+        for (int c = 0; c < WALKS; c++) begin
+          if (drop[c] && id_walk[c] == walk) dropped[walk] <= 1'b1;
+        end
         if (ptw_fin_vld && ptw_fin_walk == walk) begin
           running[walk] <= 1'b0;
+          dropped[walk] <= 1'b0;
           wait_filled[walk] <= 1'b1;
           fill_owed[walk] <= ptw_fin_res[RS_S1ST_LSB+:WST_W] == WST_OK &&
               ptw_fin_res[RS_S2ST_LSB+:WST_W] == WST_OK && !ptw_fin_res[RS_RETRY_BIT];
@@ -256,8 +268,9 @@ module vt_ptw_chk (
         if (axi_rsp_vld && axi_rsp_id == id) begin
           outstanding[id] <= 1'b0;
         end
-        if (ptw_fin_vld && chk_id == id) begin
+        if ((ptw_fin_vld && chk_vld && chk_id == id) || drop[id]) begin
           id_busy[id] <= 1'b0;
+          outstanding[id] <= 1'b0;
         end
         if (fe_wst_vld && start_id == id) begin
           id_busy[id] <= 1'b1;
@@ -301,8 +314,12 @@ module vt_ptw_chk (
       fe_wst_vld |-> !busy[fe_wst_walk] || (fe_wfree_vld && fe_wfree_walk == fe_wst_walk));
   p_fin_running :
   assert property (@(posedge clk) disable iff (!check_on)
-      ptw_fin_vld |-> running[ptw_fin_walk] && id_busy[chk_id] && id_walk[chk_id] == ptw_fin_walk
-      && !outstanding[chk_id]);
+      ptw_fin_vld && chk_vld |-> running[ptw_fin_walk] && !dropped[ptw_fin_walk] &&
+      id_busy[chk_id] && id_walk[chk_id] == ptw_fin_walk && !outstanding[chk_id]);
+  p_fin_dropped :
+  assert property (@(posedge clk) disable iff (!check_on)
+      ptw_fin_vld && !chk_vld |-> running[ptw_fin_walk] && dropped[ptw_fin_walk] &&
+      ptw_fin_res[RS_RETRY_BIT]);
   p_free_filled :
   assert property (@(posedge clk) disable iff (!check_on)
       fe_wfree_vld |-> busy[fe_wfree_walk] && !running[fe_wfree_walk] && !fill_out[fe_wfree_walk]
@@ -502,6 +519,33 @@ module vt_ptw_chk (
   assert property (@(posedge clk) disable iff (!check_on)
       ptw_fin_vld && stale_now[ptw_fin_walk] |-> ptw_fin_res[RS_RETRY_BIT]);
 
+  // read drop
+  // In the cycle of its kill or cancel, every walk whose read is held here
+  // or queued in vt_axi, or that needs none, gives up its context, and no
+  // read is taken for a stale walk. A dropped walk has no read outstanding.
+  // From the next cycle the walk's stale bit goes to vt_axi, until the
+  // context is free.
+  logic [WALKS-1:0] stale_mask;
+  logic [WALKS-1:0] drop_due;
+  always_comb begin
+    for (int c = 0; c < WALKS; c++) begin
+      stale_mask[c] = id_busy[c] && (cancelled[id_walk[c]] || killed[id_walk[c]]);
+      drop_due[c] = id_busy[c] && stale_now[id_walk[c]] &&
+          (axi_rd_queued[c] || vt_ptw.wk_rd_pend[c] || vt_ptw.wk_self[c]);
+    end
+  end
+
+  p_stale_mask :
+  assert property (@(posedge clk) disable iff (!check_on) ptw_rd_stale == stale_mask);
+  p_drop_due :
+  assert property (@(posedge clk) disable iff (!check_on) drop == drop_due);
+  p_drop_unpresented :
+  assert property (@(posedge clk) disable iff (!check_on)
+      (drop & outstanding & ~axi_rd_queued) == '0 && (axi_rd_queued & ~outstanding) == '0);
+  p_no_stale_read :
+  assert property (@(posedge clk) disable iff (!check_on)
+      rd_taken && !rd_starting |-> !stale_now[id_walk[ptw_rd_id]]);
+
   // first-stage level
   // The level is set at a start. After that it changes only in the cycle
   // after a check cycle of its walk, which follows the walk's R beat: down by
@@ -601,7 +645,9 @@ bind vt_ptw vt_ptw_chk #(
     .ptw_rd_vld(ptw_rd_vld),
     .ptw_rd_id(ptw_rd_id),
     .ptw_rd_addr(ptw_rd_addr),
+    .ptw_rd_stale(ptw_rd_stale),
     .axi_rd_rdy(axi_rd_rdy),
+    .axi_rd_queued(axi_rd_queued),
     .axi_rsp_vld(axi_rsp_vld),
     .axi_rsp_id(axi_rsp_id),
     .axi_rsp_data(axi_rsp_data),
@@ -620,6 +666,7 @@ bind vt_ptw vt_ptw_chk #(
     .chk_id(chk_id),
     .chk_walk(chk_walk),
     .start_id(start_id),
+    .drop(drop),
     .chk_nfill_vld(chk_nfill_vld),
     .chk_gfill_vld(chk_gfill_vld),
     .ptw_fill_vld(ptw_fill_vld),

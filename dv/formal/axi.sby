@@ -8,13 +8,8 @@ timeout 120
 abc pdr
 
 [script]
-read_slang -G WALKS=3 --top vt_axi_formal vt_axi_formal.sv vt_axi.v
+read_slang -G WALKS=3 -G SLOTS=2 --top vt_axi_formal vt_axi_formal.sv vt_axi.v
 prep -top vt_axi_formal
-
-# The queue has three entries behind a two-bit pointer, so tie off the
-# read of the missing fourth entry, which the pointer never reaches.
-memory_map
-setundef -undriven -zero w:*rdmux*
 
 [files]
 vt_axi_formal.sv

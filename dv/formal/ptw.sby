@@ -11,7 +11,7 @@ walk: depth 4
 time: mode prove
 time: depth 4
 fill: mode cover
-fill: depth 10
+fill: depth 13
 timeout 120
 
 [engines]
@@ -24,6 +24,11 @@ walk: read_slang -G WALKS=2 -G SLOTS=2 -G GTLB_ENTRIES=2 -G NLC_ENTRIES=2 --top 
 time: read_slang -G WALKS=2 -G SLOTS=2 -G GTLB_ENTRIES=2 -G NLC_ENTRIES=2 -G LIVENESS=1 --top vt_ptw_formal vt_ptw_formal.sv vt_ptw.v vt_ptw_step.v vt_ptw_cache.v vt_gtlb.v vt_nlc.v
 fill: read_slang -G WALKS=1 -G SLOTS=2 -G GTLB_ENTRIES=2 -G NLC_ENTRIES=2 --top vt_ptw_formal vt_ptw_formal.sv vt_ptw.v vt_ptw_step.v vt_ptw_cache.v vt_gtlb.v vt_nlc.v
 prep -top vt_ptw_formal
+
+# The stale bit of a context reads its walk entry from the same memory as
+# the check stage's pick, which depends on it. The SMT back end orders a
+# memory as one cell and sees a loop, so the memories become flops.
+memory_map
 
 [files]
 vt_ptw_formal.sv

@@ -6,6 +6,12 @@ module vt_axi_formal (
     ptw_rd_vld,
     ptw_rd_id,
     ptw_rd_addr,
+    ptw_rd_addr_all,
+    ptw_rd_slot_all,
+    ptw_rd_walk_all,
+    ptw_rd_stale,
+    ctx_kill,
+    fe_walk_cancel,
     m_axi_arready,
     m_axi_rvalid,
     m_axi_rid,
@@ -21,6 +27,12 @@ module vt_axi_formal (
   input ptw_rd_vld;
   input [AXI_ID_W-1:0] ptw_rd_id;
   input [PA_W-1:0] ptw_rd_addr;
+  input [PA_W*WALKS-1:0] ptw_rd_addr_all;
+  input [SLOT_W*WALKS-1:0] ptw_rd_slot_all;
+  input [WALK_W*WALKS-1:0] ptw_rd_walk_all;
+  input [WALKS-1:0] ptw_rd_stale;
+  input [SLOTS-1:0] ctx_kill;
+  input [WALK_ENTRIES-1:0] fe_walk_cancel;
   input m_axi_arready;
   input m_axi_rvalid;
   input [AXI_ID_W-1:0] m_axi_rid;
@@ -29,6 +41,7 @@ module vt_axi_formal (
   input m_axi_rlast;
 
   wire axi_rd_rdy;
+  wire [WALKS-1:0] axi_rd_queued;
   wire axi_rsp_vld;
   wire [AXI_ID_W-1:0] axi_rsp_id;
   wire [PTE_W-1:0] axi_rsp_data;
@@ -62,11 +75,18 @@ module vt_axi_formal (
       .ptw_rd_vld(ptw_rd_vld),
       .ptw_rd_id(ptw_rd_id),
       .ptw_rd_addr(ptw_rd_addr),
+      .ptw_rd_addr_all(ptw_rd_addr_all),
+      .ptw_rd_slot_all(ptw_rd_slot_all),
+      .ptw_rd_walk_all(ptw_rd_walk_all),
+      .ptw_rd_stale(ptw_rd_stale),
       .axi_rd_rdy(axi_rd_rdy),
+      .axi_rd_queued(axi_rd_queued),
       .axi_rsp_vld(axi_rsp_vld),
       .axi_rsp_id(axi_rsp_id),
       .axi_rsp_data(axi_rsp_data),
       .axi_rsp_err(axi_rsp_err),
+      .ctx_kill(ctx_kill),
+      .fe_walk_cancel(fe_walk_cancel),
       .m_axi_arvalid(m_axi_arvalid),
       .m_axi_arready(m_axi_arready),
       .m_axi_arid(m_axi_arid),
@@ -95,21 +115,39 @@ module vt_axi_formal (
     if (first_q) assume (!rst_n);
   end
 
-  // Per walk, a read is queued from its take to its AR handshake and
-  // outstanding from there to its R beat.
+  // Per walk, a read is queued from its take to its AR handshake or its
+  // drop, and outstanding from the handshake to its R beat. A dropped read
+  // stays dropped until the next take of its walk.
   wire take = ptw_rd_vld && axi_rd_rdy;
   wire ar_hs = m_axi_arvalid && m_axi_arready;
 
   reg [WALKS-1:0] queued_q;
   reg [WALKS-1:0] outstanding_q;
+  reg [WALKS-1:0] dropped_q;
   reg [WALKS*PA_W-1:0] addr_q;
 
+  // The walker drops a walk whose read waits in the queue, not on AR, in a
+  // cycle in which the walk is stale.
+  reg [WALKS-1:0] on_ar;
+  reg [WALKS-1:0] stale;
+  reg [WALKS-1:0] drop;
+
   integer w;
+
+  always @* begin
+    for (w = 0; w < WALKS; w = w + 1) begin
+      on_ar[w] = m_axi_arvalid && m_axi_arid == w;
+      stale[w] = ptw_rd_stale[w] || ctx_kill[ptw_rd_slot_all[w*SLOT_W+:SLOT_W]] ||
+          fe_walk_cancel[ptw_rd_walk_all[w*WALK_W+:WALK_W]];
+      drop[w] = queued_q[w] && !on_ar[w] && stale[w];
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       queued_q <= {WALKS{1'b0}};
       outstanding_q <= {WALKS{1'b0}};
+      dropped_q <= {WALKS{1'b0}};
     end else begin
       for (w = 0; w < WALKS; w = w + 1) begin
         if (m_axi_rvalid && m_axi_rid == w) outstanding_q[w] <= 1'b0;
@@ -117,7 +155,14 @@ module vt_axi_formal (
           queued_q[w] <= 1'b0;
           outstanding_q[w] <= 1'b1;
         end
-        if (take && ptw_rd_id == w) queued_q[w] <= 1'b1;
+        if (drop[w]) begin
+          queued_q[w]  <= 1'b0;
+          dropped_q[w] <= 1'b1;
+        end
+        if (take && ptw_rd_id == w) begin
+          queued_q[w]  <= 1'b1;
+          dropped_q[w] <= 1'b0;
+        end
       end
     end
   end
@@ -141,7 +186,9 @@ module vt_axi_formal (
   end
 
   // The walker asks for a walk's next read no earlier than the R beat of
-  // the last one, and the slave answers only reads it has taken.
+  // the last one or its drop, and holds the read's address in its context
+  // register from the cycle after the take until then. The slave answers
+  // only reads it has taken.
   wire walk_open = !queued_q[ptw_rd_id] &&
       (!outstanding_q[ptw_rd_id] || (m_axi_rvalid && m_axi_rid == ptw_rd_id));
 
@@ -150,6 +197,10 @@ module vt_axi_formal (
     assume (ptw_rd_addr < 16);
     if (ptw_rd_vld) assume (ptw_rd_id < WALKS && walk_open);
     if (m_axi_rvalid) assume (m_axi_rid < WALKS && outstanding_q[m_axi_rid]);
+    for (w = 0; w < WALKS; w = w + 1) begin
+      if (queued_q[w] || outstanding_q[w])
+        assume (ptw_rd_addr_all[w*PA_W+:PA_W] == addr_q[w*PA_W+:PA_W]);
+    end
   end
 
   // the PTE lane of a beat
@@ -162,8 +213,9 @@ module vt_axi_formal (
       a_ar_queued : assert (!m_axi_arvalid || (m_axi_arid < WALKS && queued_q[m_axi_arid]));
       a_ar_addr : assert (!m_axi_arvalid || m_axi_araddr == ar_addr);
       a_room : assert (!ptw_rd_vld || axi_rd_rdy);
-      a_ptr_range : assert (u_axi.queue_head < WALKS && u_axi.queue_tail < WALKS);
       a_rsp_lane : assert (!axi_rsp_vld || (axi_rsp_id == m_axi_rid && axi_rsp_data == rsp_pte));
+      a_queued_ports : assert (axi_rd_queued == (queued_q & ~on_ar));
+      a_drop_never_presented : assert (!m_axi_arvalid || !dropped_q[m_axi_arid]);
     end
   end
 

@@ -19,7 +19,12 @@ module vt_ptw_equiv (
     ptw_rd_vld,
     ptw_rd_id,
     ptw_rd_addr,
+    ptw_rd_addr_all,
+    ptw_rd_slot_all,
+    ptw_rd_walk_all,
+    ptw_rd_stale,
     axi_rd_rdy,
+    axi_rd_queued,
     axi_rsp_vld,
     axi_rsp_id,
     axi_rsp_data,
@@ -74,7 +79,12 @@ module vt_ptw_equiv (
   output ptw_rd_vld;
   output [AXI_ID_W-1:0] ptw_rd_id;
   output [PA_W-1:0] ptw_rd_addr;
+  output [PA_W*WALKS-1:0] ptw_rd_addr_all;
+  output [SLOT_W*WALKS-1:0] ptw_rd_slot_all;
+  output [WALK_W*WALKS-1:0] ptw_rd_walk_all;
+  output [WALKS-1:0] ptw_rd_stale;
   input axi_rd_rdy;
+  input [WALKS-1:0] axi_rd_queued;
   input axi_rsp_vld;
   input [AXI_ID_W-1:0] axi_rsp_id;
   input [PTE_W-1:0] axi_rsp_data;
@@ -141,7 +151,12 @@ module vt_ptw_equiv (
       .ptw_rd_vld(ptw_rd_vld),
       .ptw_rd_id(ptw_rd_id),
       .ptw_rd_addr(rd_addr),
+      .ptw_rd_addr_all(ptw_rd_addr_all),
+      .ptw_rd_slot_all(ptw_rd_slot_all),
+      .ptw_rd_walk_all(ptw_rd_walk_all),
+      .ptw_rd_stale(ptw_rd_stale),
       .axi_rd_rdy(axi_rd_rdy),
+      .axi_rd_queued(axi_rd_queued),
       .axi_rsp_vld(axi_rsp_vld),
       .axi_rsp_id(axi_rsp_id),
       .axi_rsp_data(axi_rsp_data),

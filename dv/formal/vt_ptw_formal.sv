@@ -15,6 +15,7 @@ module vt_ptw_formal (
     fe_wst_epoch,
     fe_wst_ws,
     axi_rd_rdy,
+    axi_rd_queued,
     axi_rsp_vld,
     axi_rsp_id,
     axi_rsp_data,
@@ -54,6 +55,7 @@ module vt_ptw_formal (
   input [EPOCH_W-1:0] fe_wst_epoch;
   input [WS_W-1:0] fe_wst_ws;
   input axi_rd_rdy;
+  input [WALKS-1:0] axi_rd_queued;
   input axi_rsp_vld;
   input [AXI_ID_W-1:0] axi_rsp_id;
   input [PTE_W-1:0] axi_rsp_data;
@@ -75,6 +77,10 @@ module vt_ptw_formal (
   wire [AXI_ID_W-1:0] ptw_rd_id;
   wire ptw_start_rdy;
   wire [PA_W-1:0] ptw_rd_addr;
+  wire [PA_W*WALKS-1:0] ptw_rd_addr_all;
+  wire [SLOT_W*WALKS-1:0] ptw_rd_slot_all;
+  wire [WALK_W*WALKS-1:0] ptw_rd_walk_all;
+  wire [WALKS-1:0] ptw_rd_stale;
   wire ptw_fin_vld;
   wire [WALK_W-1:0] ptw_fin_walk;
   wire [RS_W-1:0] ptw_fin_res;
@@ -123,7 +129,12 @@ module vt_ptw_formal (
       .ptw_rd_vld(ptw_rd_vld),
       .ptw_rd_id(ptw_rd_id),
       .ptw_rd_addr(ptw_rd_addr),
+      .ptw_rd_addr_all(ptw_rd_addr_all),
+      .ptw_rd_slot_all(ptw_rd_slot_all),
+      .ptw_rd_walk_all(ptw_rd_walk_all),
+      .ptw_rd_stale(ptw_rd_stale),
       .axi_rd_rdy(axi_rd_rdy),
+      .axi_rd_queued(axi_rd_queued),
       .axi_rsp_vld(axi_rsp_vld),
       .axi_rsp_id(axi_rsp_id),
       .axi_rsp_data(axi_rsp_data),
@@ -223,14 +234,39 @@ module vt_ptw_formal (
   reg [WALK_ENTRIES-1:0] fill_taken_q;
   reg [WALK_ENTRIES-1:0] filled_once_q;
   reg [WALK_ENTRIES-1:0] killed_q;
+  reg [WALK_ENTRIES-1:0] dropped_q;
   reg [WALK_ENTRIES*SLOT_W-1:0] slot_q;
   reg [WALK_ENTRIES*EPOCH_W-1:0] epoch_q;
   reg [WALK_ENTRIES*CNT_W-1:0] fin_reads_q;
 
-  // per context: the read in flight, the reads issued and the bound
+  // per context: the read in flight, whether the AXI master has presented
+  // it, its address, the reads issued and the bound
   reg [WALKS-1:0] outstanding_q;
+  reg [WALKS-1:0] presented_q;
+  reg [WALKS*PA_W-1:0] raddr_q;
   reg [WALKS*CNT_W-1:0] reads_q;
   reg [WALKS*CNT_W-1:0] bound_q;
+
+  // A running walk is stale from the cycle of its kill or cancel. In that
+  // cycle a walk whose read waits in the AR queue or in its context register,
+  // or that needs no read, is dropped and frees its context. Its entry runs
+  // on until it finishes with the retry bit.
+  reg [WALKS-1:0] ctx_stale;
+  reg [WALKS-1:0] drop_spec;
+  reg [WALK_ENTRIES-1:0] drop_hot;
+  reg [WALK_W-1:0] ctx_entry;
+
+  always @* begin
+    drop_hot = {WALK_ENTRIES{1'b0}};
+    for (c = 0; c < WALKS; c = c + 1) begin
+      ctx_entry = ctx_walk_q[c*WALK_W+:WALK_W];
+      ctx_stale[c] = ctx_busy_q[c] && (killed_q[ctx_entry] || fe_walk_cancel[ctx_entry] ||
+          ctx_kill[slot_q[ctx_entry*SLOT_W+:SLOT_W]]);
+      drop_spec[c] = ctx_stale[c] &&
+          (axi_rd_queued[c] || u_ptw.wk_rd_pend[c] || u_ptw.wk_self[c]);
+      if (drop_spec[c]) drop_hot = drop_hot | ({{(WALK_ENTRIES - 1) {1'b0}}, 1'b1} << ctx_entry);
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -241,10 +277,13 @@ module vt_ptw_formal (
       fill_taken_q <= {WALK_ENTRIES{1'b0}};
       filled_once_q <= {WALK_ENTRIES{1'b0}};
       killed_q <= {WALK_ENTRIES{1'b0}};
+      dropped_q <= {WALK_ENTRIES{1'b0}};
     end else begin
       for (w = 0; w < WALK_ENTRIES; w = w + 1) begin
+        if (drop_hot[w]) dropped_q[w] <= 1'b1;
         if (ptw_fin_vld && ptw_fin_walk == w) begin
           running_q[w] <= 1'b0;
+          dropped_q[w] <= 1'b0;
           wait_filled_q[w] <= 1'b1;
           fill_owed_q[w] <= fin_fill;
         end
@@ -283,16 +322,27 @@ module vt_ptw_formal (
     if (!rst_n) begin
       ctx_busy_q <= {WALKS{1'b0}};
       outstanding_q <= {WALKS{1'b0}};
+      presented_q <= {WALKS{1'b0}};
       reads_q <= {(WALKS * CNT_W) {1'b0}};
       bound_q <= {(WALKS * CNT_W) {1'b0}};
     end else begin
       for (c = 0; c < WALKS; c = c + 1) begin
+        if (outstanding_q[c] && !axi_rd_queued[c]) presented_q[c] <= 1'b1;
+        if (axi_rsp_vld && axi_rsp_id == c) begin
+          outstanding_q[c] <= 1'b0;
+          presented_q[c]   <= 1'b0;
+        end
+        if (ptw_fin_vld && u_ptw.chk_vld && u_ptw.chk_id == c) ctx_busy_q[c] <= 1'b0;
+        if (drop_spec[c]) begin
+          ctx_busy_q[c] <= 1'b0;
+          outstanding_q[c] <= 1'b0;
+          presented_q[c] <= 1'b0;
+        end
         if (rd_taken && ptw_rd_id == c) begin
           outstanding_q[c] <= 1'b1;
+          presented_q[c] <= 1'b0;
           reads_q[c*CNT_W+:CNT_W] <= reads_q[c*CNT_W+:CNT_W] + 1'b1;
         end
-        if (axi_rsp_vld && axi_rsp_id == c) outstanding_q[c] <= 1'b0;
-        if (ptw_fin_vld && u_ptw.chk_id == c) ctx_busy_q[c] <= 1'b0;
         if (fe_wst_vld && start_ctx == c) begin
           ctx_busy_q[c] <= 1'b1;
           reads_q[c*CNT_W+:CNT_W] <= (rd_taken && ptw_rd_id == c) ? 6'd1 : 6'd0;
@@ -305,6 +355,7 @@ module vt_ptw_formal (
   always @(posedge clk) begin
     for (c = 0; c < WALKS; c = c + 1) begin
       if (fe_wst_vld && start_ctx == c) ctx_walk_q[c*WALK_W+:WALK_W] <= fe_wst_walk;
+      if (rd_taken && ptw_rd_id == c) raddr_q[c*PA_W+:PA_W] <= ptw_rd_addr;
     end
     for (w = 0; w < WALK_ENTRIES; w = w + 1) begin
       if (fe_wst_vld && fe_wst_walk == w) begin
@@ -312,7 +363,7 @@ module vt_ptw_formal (
         epoch_q[w*EPOCH_W+:EPOCH_W] <= fe_wst_epoch;
       end
       if (ptw_fin_vld && ptw_fin_walk == w) begin
-        fin_reads_q[w*CNT_W+:CNT_W] <= reads_q[u_ptw.chk_id*CNT_W+:CNT_W];
+        fin_reads_q[w*CNT_W+:CNT_W] <= u_ptw.chk_vld ? reads_q[u_ptw.chk_id*CNT_W+:CNT_W] : 6'd0;
       end
     end
   end
@@ -364,10 +415,16 @@ module vt_ptw_formal (
     end
   end
 
-  // AXI master: one beat for every read taken, at the earliest in the next
-  // cycle
+  // AXI master: one beat for every read taken, after the read has left
+  // the AR queue. A read waits in the queue from the cycle after its take
+  // at most until it is presented, and only a read that is not presented is
+  // dropped.
   always @* begin
-    if (axi_rsp_vld) assume (axi_rsp_id < WALKS && outstanding_q[axi_rsp_id]);
+    if (axi_rsp_vld) assume (axi_rsp_id < WALKS && outstanding_q[axi_rsp_id] &&
+                             presented_q[axi_rsp_id]);
+    for (c = 0; c < WALKS; c = c + 1) begin
+      if (axi_rd_queued[c]) assume (outstanding_q[c] && !presented_q[c]);
+    end
   end
 
   // walk and read ages per context, zero in the cycle after the start or
@@ -441,12 +498,35 @@ module vt_ptw_formal (
     end
   end
 
+  // The context registers that the AXI master reads: a read's address from
+  // the cycle after its take until its R beat or its drop, and the entry,
+  // slot and stale bit of a running walk's context.
+  reg [WALKS-1:0] addr_held;
+  reg [WALKS-1:0] ctx_ports;
+  reg [WALK_W-1:0] port_entry;
+
+  always @* begin
+    for (c = 0; c < WALKS; c = c + 1) begin
+      port_entry = ctx_walk_q[c*WALK_W+:WALK_W];
+      addr_held[c] = !outstanding_q[c] || ptw_rd_addr_all[c*PA_W+:PA_W] == raddr_q[c*PA_W+:PA_W];
+      ctx_ports[c] = ctx_busy_q[c] ? (ptw_rd_walk_all[c*WALK_W+:WALK_W] == port_entry &&
+          ptw_rd_slot_all[c*SLOT_W+:SLOT_W] == slot_q[port_entry*SLOT_W+:SLOT_W] &&
+          ptw_rd_stale[c] == killed_q[port_entry]) : !ptw_rd_stale[c];
+    end
+  end
+
   // properties
   always @(posedge clk) begin
     if (rst_n) begin
       a_end_once :
-      assert (!ptw_fin_vld || (running_q[ptw_fin_walk] && ctx_busy_q[u_ptw.chk_id] &&
-                               chk_entry == ptw_fin_walk && !outstanding_q[u_ptw.chk_id]));
+      assert (!ptw_fin_vld || (u_ptw.chk_vld ? (running_q[ptw_fin_walk] && !dropped_q[ptw_fin_walk] &&
+          ctx_busy_q[u_ptw.chk_id] && chk_entry == ptw_fin_walk && !outstanding_q[u_ptw.chk_id]) :
+          (running_q[ptw_fin_walk] && dropped_q[ptw_fin_walk] && ptw_fin_res[RS_RETRY_BIT])));
+      a_drop_now : assert (u_ptw.drop == drop_spec);
+      a_drop_unpresented : assert ((drop_spec & presented_q) == '0);
+      a_no_stale_read : assert (!rd_taken || rd_starting || !ctx_stale[ptw_rd_id]);
+      a_addr_held : assert (&addr_held);
+      a_ctx_ports : assert (&ctx_ports);
       a_placed : assert (&placed_once);
       a_one_read :
       assert (!rd_taken || (!outstanding_q[ptw_rd_id] && (ctx_busy_q[ptw_rd_id] || rd_starting)));
@@ -545,13 +625,15 @@ module vt_ptw_formal (
     end
   end
 
-  wire [9:0] books = {
+  wire [10:0] books = {
+    u_ptw.ent_drop == dropped_q && (dropped_q & ~(running_q & killed_q)) == '0 &&
+        (presented_q & ~outstanding_q) == '0,
     (running_q & ~busy_q) == '0 && (wait_filled_q & (running_q | ~busy_q)) == '0,
     (fill_owed_q & ~wait_filled_q) == '0,
     (fill_taken_q & (~wait_filled_q | fill_owed_q)) == '0,
     (u_ptw.ent_fill_pend & ~fill_owed_q) == '0 && (u_ptw.ent_fill_pend & killed_q) == '0,
     u_ptw.ent_fill_out == fill_taken_q,
-    run_ctx == running_q && run_twice == '0,
+    (run_ctx | dropped_q) == running_q && (run_ctx & dropped_q) == '0 && run_twice == '0,
     (filled_once_q & (fill_owed_q | u_ptw.ent_fill_pend)) == '0,
     (filled_once_q & running_q) == '0,
     u_ptw.wk_busy == ctx_busy_q,
@@ -694,17 +776,20 @@ module vt_ptw_formal (
 
   always @(posedge clk) begin
     if (rst_n && LIVENESS != 0) begin
-      a_walk_time : assert (!ptw_fin_vld || fin_age + 2 <= fin_bound);
+      a_walk_time : assert (!ptw_fin_vld || !u_ptw.chk_vld || fin_age + 2 <= fin_bound);
       a_time_books : assert (&time_ok);
       a_time_reads : assert (&time_reads);
     end
   end
 
   // A walk of three reads or more can end with a fill that the array takes,
-  // a cancelled walk can end after two reads, and a walk can start on the
-  // context of a walk whose fill is still held.
+  // a cancelled walk can end after two reads, a walk can start on the
+  // context of a walk whose fill is still held, and a walk can start on the
+  // context of a dropped walk whose entry has not yet finished.
   always @(posedge clk) begin
     if (rst_n) begin
+      c_drop_queued : cover ((drop_spec & axi_rd_queued) != '0);
+      c_drop_reuse : cover (fe_wst_vld && dropped_q != '0 && ctx_busy_q == '0);
       c_fill : cover (fill_take && fin_reads_q[ptw_fill_walk*CNT_W+:CNT_W] >= 6'd3);
       c_cancel :
       cover (ptw_fin_vld && fe_walk_cancel[ptw_fin_walk] &&

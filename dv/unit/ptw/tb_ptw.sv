@@ -52,7 +52,12 @@ module tb_ptw;
   logic ptw_rd_vld;
   logic [AXI_ID_W-1:0] ptw_rd_id;
   logic [PA_W-1:0] ptw_rd_addr;
+  logic [PA_W*WALKS-1:0] ptw_rd_addr_all;
+  logic [SLOT_W*WALKS-1:0] ptw_rd_slot_all;
+  logic [WALK_W*WALKS-1:0] ptw_rd_walk_all;
+  logic [WALKS-1:0] ptw_rd_stale;
   logic axi_rd_rdy;
+  logic [WALKS-1:0] axi_rd_queued;
   logic axi_rsp_vld;
   logic [AXI_ID_W-1:0] axi_rsp_id;
   logic [63:0] axi_rsp_data;
@@ -125,7 +130,12 @@ module tb_ptw;
       .ptw_rd_vld(ptw_rd_vld),
       .ptw_rd_id(ptw_rd_id),
       .ptw_rd_addr(ptw_rd_addr),
+      .ptw_rd_addr_all(ptw_rd_addr_all),
+      .ptw_rd_slot_all(ptw_rd_slot_all),
+      .ptw_rd_walk_all(ptw_rd_walk_all),
+      .ptw_rd_stale(ptw_rd_stale),
       .axi_rd_rdy(axi_rd_rdy),
+      .axi_rd_queued(axi_rd_queued),
       .axi_rsp_vld(axi_rsp_vld),
       .axi_rsp_id(axi_rsp_id),
       .axi_rsp_data(axi_rsp_data),
@@ -175,11 +185,18 @@ module tb_ptw;
       .ptw_rd_vld(ptw_rd_vld),
       .ptw_rd_id(ptw_rd_id),
       .ptw_rd_addr(ptw_rd_addr),
+      .ptw_rd_addr_all(ptw_rd_addr_all),
+      .ptw_rd_slot_all(ptw_rd_slot_all),
+      .ptw_rd_walk_all(ptw_rd_walk_all),
+      .ptw_rd_stale(ptw_rd_stale),
       .axi_rd_rdy(axi_rd_rdy),
+      .axi_rd_queued(axi_rd_queued),
       .axi_rsp_vld(axi_rsp_vld),
       .axi_rsp_id(axi_rsp_id),
       .axi_rsp_data(axi_rsp_data),
       .axi_rsp_err(axi_rsp_err),
+      .ctx_kill(ctx_kill),
+      .fe_walk_cancel(fe_walk_cancel),
       .m_axi_arvalid(m_axi_arvalid),
       .m_axi_arready(m_axi_arready),
       .m_axi_arid(m_axi_arid),
@@ -360,9 +377,21 @@ module tb_ptw;
 
   // Walker contexts as the specification gives them: a start takes the
   // lowest free one, and a finish frees it for starts from the next cycle.
+  // So does a drop: in the cycle of its kill or cancel, a walk whose read is
+  // queued or not yet requested, or that needs none, gives up its context,
+  // and its entry finishes later with the retry bit. A walk without a read
+  // takes the check stage in the first cycle without an R beat, lowest
+  // context first, unless it is dropped.
   bit id_busy[WALKS];
   int id_walk[WALKS];
   int walk_id[WALK_ENTRIES];
+  bit id_inflight[WALKS];
+  addr_t id_addr[WALKS];
+  bit id_self[WALKS];
+  bit id_self_check[WALKS];
+  bit id_presented[WALKS];
+  bit walk_dropped[WALK_ENTRIES];
+  int drops_seen;
 
   function automatic int free_id();
     for (int id = 0; id < WALKS; id++) if (!id_busy[id]) return id;
@@ -732,7 +761,14 @@ module tb_ptw;
         lvl_known[w] = 0;
         walk_busy[w] = 0;
       end
-      foreach (id_busy[id]) id_busy[id] = 0;
+      foreach (id_busy[id]) begin
+        id_busy[id] = 0;
+        id_inflight[id] = 0;
+        id_presented[id] = 0;
+        id_self[id] = 0;
+        id_self_check[id] = 0;
+      end
+      foreach (walk_dropped[w]) walk_dropped[w] = 0;
     end else begin
       int running;
       string msg;
@@ -740,6 +776,25 @@ module tb_ptw;
       bit start_busy;
       bit forgetting;
       bit [SLOTS-1:0] kill_next;
+      int started_id;
+      int self_pick;
+
+      // Every read on AR was requested and not dropped, with its own
+      // address, and vt_axi shows as queued exactly the requested reads that
+      // it has not yet presented.
+      if (m_axi_arvalid) begin
+        if (int'(m_axi_arid) >= WALKS || !id_inflight[m_axi_arid])
+          fail($sformatf("read on AR with ID %0d, which has no read requested", m_axi_arid));
+        else if (m_axi_araddr != id_addr[m_axi_arid])
+          fail($sformatf("read on AR with ID %0d at %h, requested at %h", m_axi_arid,
+                         m_axi_araddr, id_addr[m_axi_arid]));
+        else id_presented[m_axi_arid] = 1;
+      end
+      foreach (id_inflight[id]) begin
+        if (axi_rd_queued[id] != (id_inflight[id] && !id_presented[id]))
+          fail($sformatf("context %0d shows queued %0d, expected %0d", id, axi_rd_queued[id],
+                         id_inflight[id] && !id_presented[id]));
+      end
 
       // first-stage levels of this cycle
       foreach (lvl_known[w]) begin
@@ -761,6 +816,7 @@ module tb_ptw;
       end
 
       // starts seen this cycle
+      started_id = -1;
       if (fe_wst_vld) begin
         automatic int w = fe_wst_walk;
         automatic int slot = walk_slot[w];
@@ -770,7 +826,10 @@ module tb_ptw;
           id_busy[id] = 1;
           id_walk[id] = w;
           walk_id[w]  = id;
+          id_self[id] = !(ptw_rd_vld && axi_rd_rdy && int'(ptw_rd_id) == id);
+          started_id  = id;
         end
+        walk_dropped[w] = 0;
         walk_busy[w] = 1;
         walk_s1[w]   = key_s1_mode[slot] != MODE_BARE;
         lvl_known[w] = 1;
@@ -836,6 +895,29 @@ module tb_ptw;
         flush_vmid.push_back(int'(fnc_gfl_vmid));
       end
 
+      // drops, and the walk without a read that takes the check stage
+      foreach (id_busy[id]) begin
+        automatic int w = id_walk[id];
+        automatic bit queued = id_inflight[id] && !id_presented[id];
+        automatic bit in_check = (beat_seen && beat_walk == w) || id_self_check[id];
+        if (!id_busy[id] || id == started_id || !killed[w]) continue;
+        if (queued || (!id_inflight[id] && !in_check)) begin
+          covered[queued ? "drop queued" : (id_self[id] ? "drop without a read" : "drop waiting")]++;
+          id_busy[id] = 0;
+          id_inflight[id] = 0;
+          id_self[id] = 0;
+          walk_dropped[w] = 1;
+          drops_seen++;
+        end
+      end
+      self_pick = -1;
+      if (!axi_rsp_vld) begin
+        foreach (id_self[id]) begin
+          if (self_pick < 0 && id_self[id] && id_busy[id] && id != started_id) self_pick = id;
+        end
+        if (self_pick >= 0) id_self[self_pick] = 0;
+      end
+
       // check cycle of last cycle's R beat
       if (beat_seen) begin
         automatic int w = beat_walk;
@@ -848,10 +930,21 @@ module tb_ptw;
       end
       beat_seen = axi_rsp_vld;
       beat_walk = id_walk[axi_rsp_id];
+      if (axi_rsp_vld) begin
+        if (!id_inflight[axi_rsp_id]) fail($sformatf("R beat for ID %0d with no read", axi_rsp_id));
+        id_inflight[axi_rsp_id] = 0;
+      end
+      foreach (id_self_check[id]) id_self_check[id] = id == self_pick;
 
       // reads issued, checked against the reference order
       if (ptw_rd_vld && axi_rd_rdy) begin
         automatic int w = id_walk[ptw_rd_id];
+        if (id_inflight[ptw_rd_id]) fail($sformatf("second read for context %0d", ptw_rd_id));
+        id_inflight[ptw_rd_id] = 1;
+        id_presented[ptw_rd_id] = 0;
+        id_addr[ptw_rd_id] = ptw_rd_addr;
+        if (killed[w] && int'(ptw_rd_id) != started_id)
+          fail($sformatf("read for walk %0d after its kill or cancel", w));
         if (phase[w] != W_RUN) fail($sformatf("read for walk %0d that is not running", w));
         else begin
           automatic longint ready = read_count[w] == 0 ? start_cycle[w] : last_check[w];
@@ -868,7 +961,8 @@ module tb_ptw;
         automatic int w = ptw_fin_walk;
         automatic walk_result_t e = expect_res[w];
         if (phase[w] != W_RUN) fail($sformatf("finish of walk %0d that is not running", w));
-        id_busy[walk_id[w]] = 0;
+        if (walk_dropped[w]) walk_dropped[w] = 0;
+        else id_busy[walk_id[w]] = 0;
         if (killed[w]) begin
           e.retry = 1;
           walks_killed++;
@@ -1576,7 +1670,62 @@ module tb_ptw;
     finish_test("cancel in the start cycle", first_error);
   endtask
 
-  string need_cancel[$] = '{"cancel running", "cancel finished", "held fill of a cancelled walk"};
+  // With ARREADY low, the first read of walk 0 waits on AR and those of
+  // walks 1 to 3 in the AR queue. A cancel of walks 1 and 2 frees their
+  // contexts in the cancel cycle, so a walk started in the next cycle takes
+  // context 1. Their reads are never presented, their entries finish with
+  // the retry bit, and the other walks finish as usual once ARREADY rises.
+  task automatic test_drops();
+    bit [37:0] page;
+    longint cancel_at;
+    int first_error = errors;
+    int drops_before;
+
+    directed_setup();
+    ar_stall_pct = 100;
+    for (int w = 0; w < 4; w++) begin
+      find_page(0, 0, '0, 0, page);
+      start_walk(w, 0, page, 0);
+    end
+    find_page(0, 0, '0, 0, page);
+    repeat (2) @(negedge clk);
+    if (!m_axi_arvalid || axi_rd_queued != 6'b001110)
+      fail($sformatf("queued reads: ARVALID %0d, queued %b", m_axi_arvalid, axi_rd_queued));
+    drops_before = drops_seen;
+    cancel_at = cycle;
+    cancel_pulse[1] = 1'b1;
+    cancel_pulse[2] = 1'b1;
+    dir_walk = 5;
+    dir_slot = 0;
+    dir_page = page;
+    dir_via_l1 = 0;
+    dir_start = 1;
+    @(negedge clk);
+    cancel_pulse = '0;
+    if (axi_rd_queued != 6'b001000) fail($sformatf("queued %b after the cancel", axi_rd_queued));
+    if (!ptw_start_rdy) fail("no free context in the cycle after the cancel");
+    if (!(fe_wst_vld && fe_wst_walk == 5)) fail("walk 5 did not start in the cycle after the cancel");
+    repeat (20) @(negedge clk);
+    ar_stall_pct = 0;
+    foreach (phase[w]) if (w < 6) wait_free(w);
+    if (drops_seen != drops_before + 2) fail($sformatf("%0d drops", drops_seen - drops_before));
+    for (int w = 1; w < 3; w++) begin
+      if (ar_at[w].size() != 1 || beat_at[w].size() != 0)
+        fail($sformatf("walk %0d: %0d reads requested and %0d beats", w, ar_at[w].size(),
+                       beat_at[w].size()));
+      if (fin_at[w] <= cancel_at || fin_at[w] > cancel_at + 3 || !fin_res[w][RS_W-1])
+        fail($sformatf("walk %0d: finish at %0d, retry %0d, cancel at %0d", w, fin_at[w],
+                       fin_res[w][RS_W-1], cancel_at));
+    end
+    foreach (fin_at[w])
+      if ((w == 0 || w == 3 || w == 5) && (fin_at[w] < 0 || fin_res[w][RS_W-1]))
+        fail($sformatf("walk %0d did not finish OK", w));
+    if (start_at[5] != cancel_at + 1) fail($sformatf("walk 5 started at %0d", start_at[5]));
+    finish_test("cancel of walks whose reads wait in the AR queue", first_error);
+  endtask
+
+  string need_cancel[$] = '{"cancel running", "cancel finished", "held fill of a cancelled walk",
+                            "drop queued"};
 
   initial begin
     int first_error;
@@ -1799,7 +1948,7 @@ module tb_ptw;
     kill_rate = 0;
     gfl_rate = 0;
     foreach (covered[name])
-    if (name.substr(0, 5) == "cancel" || name.substr(0, 3) == "held")
+    if (name.substr(0, 5) == "cancel" || name.substr(0, 3) == "held" || name.substr(0, 3) == "drop")
       $display("  cover %-30s %0d", name, covered[name]);
     foreach (need_cancel[n])
     if (!covered.exists(need_cancel[n])) fail({"not covered: ", need_cancel[n]});
@@ -1807,6 +1956,7 @@ module tb_ptw;
 
     test_levels();
     test_cancels();
+    test_drops();
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "walker unit test failed");

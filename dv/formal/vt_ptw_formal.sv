@@ -262,8 +262,7 @@ module vt_ptw_formal (
       ctx_entry = ctx_walk_q[c*WALK_W+:WALK_W];
       ctx_stale[c] = ctx_busy_q[c] && (killed_q[ctx_entry] || fe_walk_cancel[ctx_entry] ||
           ctx_kill[slot_q[ctx_entry*SLOT_W+:SLOT_W]]);
-      drop_spec[c] = ctx_stale[c] &&
-          (axi_rd_queued[c] || u_ptw.wk_rd_pend[c] || u_ptw.wk_self[c]);
+      drop_spec[c] = ctx_stale[c] && (axi_rd_queued[c] || u_ptw.wk_rd_pend[c] || u_ptw.wk_self[c]);
       if (drop_spec[c]) drop_hot = drop_hot | ({{(WALK_ENTRIES - 1) {1'b0}}, 1'b1} << ctx_entry);
     end
   end
@@ -420,8 +419,8 @@ module vt_ptw_formal (
   // at most until it is presented, and only a read that is not presented is
   // dropped.
   always @* begin
-    if (axi_rsp_vld) assume (axi_rsp_id < WALKS && outstanding_q[axi_rsp_id] &&
-                             presented_q[axi_rsp_id]);
+    if (axi_rsp_vld)
+      assume (axi_rsp_id < WALKS && outstanding_q[axi_rsp_id] && presented_q[axi_rsp_id]);
     for (c = 0; c < WALKS; c = c + 1) begin
       if (axi_rd_queued[c]) assume (outstanding_q[c] && !presented_q[c]);
     end
@@ -501,8 +500,8 @@ module vt_ptw_formal (
   // The context registers that the AXI master reads: a read's address from
   // the cycle after its take until its R beat or its drop, and the entry,
   // slot and stale bit of a running walk's context.
-  reg [WALKS-1:0] addr_held;
-  reg [WALKS-1:0] ctx_ports;
+  reg [ WALKS-1:0] addr_held;
+  reg [ WALKS-1:0] ctx_ports;
   reg [WALK_W-1:0] port_entry;
 
   always @* begin

@@ -211,8 +211,7 @@ module vt_axi_chk (
       (axi_rd_queued & ~held) == '0 && (axi_rd_queued & outstanding) == '0 &&
       !(m_axi_arvalid && m_axi_arid < WALKS && axi_rd_queued[m_axi_arid]));
   p_drop_never_presented :
-  assert property (@(posedge clk) disable iff (!check_on)
-      m_axi_arvalid |-> !dropped[m_axi_arid]);
+  assert property (@(posedge clk) disable iff (!check_on) m_axi_arvalid |-> !dropped[m_axi_arid]);
 
   always @(posedge clk) begin
     if (check_on) begin

@@ -786,14 +786,22 @@ module tb_ptw;
         if (int'(m_axi_arid) >= WALKS || !id_inflight[m_axi_arid])
           fail($sformatf("read on AR with ID %0d, which has no read requested", m_axi_arid));
         else if (m_axi_araddr != id_addr[m_axi_arid])
-          fail($sformatf("read on AR with ID %0d at %h, requested at %h", m_axi_arid,
-                         m_axi_araddr, id_addr[m_axi_arid]));
+          fail($sformatf(
+               "read on AR with ID %0d at %h, requested at %h",
+               m_axi_arid,
+               m_axi_araddr,
+               id_addr[m_axi_arid]
+               ));
         else id_presented[m_axi_arid] = 1;
       end
       foreach (id_inflight[id]) begin
         if (axi_rd_queued[id] != (id_inflight[id] && !id_presented[id]))
-          fail($sformatf("context %0d shows queued %0d, expected %0d", id, axi_rd_queued[id],
-                         id_inflight[id] && !id_presented[id]));
+          fail($sformatf(
+               "context %0d shows queued %0d, expected %0d",
+               id,
+               axi_rd_queued[id],
+               id_inflight[id] && !id_presented[id]
+               ));
       end
 
       // first-stage levels of this cycle
@@ -902,7 +910,7 @@ module tb_ptw;
         automatic bit in_check = (beat_seen && beat_walk == w) || id_self_check[id];
         if (!id_busy[id] || id == started_id || !killed[w]) continue;
         if (queued || (!id_inflight[id] && !in_check)) begin
-          covered[queued ? "drop queued" : (id_self[id] ? "drop without a read" : "drop waiting")]++;
+          covered[queued?"drop queued" : (id_self[id]?"drop without a read" : "drop waiting")]++;
           id_busy[id] = 0;
           id_inflight[id] = 0;
           id_self[id] = 0;
@@ -1704,18 +1712,24 @@ module tb_ptw;
     cancel_pulse = '0;
     if (axi_rd_queued != 6'b001000) fail($sformatf("queued %b after the cancel", axi_rd_queued));
     if (!ptw_start_rdy) fail("no free context in the cycle after the cancel");
-    if (!(fe_wst_vld && fe_wst_walk == 5)) fail("walk 5 did not start in the cycle after the cancel");
+    if (!(fe_wst_vld && fe_wst_walk == 5))
+      fail("walk 5 did not start in the cycle after the cancel");
     repeat (20) @(negedge clk);
     ar_stall_pct = 0;
     foreach (phase[w]) if (w < 6) wait_free(w);
     if (drops_seen != drops_before + 2) fail($sformatf("%0d drops", drops_seen - drops_before));
     for (int w = 1; w < 3; w++) begin
       if (ar_at[w].size() != 1 || beat_at[w].size() != 0)
-        fail($sformatf("walk %0d: %0d reads requested and %0d beats", w, ar_at[w].size(),
-                       beat_at[w].size()));
+        fail($sformatf(
+             "walk %0d: %0d reads requested and %0d beats", w, ar_at[w].size(), beat_at[w].size()));
       if (fin_at[w] <= cancel_at || fin_at[w] > cancel_at + 3 || !fin_res[w][RS_W-1])
-        fail($sformatf("walk %0d: finish at %0d, retry %0d, cancel at %0d", w, fin_at[w],
-                       fin_res[w][RS_W-1], cancel_at));
+        fail($sformatf(
+             "walk %0d: finish at %0d, retry %0d, cancel at %0d",
+             w,
+             fin_at[w],
+             fin_res[w][RS_W-1],
+             cancel_at
+             ));
     end
     foreach (fin_at[w])
       if ((w == 0 || w == 3 || w == 5) && (fin_at[w] < 0 || fin_res[w][RS_W-1]))
@@ -1724,8 +1738,12 @@ module tb_ptw;
     finish_test("cancel of walks whose reads wait in the AR queue", first_error);
   endtask
 
-  string need_cancel[$] = '{"cancel running", "cancel finished", "held fill of a cancelled walk",
-                            "drop queued"};
+  string need_cancel[$] = '{
+      "cancel running",
+      "cancel finished",
+      "held fill of a cancelled walk",
+      "drop queued"
+  };
 
   initial begin
     int first_error;

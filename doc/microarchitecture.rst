@@ -189,9 +189,9 @@ Misses and walks
        cycle for the first read, and in the check cycle for the others.
        ``ptw_rd_id`` is the walker context, which is also the AXI ID.
        ``vt_axi`` registers the request onto AR, so AR is valid the next
-       cycle, unless older reads wait, and then queues it. ``axi_rd_rdy`` is
-       tied high, since the AR queue has an entry for every context. No read
-       is requested for a walk that is stale in that cycle.
+       cycle, unless AR is held or older reads wait, and then queues it.
+       ``axi_rd_rdy`` is tied high, since the AR queue has an entry for every
+       context. No read is requested for a walk that is stale in that cycle.
    * - ``ptw_rd_addr_all``, ``ptw_rd_slot_all``, ``ptw_rd_walk_all``,
        ``ptw_rd_stale``
      - Registered, per walker context: the next read address, the slot, the
@@ -403,12 +403,12 @@ first RETRY reaches the port.
 
 The entry of a dropped walk is still running, without a context. The walker
 marks it in ``ent_drop`` and finishes it through ``ptw_fin_*`` in the first
-cycle whose check stage is empty, that is, after a cycle without an R beat
-and without a walk that needs no read, lowest entry first. From there on it
-is handled as any cancelled walk. It fills nothing, pulses ``ptw_filled`` in
-the next cycle and is freed once its waiters have their RETRY. No miss can
-join it in between, since a cancelled walk takes no merge and a killed slot
-has a new epoch.
+cycle whose check stage is empty, that is, after a cycle in which neither an R
+beat nor a walk without a read took the check stage, lowest entry first. From
+there on it is handled as any cancelled walk. It fills nothing, pulses
+``ptw_filled`` in the next cycle and is freed once its waiters have their
+RETRY. No miss can join it in between, since a cancelled walk takes no merge
+and a killed slot has a new epoch.
 
 For example, ARREADY is low, the read of context 0 is on AR and the reads of
 contexts 1 to 5 wait in the AR queue. A fence without an address retires
@@ -473,20 +473,19 @@ most five, H can exceed 6 only when R is 3 or less, and R + H stays below 12
 when the miss reaches L3. The interface specification gives the overhead
 figure for such requests.
 
-A dropped walk has no waiter and no context, and the front end does not
-count it for the early free, because it sees the walk as running. It finishes
-in the first cycle with an empty check stage after the dropped walks with
-lower entries, so D falls by one in every cycle that follows a cycle without
-an R beat and without a walk that needs no read. A context gets at most one R
-beat in any T+2 cycles, where T is the shortest time from an AR handshake to
-its R beat, because its next read is requested in the check cycle and is on
-AR a cycle later. With T of 40 cycles, as in the memory the block is verified
-with, at most six R beats arrive in any 42 cycles, and D dropped walks have
-all finished D+6 cycles after the last drop at the latest, plus one cycle for
-every walk without a read that starts in between. Until then R + D + H can
-reach 12 while R is below 6, and a start then waits for an entry. With round
-trips of a few cycles, R beats can arrive in every cycle, and dropped walks
-then hold their entries for longer.
+A dropped walk has no waiter and no context, and the front end does not count
+it for the early free, because it sees the walk as running. It finishes in the
+first cycle with an empty check stage after the dropped walks with lower
+entries, so D falls by one in every cycle whose check stage is empty. A
+context gets at most one R beat in any T+2 cycles, where T is the shortest
+time from an AR handshake to its R beat, because its next read is requested in
+the check cycle and is on AR a cycle later. With T of 40 cycles, the shortest
+round trip of the memory model in most tests, at most six R beats arrive in
+any 42 cycles, and D dropped walks have all finished D+6 cycles after the last
+drop at the latest, plus one cycle for every walk without a read that starts
+in between. Until then R + D + H can reach 12 while R is below 6, and a start
+then waits for an entry. With round trips of a few cycles, R beats can arrive
+in every cycle, and dropped walks then hold their entries for longer.
 
 Two waits are left. A walk that a fence or a slot retirement cancels while its
 read is on AR or outstanding has no waiter but keeps its context until that

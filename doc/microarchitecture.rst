@@ -211,8 +211,9 @@ Misses and walks
        cycle, the cycle after its last R beat, and its walker context is
        free from the next cycle. A stale walk finishes at its next R beat
        with the retry bit set. A dropped walk (see walk entries below)
-       finishes in a later cycle whose check stage is empty, with the retry
-       bit set and the other fields undefined. At most one finish a cycle.
+       finishes in a later cycle whose check stage finishes no walk, with
+       the retry bit set and the other fields undefined. At most one finish
+       a cycle.
    * - ``ptw_res_all``
      - Registered results of all walk entries, each held until its entry
        next finishes a walk.
@@ -403,8 +404,8 @@ first RETRY reaches the port.
 
 The entry of a dropped walk is still running, without a context. The walker
 marks it in ``ent_drop`` and finishes it through ``ptw_fin_*`` in the first
-cycle whose check stage is empty, that is, after a cycle in which neither an R
-beat nor a walk without a read took the check stage, lowest entry first. From
+cycle whose check stage finishes no walk, lowest entry first. A check cycle
+that issues a walk's next read leaves the finish free as well. From
 there on it is handled as any cancelled walk. It fills nothing, pulses
 ``ptw_filled`` in the next cycle and is freed once its waiters have their
 RETRY. No miss can join it in between, since a cancelled walk takes no merge
@@ -475,17 +476,17 @@ figure for such requests.
 
 A dropped walk has no waiter and no context, and the front end does not count
 it for the early free, because it sees the walk as running. It finishes in the
-first cycle with an empty check stage after the dropped walks with lower
-entries, so D falls by one in every cycle whose check stage is empty. A
-context gets at most one R beat in any T+2 cycles, where T is the shortest
-time from an AR handshake to its R beat, because its next read is requested in
-the check cycle and is on AR a cycle later. With T of 40 cycles, the shortest
-round trip of the memory model in most tests, at most six R beats arrive in
-any 42 cycles, and D dropped walks have all finished D+6 cycles after the last
-drop at the latest, plus one cycle for every walk without a read that starts
-in between. Until then R + D + H can reach 12 while R is below 6, and a start
-then waits for an entry. With round trips of a few cycles, R beats can arrive
-in every cycle, and dropped walks then hold their entries for longer.
+first cycle whose check stage finishes no walk, after the dropped walks with
+lower entries, so D falls by one in every cycle without a check-cycle finish.
+A check-cycle finish needs the last R beat of a walk, and a context finishes
+at most once in any T+3 cycles, where T is the shortest time from an AR
+handshake to its R beat (start or check cycle, AR, R beat, check cycle). With
+T of 40 cycles, the shortest round trip of the memory model in most tests, at
+most six walks finish in any 43 cycles, so D dropped walks have all finished
+D+6 cycles after the last drop at the latest. Until then R + D + H can reach
+12 while R is below 6, and a start then waits for an entry. Only a memory
+that answers within a few cycles, with a walk finishing in nearly every
+cycle, can hold dropped walks on their entries for longer.
 
 Two waits are left. A walk that a fence or a slot retirement cancels while its
 read is on AR or outstanding has no waiter but keeps its context until that

@@ -390,7 +390,7 @@ module vt_ptw (
   // In the cycle of its kill or cancel, a walk whose next read is held here,
   // waits in the AR queue of vt_axi or is not needed gives up its context,
   // and vt_axi drops the queued read in the same cycle. Its entry finishes
-  // later, in the first cycle with an empty check stage.
+  // later, in the first cycle whose check stage finishes no walk.
   wire [WALKS-1:0] drop = stale_now & (wk_rd_pend | wk_self | axi_rd_queued);
   reg [WALK_ENTRIES-1:0] drop_hot;
   reg [WALK_W-1:0] drop_walk;
@@ -410,13 +410,15 @@ module vt_ptw (
     end
   end
 
-  wire drop_fin = !chk_vld && (|ent_drop);
+  // A dropped walk's entry takes any cycle whose check stage does not finish
+  // a walk, so that it holds its entry without a context only briefly.
+  wire drop_fin = !chk_fin && (|ent_drop);
   wire fin_vld = chk_fin || drop_fin;
-  wire [WALK_W-1:0] fin_walk = chk_vld ? chk_walk : drop_walk;
+  wire [WALK_W-1:0] fin_walk = chk_fin ? chk_walk : drop_walk;
 
   assign ptw_fin_vld = fin_vld;
   assign ptw_fin_walk = fin_walk;
-  assign ptw_fin_res[RS_RETRY_BIT] = chk_res[RS_RETRY_BIT] || !chk_vld;
+  assign ptw_fin_res[RS_RETRY_BIT] = chk_res[RS_RETRY_BIT] || !chk_fin;
   assign ptw_fin_res[RS_RETRY_BIT-1:0] = chk_res[RS_RETRY_BIT-1:0];
 
   // walk caches

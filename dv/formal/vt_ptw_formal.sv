@@ -331,7 +331,7 @@ module vt_ptw_formal (
           outstanding_q[c] <= 1'b0;
           presented_q[c]   <= 1'b0;
         end
-        if (ptw_fin_vld && u_ptw.chk_vld && u_ptw.chk_id == c) ctx_busy_q[c] <= 1'b0;
+        if (u_ptw.chk_fin && u_ptw.chk_id == c) ctx_busy_q[c] <= 1'b0;
         if (drop_spec[c]) begin
           ctx_busy_q[c] <= 1'b0;
           outstanding_q[c] <= 1'b0;
@@ -518,7 +518,7 @@ module vt_ptw_formal (
   always @(posedge clk) begin
     if (rst_n) begin
       a_end_once :
-      assert (!ptw_fin_vld || (u_ptw.chk_vld ? (running_q[ptw_fin_walk] && !dropped_q[ptw_fin_walk] &&
+      assert (!ptw_fin_vld || (u_ptw.chk_fin ? (running_q[ptw_fin_walk] && !dropped_q[ptw_fin_walk] &&
           ctx_busy_q[u_ptw.chk_id] && chk_entry == ptw_fin_walk && !outstanding_q[u_ptw.chk_id]) :
           (running_q[ptw_fin_walk] && dropped_q[ptw_fin_walk] && ptw_fin_res[RS_RETRY_BIT])));
       a_drop_now : assert (u_ptw.drop == drop_spec);

@@ -37,6 +37,7 @@ module vt_ptw_chk (
     ptw_s1_all,
     fe_walk_cancel,
     chk_vld,
+    chk_fin,
     chk_id,
     chk_walk,
     start_id,
@@ -116,6 +117,7 @@ module vt_ptw_chk (
 
   // check cycle and walk-cache fills
   input chk_vld;
+  input chk_fin;
   input [AXI_ID_W-1:0] chk_id;
   input [WALK_W-1:0] chk_walk;
   input [AXI_ID_W-1:0] start_id;
@@ -268,7 +270,7 @@ module vt_ptw_chk (
         if (axi_rsp_vld && axi_rsp_id == id) begin
           outstanding[id] <= 1'b0;
         end
-        if ((ptw_fin_vld && chk_vld && chk_id == id) || drop[id]) begin
+        if ((chk_fin && chk_id == id) || drop[id]) begin
           id_busy[id] <= 1'b0;
           outstanding[id] <= 1'b0;
         end
@@ -314,11 +316,11 @@ module vt_ptw_chk (
       fe_wst_vld |-> !busy[fe_wst_walk] || (fe_wfree_vld && fe_wfree_walk == fe_wst_walk));
   p_fin_running :
   assert property (@(posedge clk) disable iff (!check_on)
-      ptw_fin_vld && chk_vld |-> running[ptw_fin_walk] && !dropped[ptw_fin_walk] &&
+      ptw_fin_vld && chk_fin |-> running[ptw_fin_walk] && !dropped[ptw_fin_walk] &&
       id_busy[chk_id] && id_walk[chk_id] == ptw_fin_walk && !outstanding[chk_id]);
   p_fin_dropped :
   assert property (@(posedge clk) disable iff (!check_on)
-      ptw_fin_vld && !chk_vld |-> running[ptw_fin_walk] && dropped[ptw_fin_walk] &&
+      ptw_fin_vld && !chk_fin |-> running[ptw_fin_walk] && dropped[ptw_fin_walk] &&
       ptw_fin_res[RS_RETRY_BIT]);
   p_free_filled :
   assert property (@(posedge clk) disable iff (!check_on)
@@ -663,6 +665,7 @@ bind vt_ptw vt_ptw_chk #(
     .ptw_s1_all(ptw_s1_all),
     .fe_walk_cancel(fe_walk_cancel),
     .chk_vld(chk_vld),
+    .chk_fin(chk_fin),
     .chk_id(chk_id),
     .chk_walk(chk_walk),
     .start_id(start_id),

@@ -251,9 +251,18 @@ Walk answers
        (the walk finishes this cycle) and from ``ptw_res_all`` otherwise. The
        response unit checks the request's attributes ``fe_ans_attr`` against
        the result and registers the lane, so the answer is seen the next cycle.
+   * - ``fnc_stale_mark``
+     - Registered in ``vt_fnc``: the marking window of a fence with targets,
+       from P+2 (or P+3) to P+5. Every pending entry that turns stale in the
+       cycle is marked (see `Fences`_).
+   * - ``fe_fence_stale``
+     - Registered in ``vt_fe_pend``: some pending entry is marked. ``vt_fnc``
+       acknowledges only while it is low.
 
 A walk's first waiter on each port is answered in the walk's check cycle,
-which puts the walk-lane response two cycles after the last R beat.
+which puts the walk-lane response two cycles after the last R beat. The
+exception is a port that answers the marked entries of a fence first, from
+P+6 on. The waiter is then answered from ``ptw_res_all`` once they are done.
 
 The front end is built from three modules, with ``vt_fe`` as its top.
 
@@ -740,24 +749,40 @@ The acknowledge follows the last change. A slot change or a superpage clear in
 cycle c is acknowledged no earlier than c+4, because a lookup accepted in c
 still saw the old state in L0 and answers in c+3. The set write uses the SRAM
 cycle c, so no lookup is accepted with it, and c+3 is enough there. A fence
-without an address is acknowledged in P+5, and an address fence no earlier
-than P+6. With ``HYP=0`` the two hfence types have no targets, no set
+that has no target is acknowledged in P+5 without an address and no earlier
+than P+6 with one. With ``HYP=0`` the two hfence types have no targets, no set
 operation and no flush, and are also acknowledged in P+5.
 
-The acknowledge also waits for the requests that the fence turns stale,
-because their RETRY must come before it. A request that turns stale in P+2
-to P+4 (by the kill of P+2, by the cancel of an address fence's walks in
-P+2, or by the kill of splintered targets in P+3) is marked in
-``vt_fe_pend``, and ``vt_fnc`` acknowledges only once no marked request is
-left (``fe_fence_stale``, from flops). Stale requests are answered on the
-walk lane after a finishing walk and after finished walks, as any stale
-request is. From P+6 on, marked requests go first on their port instead, so
-eight of them on one port are answered by P+13, reach the port in P+14, and
-the acknowledge comes in P+15 at the latest. Before P+6 the walk lanes keep
-their usual order, so a walk that finishes while a fence runs is answered as
-before unless marked requests are still waiting in P+6. Stale requests of a
-slot retirement outside a fence are not marked and do not hold an
-acknowledge.
+A fence with targets also waits for the RETRY answers that it causes,
+because each of them must reach its port before the acknowledge. Its
+requests turn stale from P+2 to P+5: by the kill in P+2, by the cancel of an
+address fence's walks in P+2, by the kill of splintered targets in P+3, and
+in L3, where a miss accepted before the new epoch was visible meets it (up
+to P+4 after the retirement in P+1, up to P+5 after the splinter retirement
+in P+2). So ``vt_fnc`` raises ``fnc_stale_mark`` from P+2 to P+5 when the
+retirement in P+1 or the walk compare has a target, and from P+3 to P+5 when
+only the splinter retirement in P+2 has one. ``vt_fe_pend`` marks every
+entry that turns stale while it is high, and clears the mark with the
+entry's answer. A request that turns stale in the window for another reason,
+such as a retirement by the slot table, is marked as well. The acknowledge
+then also waits for its RETRY, and in exchange the marking needs no slot
+masks.
+``fe_fence_stale`` is a flop that is high exactly while some entry is
+marked. ``vt_fnc`` decides the acknowledge only after the window and only
+with ``fe_fence_stale`` low, so the last RETRY reaches its port at least one
+cycle before ``fence_ack``, and a fence with targets is acknowledged in P+7
+at the earliest.
+
+In the window the walk lanes keep their usual order (a waiter of the walk
+that finishes now, then a waiter of a finished walk, then a stale entry),
+except that marked entries go ahead of other stale ones. From P+6 on, a port
+answers its marked entries before anything else, one a cycle. A port has
+eight IDs, so eight marked entries of one port in P+6 (for example eight
+requests that a retirement by the slot table turns stale in P+5) are
+answered by P+13, the last RETRY reaches the port in P+14, and the
+acknowledge comes in P+15 at the latest. A walk that finishes while its
+port still answers marked entries answers its waiter there later, from its
+held result, one cycle later for each marked entry ahead of it.
 
 Address fences and walks
 ^^^^^^^^^^^^^^^^^^^^^^^^
@@ -870,7 +895,8 @@ n whose region does not, both of target slots.
        with the retry bit and fills nothing, or in P+2 if its next read is
        not yet on AR, which is then never presented. A fill of m in either of
        ``vt_arr``'s two operation slots is dropped at its write. The stale
-       waiters are answered RETRY, one per port and cycle.
+       waiters are marked and answered RETRY, one per port and cycle, before
+       the acknowledge.
      - n runs on, fills and answers its waiters OK, also after the
        acknowledge, because its leaf does not map the fenced address.
 
@@ -909,9 +935,8 @@ the 1 GiB piece that holds its page. An address fence anywhere in the same
 slot retires in P+2.
 
 The acknowledge is decided by the set operation, the superpage clear, the
-retirement in P+2 and the marked stale requests (see `Fences`_), so its worst
-case is 15 cycles. The
-cancel is in place from P+2, before the earliest acknowledge in P+6. Fills of
+retirement in P+2 and the marked stale requests (see `Fences`_). The cancel
+is in place from P+2, before the earliest acknowledge in P+6. Fills of
 cancelled walks still take their SRAM read and write, which the operation
 rule already counts, so the hit bound of 5 cycles is unchanged.
 

@@ -90,6 +90,8 @@ module vt_fe (
     ptw_lvl_all,
     ptw_s1_all,
     fe_walk_cancel,
+    fnc_stale_mark,
+    fe_fence_stale,
     fe_ans_vld,
     fe_ans_id,
     fe_ans_attr,
@@ -202,6 +204,10 @@ module vt_fe (
   input [LEVEL_W*WALK_ENTRIES-1:0] ptw_lvl_all;
   input [WALK_ENTRIES-1:0] ptw_s1_all;
   output [WALK_ENTRIES-1:0] fe_walk_cancel;
+
+  // stale requests of a fence
+  input fnc_stale_mark;
+  output fe_fence_stale;
 
   // walk-lane answers
   output [PORTS-1:0] fe_ans_vld;
@@ -447,6 +453,8 @@ module vt_fe (
       .fe_walk_kill(fe_walk_kill),
       .fe_walk_cancel(fe_walk_cancel),
       .fe_walk_waited(fe_walk_waited),
+      .fnc_stale_mark(fnc_stale_mark),
+      .fe_fence_stale(fe_fence_stale),
       .fe_ans_vld(fe_ans_vld),
       .fe_ans_id(fe_ans_id),
       .fe_ans_attr(fe_ans_attr),

@@ -6,7 +6,9 @@
 // leader itself, and the oldest leader that can start takes a free walk ahead
 // of the miss, from the walk start descriptor it was given in L3. Every port
 // gets one answer a cycle: a waiter on the walk that finishes now, then one on
-// a finished walk, then a stale entry.
+// a finished walk, then a stale entry. Entries that turn stale while a fence
+// has its marking window open are marked, hold the fence's acknowledge, and
+// go first once the window has closed.
 
 module vt_fe_pend (
     clk,
@@ -39,6 +41,8 @@ module vt_fe_pend (
     fe_walk_kill,
     fe_walk_cancel,
     fe_walk_waited,
+    fnc_stale_mark,
+    fe_fence_stale,
     fe_ans_vld,
     fe_ans_id,
     fe_ans_attr,
@@ -90,6 +94,10 @@ module vt_fe_pend (
   input [WALK_ENTRIES-1:0] fe_walk_kill;
   input [WALK_ENTRIES-1:0] fe_walk_cancel;
   output [WALK_ENTRIES-1:0] fe_walk_waited;
+
+  // stale requests of a fence
+  input fnc_stale_mark;
+  output fe_fence_stale;
 
   // walk-lane answers
   output [PORTS-1:0] fe_ans_vld;
@@ -160,6 +168,7 @@ module vt_fe_pend (
   reg [PEND-1:0] fe_pend_lead;
   reg [PEND-1:0] fe_pend_follow;
   reg [PEND-1:0] fe_pend_stale;
+  reg [PEND-1:0] fe_pend_mark;
   reg [PEND*WALK_ENTRIES-1:0] fe_pend_wait;
   reg [PEND*PAGE_W-1:0] fe_pend_page;
   reg [PEND*SLOT_W-1:0] fe_pend_slot;
@@ -371,7 +380,10 @@ module vt_fe_pend (
       wire [WALK_ENTRIES-1:0] held_hit;
       wire [WALK_W-1:0] held_walk;
       wire [IDS-1:0] stale;
+      wire [IDS-1:0] mark;
       wire [ID_W-1:0] stale_id;
+      wire [ID_W-1:0] mark_id;
+      wire mark_first;
       reg [ID_W-1:0] fin_id;
       reg [ATTR_W-1:0] fin_attr;
       reg fin_kill;
@@ -389,7 +401,13 @@ module vt_fe_pend (
 
       assign held_walk = lowest_walk(held_hit);
       assign stale = fe_pend_stale[gp*IDS+:IDS];
-      assign stale_id = lowest_id(stale);
+      assign mark = fe_pend_mark[gp*IDS+:IDS];
+      assign mark_id = lowest_id(mark);
+      assign mark_first = |mark & ~fnc_stale_mark;
+
+      // Marked entries go first among stale ones, so an entry answered from
+      // the stale branch is the marked one whenever there is one.
+      assign stale_id = |mark ? mark_id : lowest_id(stale);
 
       always @(*) begin : p_fin
         integer w;
@@ -403,7 +421,9 @@ module vt_fe_pend (
         end
       end
 
-      // walk finishing now, then finished walks, then stale entries
+      // Marked entries after the marking window, then the walk finishing
+      // now, then finished walks, then stale entries. Within the window the
+      // usual order holds, so a fence does not delay a walk answer there.
       always @(*) begin
         valid = 1'b1;
         id = {ID_W{1'b0}};
@@ -411,7 +431,11 @@ module vt_fe_pend (
         walk = {WALK_W{1'b0}};
         retry = 1'b0;
         fin = 1'b0;
-        if (|fin_hit) begin
+        if (mark_first) begin
+          id = mark_id;
+          attr = fe_pend_attr[(gp*IDS+mark_id)*ATTR_W+:ATTR_W];
+          retry = 1'b1;
+        end else if (|fin_hit) begin
           id = fin_id;
           attr = fin_attr;
           walk = ptw_fin_walk;
@@ -443,6 +467,33 @@ module vt_fe_pend (
       end
     end
   endgenerate
+
+  // Fence marks. An entry that turns stale while fnc_stale_mark is high is
+  // marked until it is answered, and fe_fence_stale tells the fence engine
+  // from a flop whether any mark is left.
+  wire [PEND-1:0] fe_mark_next;
+  reg fe_fence_stale_q;
+
+  generate
+    for (gi = 0; gi < PEND; gi = gi + 1) begin : g_mark
+      assign fe_mark_next[gi] = fe_pend_write[gi] ? fe_new_stale & fnc_stale_mark
+          : fe_answer_clear[gi] ? 1'b0
+          : fe_pend_to_stale[gi] ? fnc_stale_mark
+          : fe_pend_mark[gi];
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fe_pend_mark <= {PEND{1'b0}};
+      fe_fence_stale_q <= 1'b0;
+    end else begin
+      fe_pend_mark <= fe_mark_next;
+      fe_fence_stale_q <= |fe_mark_next;
+    end
+  end
+
+  assign fe_fence_stale = fe_fence_stale_q;
 
   // pending-table state
   generate

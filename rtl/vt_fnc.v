@@ -2,7 +2,9 @@
 // address and every hfence.gvma retire their targets in the cycle after it,
 // while an address fence removes its page from one main-array set and from
 // the superpage array, has the front end compare its walks against the page,
-// and retires only splintered targets. The sweeper clears the columns of
+// and retires only splintered targets. A fence that can cause RETRY has the
+// front end mark the requests that turn stale from P+2 to P+5 and is
+// acknowledged only after their answers. The sweeper clears the columns of
 // retired slots in the background.
 
 module vt_fnc (
@@ -47,6 +49,8 @@ module vt_fnc (
     fnc_afence_vld,
     fnc_afence_page,
     fnc_afence_mask,
+    fnc_stale_mark,
+    fe_fence_stale,
     fnc_gfl_vld,
     fnc_gfl_all,
     fnc_gfl_vmid,
@@ -107,6 +111,10 @@ module vt_fnc (
   output [PAGE_W-1:0] fnc_afence_page;
   output [SLOTS-1:0] fnc_afence_mask;
 
+  // stale requests of the fence
+  output fnc_stale_mark;
+  input fe_fence_stale;
+
   // G-stage TLB flush
   output fnc_gfl_vld;
   output fnc_gfl_all;
@@ -134,6 +142,13 @@ module vt_fnc (
   localparam [DRAIN_W-1:0] DRAIN_LAST = 2'd1;
   localparam [DRAIN_W-1:0] DRAIN_DONE = 2'd0;
 
+  // The marking window ends in P+5. It opens in P+2 when the retirement in
+  // P+1 or the walk compare has targets, and in P+3 when only the splinter
+  // retirement in P+2 has.
+  localparam MARK_W = 2;
+  localparam [MARK_W-1:0] MARK_FROM_STEP1 = 2'd3;
+  localparam [MARK_W-1:0] MARK_FROM_STEP2 = 2'd2;
+
   // slot states
   reg [SLOTS-1:0] fnc_live;
   reg [SLOTS-1:0] fnc_retired;
@@ -158,6 +173,8 @@ module vt_fnc (
   reg fnc_fop_wait_q;
   reg [DRAIN_W-1:0] fnc_drain_q;
   reg fnc_ack_q;
+  reg fnc_mark_q;
+  reg [MARK_W-1:0] fnc_mark_left_q;
   reg fnc_ev_fence_q;
   reg [FT_W-1:0] fnc_type_q;
   reg fnc_asid_vld_q;
@@ -181,8 +198,12 @@ module vt_fnc (
       fnc_drain_q - {{(DRAIN_W - 1) {1'b0}}, fnc_drain_q != DRAIN_DONE};
   wire [DRAIN_W-1:0] fnc_drain_load = fnc_slot_change ? DRAIN_SLOT :
       arr_fop_done ? DRAIN_SET : DRAIN_DONE;
-  wire fnc_ack_d = fnc_busy_q && fnc_drain_q == DRAIN_LAST && !fnc_slot_change &&
-      !arr_fop_done && !fnc_fop_pend_q && !fnc_fop_wait_q;
+  wire fnc_mark_open = (fnc_retire_vld && |fnc_retire_mask) || (fnc_afence_vld && |fnc_afence_mask);
+
+  // The acknowledge waits in DRAIN_DONE while the window is open or marked
+  // requests are left, and fnc_ack_q keeps it to one pulse.
+  wire fnc_ack_d = fnc_busy_q && !fnc_ack_q && fnc_drain_q <= DRAIN_LAST && !fnc_slot_change &&
+      !arr_fop_done && !fnc_fop_pend_q && !fnc_fop_wait_q && !fnc_mark_q && !fe_fence_stale;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -195,6 +216,8 @@ module vt_fnc (
       fnc_fop_wait_q <= 1'b0;
       fnc_drain_q <= {DRAIN_W{1'b0}};
       fnc_ack_q <= 1'b0;
+      fnc_mark_q <= 1'b0;
+      fnc_mark_left_q <= {MARK_W{1'b0}};
       fnc_ev_fence_q <= 1'b0;
     end else begin
       if (fnc_accept) begin
@@ -212,6 +235,14 @@ module vt_fnc (
 
       fnc_drain_q <= (fnc_drain_load > fnc_drain_left) ? fnc_drain_load : fnc_drain_left;
       fnc_ack_q <= fnc_ack_d;
+
+      if (fnc_mark_open) begin
+        fnc_mark_q <= 1'b1;
+        fnc_mark_left_q <= fnc_step1_q ? MARK_FROM_STEP1 : MARK_FROM_STEP2;
+      end else if (fnc_mark_q) begin
+        fnc_mark_q <= fnc_mark_left_q != {MARK_W{1'b0}};
+        fnc_mark_left_q <= fnc_mark_left_q - 1'b1;
+      end
       fnc_ev_fence_q <= fnc_accept;
     end
   end
@@ -237,6 +268,7 @@ module vt_fnc (
   end
 
   assign fence_ack = fnc_ack_q;
+  assign fnc_stale_mark = fnc_mark_q;
   assign fnc_ev_fence = fnc_ev_fence_q;
 
   // target query, from the port until the fence is taken

@@ -372,6 +372,8 @@ module vt_tlb (
   wire fnc_afence_vld;
   wire [PAGE_W-1:0] fnc_afence_page;
   wire [SLOTS-1:0] fnc_afence_mask;
+  wire fnc_stale_mark;
+  wire fe_fence_stale;
   wire [LEVEL_W*WALK_ENTRIES-1:0] ptw_lvl_all;
   wire [WALK_ENTRIES-1:0] ptw_s1_all;
   wire fnc_gfl_vld;
@@ -496,6 +498,8 @@ module vt_tlb (
       .ptw_lvl_all(ptw_lvl_all),
       .ptw_s1_all(ptw_s1_all),
       .fe_walk_cancel(fe_walk_cancel),
+      .fnc_stale_mark(fnc_stale_mark),
+      .fe_fence_stale(fe_fence_stale),
       .fe_ans_vld(fe_ans_vld),
       .fe_ans_id(fe_ans_id),
       .fe_ans_attr(fe_ans_attr),
@@ -892,6 +896,8 @@ module vt_tlb (
       .fnc_afence_vld(fnc_afence_vld),
       .fnc_afence_page(fnc_afence_page),
       .fnc_afence_mask(fnc_afence_mask),
+      .fnc_stale_mark(fnc_stale_mark),
+      .fe_fence_stale(fe_fence_stale),
       .fnc_gfl_vld(fnc_gfl_vld),
       .fnc_gfl_all(fnc_gfl_all),
       .fnc_gfl_vmid(fnc_gfl_vmid),

@@ -766,8 +766,7 @@ entry that turns stale while it is high, and clears the mark with the
 entry's answer. A request that turns stale in the window for another reason,
 such as a retirement by the slot table, is marked as well. The acknowledge
 then also waits for its RETRY, and in exchange the marking needs no slot
-masks.
-``fe_fence_stale`` is a flop that is high exactly while some entry is
+masks. ``fe_fence_stale`` is a flop that is high exactly while some entry is
 marked. ``vt_fnc`` decides the acknowledge only after the window and only
 with ``fe_fence_stale`` low, so the last RETRY reaches its port at least one
 cycle before ``fence_ack``, and a fence with targets is acknowledged in P+7
@@ -943,11 +942,15 @@ rule already counts, so the hit bound of 5 cycles is unchanged.
 Worst case of an address fence
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
+An address fence waits for its set operation and for the RETRY answers of
+its marked requests, and the later of the two sets the acknowledge. The
+marked requests give the longer case, 15 cycles, one inside the limit.
+
 The set operation goes before fills and sweeps in ``vt_arr``, and from the
 cycle it is offered until it has written, no fill or sweep starts a read. It
 can still wait for the two operations already in flight, one of which may hold
 its set. The longest case is 11 cycles from presentation to ``arr_fop_done``
-and 14 cycles to ``fence_ack``, two cycles inside the limit.
+and 14 cycles to ``fence_ack``.
 
 .. list-table::
    :header-rows: 1
@@ -977,9 +980,26 @@ Nothing longer is possible. At P the set operation finds at most two
 operations ahead of it and none can join them, so the array needs four SRAM
 cycles: two writes, then the set read and the set write. While requests are
 presented these are three cycles apart, and the first comes no later than P+2
-because the read in P-1 blocks only P and P+1. The array checker asserts the
-11 cycles to ``arr_fop_done`` in the main-array unit test and every top-level
-test, and the fence checker asserts the 16-cycle limit in every top-level
-test. ``make formal`` proves the 16-cycle limit at 4 sets, 4 ways and 4
-slots. Run by hand with the limit lowered, the same proof passes at 14 cycles
-and fails at 13, as the case above predicts.
+because the read in P-1 blocks only P and P+1.
+
+Marks are set only up to P+5, and a port has eight pending entries at most.
+From P+6 each port answers one marked entry a cycle ahead of everything
+else, so the last is answered in P+13 and seen at the port in P+14, the
+front end's flop ``fe_fence_stale`` is low in P+14, and ``fence_ack`` comes
+in P+15. Eight marked entries on one port in P+6 need a port whose lane had
+nothing to answer in P+3 to P+5, which is the case when a retirement by the
+slot table turns eight requests of the port stale in P+5.
+
+The array checker asserts the 11 cycles to ``arr_fop_done`` in the
+main-array unit test and every top-level test. In every top-level test the
+fence checker asserts the 16-cycle limit and that no entry is marked when
+``fence_ack`` rises, and the front-end checker asserts that exactly the
+entries that turned stale in the window are marked, that a port answers its
+marked entries first after the window and that none is left eight cycles
+after it. ``make formal`` proves the 16-cycle limit at 4 sets, 4 ways and 4
+slots, assuming the front end's side: ``fe_fence_stale`` is low once
+``fnc_stale_mark`` has been low for eight cycles (one a cycle for each ID of a
+port). The front-end proof shows that side at its size of two IDs a port,
+where it is two cycles. Run by hand with the limit lowered, the fence proof
+passes at 15 cycles and fails at 14. With ``fe_fence_stale`` held low it
+passes at 14 and fails at 13, the set operation's case above.

@@ -53,7 +53,8 @@ module vt_fe_formal (
     fnc_afence_page,
     fnc_afence_mask,
     ptw_lvl_all,
-    ptw_s1_all
+    ptw_s1_all,
+    fnc_stale_mark
 );
 
   `include "vt_defs.vh"
@@ -126,6 +127,7 @@ module vt_fe_formal (
   input [SLOTS-1:0] fnc_afence_mask;
   input [LEVEL_W*WALK_ENTRIES-1:0] ptw_lvl_all;
   input [WALK_ENTRIES-1:0] ptw_s1_all;
+  input fnc_stale_mark;
 
   wire ireq_ready;
   wire dreq_ready;
@@ -162,6 +164,7 @@ module vt_fe_formal (
   wire [PORTS-1:0] fe_ans_fin;
   wire fe_ev_walk;
   wire [WALK_ENTRIES-1:0] fe_walk_cancel;
+  wire fe_fence_stale;
 
   // kill pulses, registered from the epoch advance as the slot table does
   reg [EPOCH_W*SLOTS-1:0] epoch_prev_q;
@@ -277,6 +280,8 @@ module vt_fe_formal (
       .ptw_lvl_all(ptw_lvl_all),
       .ptw_s1_all(ptw_s1_all),
       .fe_walk_cancel(fe_walk_cancel),
+      .fnc_stale_mark(fnc_stale_mark),
+      .fe_fence_stale(fe_fence_stale),
       .fe_ans_vld(fe_ans_vld),
       .fe_ans_id(fe_ans_id),
       .fe_ans_attr(fe_ans_attr),
@@ -496,6 +501,33 @@ module vt_fe_formal (
     if (LIVENESS != 0) assume (fnc_afence_page < 4);
   end
 
+  // Marking window of a fence: three or four cycles (P+3 or P+2 to P+5),
+  // and at least four cycles apart, since the next fence is accepted after
+  // the acknowledge in P+7 at the earliest.
+  localparam CLOSED_W = ID_W + 2;
+
+  reg [2:0] window_run_q;
+  reg [CLOSED_W-1:0] window_closed_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_run_q <= 3'd0;
+      window_closed_q <= {CLOSED_W{1'b1}};
+    end else if (fnc_stale_mark) begin
+      window_run_q <= window_run_q + 3'd1;
+      window_closed_q <= {CLOSED_W{1'b0}};
+    end else begin
+      window_run_q <= 3'd0;
+      if (window_closed_q != {CLOSED_W{1'b1}}) window_closed_q <= window_closed_q + 1'b1;
+    end
+  end
+
+  always @* begin
+    if (window_run_q == 3'd4) assume (!fnc_stale_mark);
+    if (window_run_q != 3'd0 && window_run_q < 3'd3) assume (fnc_stale_mark);
+    if (window_run_q == 3'd0 && window_closed_q < 4) assume (!fnc_stale_mark);
+  end
+
   // Cancel model. A walk busy in P+1 and not freed then is compared at its
   // level, and a match cancels it from P+2 until it is freed. A kill of its
   // slot cancels it from the next cycle.
@@ -615,6 +647,17 @@ module vt_fe_formal (
 
   wire queue_start = fe_wst_vld && !u_fe.u_pend.fe_start_l3;
 
+  // after the window a port with a marked entry answers one of them
+  reg [PORTS-1:0] mark_answered;
+
+  always @* begin
+    for (e = 0; e < PORTS; e = e + 1) begin
+      mark_answered[e] = u_fe.u_pend.fe_pend_mark[e*IDS+:IDS] == {IDS{1'b0}} ||
+          (fe_ans_vld[e] && fe_ans_retry[e] &&
+           u_fe.u_pend.fe_pend_mark[e*IDS+fe_ans_id[e*ID_W+:ID_W]]);
+    end
+  end
+
   // properties
   always @(posedge clk) begin
     if (rst_n && LIVENESS == 0) begin
@@ -634,6 +677,11 @@ module vt_fe_formal (
       a_start_entry : assert (!fe_wst_vld || !walk_busy_q[fe_wst_walk]);
       a_early_free : assert (!(held_count >= WALKS && early_ok != {WALK_ENTRIES{1'b0}}) || fe_wfree_vld);
       a_free_fill : assert (!fe_wfree_vld || !ptw_fill_busy[fe_wfree_walk]);
+      a_fence_stale : assert (fe_fence_stale == |u_fe.u_pend.fe_pend_mark);
+      a_mark_stale :
+      assert ((u_fe.u_pend.fe_pend_mark & ~u_fe.u_pend.fe_pend_stale) == {(PORTS * IDS) {1'b0}});
+      a_mark_drained : assert (fnc_stale_mark || window_closed_q < IDS || !fe_fence_stale);
+      a_mark_first : assert (fnc_stale_mark || &mark_answered);
     end
   end
 

@@ -14,6 +14,7 @@ module vt_fnc_formal (
     ctx_fmatch,
     ctx_state_all,
     ctx_splinter,
+    fe_fence_stale,
     fe_req_present,
     fe_vpn_l0,
     fe_vld_l1,
@@ -53,6 +54,7 @@ module vt_fnc_formal (
   input [SLOTS-1:0] ctx_fmatch;
   input [2*SLOTS-1:0] ctx_state_all;
   input [SLOTS-1:0] ctx_splinter;
+  input fe_fence_stale;
   input fe_req_present;
   input [VPN_W-1:0] fe_vpn_l0;
   input fe_vld_l1;
@@ -97,6 +99,7 @@ module vt_fnc_formal (
   wire fnc_afence_vld;
   wire [PAGE_W-1:0] fnc_afence_page;
   wire [SLOTS-1:0] fnc_afence_mask;
+  wire fnc_stale_mark;
   wire fnc_gfl_vld;
   wire fnc_gfl_all;
   wire [VMID_W-1:0] fnc_gfl_vmid;
@@ -229,6 +232,8 @@ module vt_fnc_formal (
       .fnc_afence_vld(fnc_afence_vld),
       .fnc_afence_page(fnc_afence_page),
       .fnc_afence_mask(fnc_afence_mask),
+      .fnc_stale_mark(fnc_stale_mark),
+      .fe_fence_stale(fe_fence_stale),
       .fnc_gfl_vld(fnc_gfl_vld),
       .fnc_gfl_all(fnc_gfl_all),
       .fnc_gfl_vmid(fnc_gfl_vmid),
@@ -324,6 +329,76 @@ module vt_fnc_formal (
     if (busy_q) assume (!fence_valid);
   end
 
+  // The front end marks requests only while fnc_stale_mark is high and
+  // answers them first after it, one a cycle on each port, so none is left
+  // once the window has been closed for IDS cycles (proved in the fe top).
+  localparam IDS = 1 << ID_W;
+
+  reg [ID_W+1:0] window_closed_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) window_closed_q <= {(ID_W + 2) {1'b0}};
+    else if (fnc_stale_mark) window_closed_q <= {(ID_W + 2) {1'b0}};
+    else if (window_closed_q != {(ID_W + 2) {1'b1}}) window_closed_q <= window_closed_q + 1'b1;
+  end
+
+  always @* begin
+    if (window_closed_q >= IDS) assume (!fe_fence_stale);
+  end
+
+  // the window shape that the fe top assumes: three or four cycles, at
+  // least four cycles apart
+  reg [2:0] window_run_q;
+  reg window_seen_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_run_q  <= 3'd0;
+      window_seen_q <= 1'b0;
+    end else begin
+      window_run_q  <= fnc_stale_mark ? window_run_q + 3'd1 : 3'd0;
+      window_seen_q <= window_seen_q || fnc_stale_mark;
+    end
+  end
+
+  wire window_shape_ok = !(window_run_q == 3'd4 && fnc_stale_mark) &&
+      !(window_run_q != 3'd0 && window_run_q < 3'd3 && !fnc_stale_mark) &&
+      !(window_run_q == 3'd0 && window_seen_q && window_closed_q < 4 && fnc_stale_mark);
+
+  // The window runs from P+2, or P+3 after a splinter retirement alone, to
+  // P+5, and only after a retirement or walk compare with targets.
+  reg [2:0] step_age_q;
+  reg mark_seen_q;
+  reg mark_cause_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_age_q   <= 3'd0;
+      mark_seen_q  <= 1'b0;
+      mark_cause_q <= 1'b0;
+    end else begin
+      if (accept) step_age_q <= 3'd1;
+      else if (step_age_q != 3'd0 && step_age_q != 3'd7) step_age_q <= step_age_q + 3'd1;
+      mark_seen_q <= !accept && (mark_seen_q || fnc_stale_mark);
+      mark_cause_q <= (fnc_retire_vld && fnc_retire_mask != {SLOTS{1'b0}}) ||
+          (fnc_afence_vld && fnc_afence_mask != {SLOTS{1'b0}});
+    end
+  end
+
+  // the acknowledge is decided after the window, with no marked request
+  reg stale_before_q;
+  reg mark_before_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stale_before_q <= 1'b0;
+      mark_before_q  <= 1'b0;
+    end else begin
+      stale_before_q <= fe_fence_stale;
+      mark_before_q  <= fnc_stale_mark;
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n) begin
       a_one_fence : assert (!(fence_ready && busy_q));
@@ -334,6 +409,15 @@ module vt_fnc_formal (
       a_retire_for_fence :
       assert (!fnc_retire_vld || (accept_q && !exact_q) || (accept_2_q && exact_q));
       a_afence_after_accept : assert (fnc_afence_vld == (accept_q && exact_q));
+      a_ack_after_window :
+      assert (!fence_ack || (!stale_before_q && !mark_before_q && !fnc_stale_mark));
+      a_mark_window :
+      assert (!fnc_stale_mark || (busy_q && step_age_q >= 3'd2 && step_age_q <= 3'd5));
+      a_mark_to_end :
+      assert (!(mark_seen_q && step_age_q >= 3'd3 && step_age_q <= 3'd5) || fnc_stale_mark);
+      a_mark_opens : assert (!mark_cause_q || fnc_stale_mark);
+      a_mark_cause : assert (!fnc_stale_mark || mark_before_q || mark_cause_q);
+      a_window_shape : assert (window_shape_ok);
     end
   end
 

@@ -83,6 +83,8 @@ module vt_fe_chk (
     ptw_lvl_all,
     ptw_s1_all,
     fe_walk_cancel,
+    fnc_stale_mark,
+    fe_fence_stale,
     fe_ans_vld,
     fe_ans_id,
     fe_ans_attr,
@@ -93,6 +95,7 @@ module vt_fe_chk (
     fe_pend_lead,
     fe_pend_follow,
     fe_pend_stale,
+    fe_pend_mark,
     fe_pend_wait,
     fe_pend_leader,
     fe_pend_write,
@@ -204,6 +207,10 @@ module vt_fe_chk (
   input [WALK_ENTRIES-1:0] ptw_s1_all;
   input [WALK_ENTRIES-1:0] fe_walk_cancel;
 
+  // stale requests of a fence
+  input fnc_stale_mark;
+  input fe_fence_stale;
+
   // walk-lane answers
   input [PORTS-1:0] fe_ans_vld;
   input [PORTS*ID_W-1:0] fe_ans_id;
@@ -219,6 +226,7 @@ module vt_fe_chk (
   input [PEND-1:0] fe_pend_lead;
   input [PEND-1:0] fe_pend_follow;
   input [PEND-1:0] fe_pend_stale;
+  input [PEND-1:0] fe_pend_mark;
   input [PEND*WALK_ENTRIES-1:0] fe_pend_wait;
   input [PEND*PEND_W-1:0] fe_pend_leader;
   input [PEND-1:0] fe_pend_write;
@@ -704,6 +712,52 @@ module vt_fe_chk (
     end
   end
 
+  // Fence marks. An entry that turns stale while the window is open is
+  // marked until its answer, and no other entry is. fe_fence_stale is the
+  // registered "some entry is marked", which the fence engine waits for.
+  reg [PEND-1:0] stale_before;
+  reg [PEND-1:0] mark_expected_q;
+  reg window_before;
+  reg [ID_W+1:0] window_closed;
+  wire [PEND-1:0] mark_expected = fe_pend_stale & (mark_expected_q | (~stale_before & {PEND{window_before}}));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stale_before <= '0;
+      mark_expected_q <= '0;
+      window_before <= 1'b0;
+      window_closed <= '0;
+    end else begin
+      stale_before <= fe_pend_stale;
+      mark_expected_q <= mark_expected;
+      window_before <= fnc_stale_mark;
+      if (fnc_stale_mark) window_closed <= '0;
+      else if (window_closed != '1) window_closed <= window_closed + 1'b1;
+    end
+  end
+
+  a_mark_expected :
+  assert property (@(posedge clk) disable iff (!check_on) fe_pend_mark == mark_expected);
+
+  a_fence_stale :
+  assert property (@(posedge clk) disable iff (!check_on) fe_fence_stale == (fe_pend_mark != '0));
+
+  // After the window a port answers its marked entries first, one a cycle,
+  // so none is left once the window has been closed for IDS cycles.
+  for (genvar q = 0; q < PORTS; q = q + 1) begin : g_mark_port
+    wire [ IDS-1:0] marked = fe_pend_mark[q*IDS+:IDS];
+    wire [ID_W-1:0] answer_id = fe_ans_id[q*ID_W+:ID_W];
+
+    a_mark_first :
+    assert property (@(posedge clk) disable iff (!check_on)
+        !fnc_stale_mark && marked != '0 |->
+        fe_ans_vld[q] && fe_ans_retry[q] && marked[answer_id]);
+  end
+
+  a_mark_drained :
+  assert property (@(posedge clk) disable iff (!check_on)
+      window_closed >= IDS |-> fe_pend_mark == '0);
+
   // single-cycle forms for formal
   always @(posedge clk) begin
     if (check_on) begin
@@ -734,6 +788,7 @@ bind vt_fe vt_fe_chk #(
     .fe_pend_lead(u_pend.fe_pend_lead),
     .fe_pend_follow(u_pend.fe_pend_follow),
     .fe_pend_stale(u_pend.fe_pend_stale),
+    .fe_pend_mark(u_pend.fe_pend_mark),
     .fe_pend_wait(u_pend.fe_pend_wait),
     .fe_pend_leader(u_pend.fe_pend_leader),
     .fe_pend_write(u_pend.fe_pend_write),

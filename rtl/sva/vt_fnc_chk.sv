@@ -42,6 +42,8 @@ module vt_fnc_chk (
     fnc_afence_vld,
     fnc_afence_page,
     fnc_afence_mask,
+    fnc_stale_mark,
+    fe_fence_stale,
     fnc_gfl_vld,
     fnc_gfl_all,
     fnc_gfl_vmid,
@@ -94,6 +96,8 @@ module vt_fnc_chk (
   input fnc_afence_vld;
   input [PAGE_W-1:0] fnc_afence_page;
   input [SLOTS-1:0] fnc_afence_mask;
+  input fnc_stale_mark;
+  input fe_fence_stale;
   input fnc_gfl_vld;
   input fnc_gfl_all;
   input [VMID_W-1:0] fnc_gfl_vmid;
@@ -323,6 +327,53 @@ module vt_fnc_chk (
   a_ack_in_time :
   assert property (@(posedge clk) disable iff (!check_on) busy |-> busy_age <= ACK_LIMIT);
 
+  // The marking window runs from P+2, or P+3 after a splinter retirement
+  // alone, to P+5, and only for a fence with targets.
+  wire mark_cause = (fnc_retire_vld && fnc_retire_mask != '0) ||
+      (fnc_afence_vld && fnc_afence_mask != '0);
+  reg [2:0] step_age;
+  reg mark_seen;
+  reg mark_before;
+  reg cause_before;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_age <= 3'd0;
+      mark_seen <= 1'b0;
+      mark_before <= 1'b0;
+      cause_before <= 1'b0;
+    end else begin
+      if (accept) step_age <= 3'd1;
+      else if (step_age != 3'd0 && step_age != 3'd7) step_age <= step_age + 3'd1;
+      if (accept) mark_seen <= 1'b0;
+      else if (fnc_stale_mark) mark_seen <= 1'b1;
+      mark_before  <= fnc_stale_mark;
+      cause_before <= mark_cause;
+    end
+  end
+
+  a_mark_window :
+  assert property (@(posedge clk) disable iff (!check_on)
+      fnc_stale_mark |-> busy && step_age >= 3'd2 && step_age <= 3'd5);
+
+  a_mark_to_end :
+  assert property (@(posedge clk) disable iff (!check_on)
+      busy && mark_seen && step_age >= 3'd3 && step_age <= 3'd5 |-> fnc_stale_mark);
+
+  a_mark_opens :
+  assert property (@(posedge clk) disable iff (!check_on) mark_cause |=> fnc_stale_mark);
+
+  a_mark_cause :
+  assert property (@(posedge clk) disable iff (!check_on)
+      fnc_stale_mark && !mark_before |-> cause_before);
+
+  // No marked request is left when the acknowledge rises: the front end
+  // keeps fe_fence_stale equal to "some request is marked", and the
+  // acknowledge comes after the window and with none left.
+  a_ack_no_stale :
+  assert property (@(posedge clk) disable iff (!check_on)
+      fence_ack |-> !fe_fence_stale && !fnc_stale_mark && !mark_before);
+
   a_wait_in_time :
   assert property (@(posedge clk) disable iff (!check_on) presented |-> wait_age < ACK_LIMIT);
 
@@ -330,6 +381,7 @@ module vt_fnc_chk (
     if (check_on) begin
       a_one_fence_imm : assert (!(accept && busy));
       a_ack_in_time_imm : assert (!busy || busy_age <= ACK_LIMIT);
+      a_ack_no_stale_imm : assert (!fence_ack || (!fe_fence_stale && !fnc_stale_mark));
       a_fop_one_imm : assert (!fence_ack || fop_takes == {1'b0, exact});
       a_exact_keeps_imm :
       assert (!(fnc_retire_vld && step2 && exact) ||

@@ -753,8 +753,9 @@ the block still shows.
      - An address fence presented while two main-array operations are in
        flight, with the ports idle until the fence and presenting every
        cycle from then on, waits for both writes before its set operation
-       and is acknowledged in 14 cycles (microarchitecture document, worst
-       case of an address fence). A sweep pass retires one slot, a walk
+       and is acknowledged in 14 cycles, the longest case of the set
+       operation (microarchitecture document, worst case of an address
+       fence). A sweep pass retires one slot, a walk
        ends at each of four phases of the pass, and the fence of the walked
        page follows the walk's last R beat by -2 to 10 cycles, from a fresh
        reset each time. Every fence must be accepted when presented and

@@ -222,6 +222,24 @@ the block still shows.
        in every case. With AR waits alone the reissues took up to 95 cycles
        when the fence met the root reads at once and 45 when it came 50
        cycles later, and the new context's miss took 92 and 42.
+   * - ``walk_wait_cancel_stall``
+     - Six V=0 Sv39 contexts (ASIDs 90 to 95) miss on cold pages of one
+       1 GiB region while ARREADY is held low for 150 to 300 cycles, so
+       the first root read waits on AR and the other five walks have
+       presented nothing. 5 to 20 cycles after that read first shows, a
+       fence cancels the six walks, and their reissues are held back. The
+       fence is an sfence.vma with an address in the region, one without an
+       address or ASID, or six without an address that each name one of the
+       ASIDs, three rounds of each with a fresh reset, a memory latency
+       fixed at 40 to 120 cycles and random stall lengths. Once the six RETRY
+       answers are in, and 0 to 20 cycles later, a seventh context (ASID
+       200) presents one miss of 3 reads in another region while ARREADY is
+       still low. It took its slot on another page before the stall, and
+       only the fence without an ASID takes it away again. Its figure must
+       be within 3 cycles per read, counted as in ``walk_wait_cancel``.
+       Up to its answer, every read on AR other than its own must have been
+       first presented before the RETRY of the walk it belongs to, which
+       leaves only the read that was stalled at the fence.
    * - ``walk_wait_sweep_end``
      - Thirteen filler contexts with a 1 GiB leaf and a probe context take 14
        slots, two more fillers make the slot table retire the two oldest

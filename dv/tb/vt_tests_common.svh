@@ -273,6 +273,7 @@
         "wcache_capacity": test_wcache_capacity();
         "fence_ack_worst": test_fence_ack_worst();
         "walk_wait_cancel": test_walk_wait_cancel();
+        "walk_wait_cancel_stall": test_walk_wait_cancel_stall();
         "walk_wait_sweep_end": test_walk_wait_sweep_end();
         "walk_again_early_free": test_walk_again_early_free();
         "gvma_gleaf_window": test_gvma_gleaf_window();

@@ -301,6 +301,238 @@
       end
     endtask
 
+    // ARREADY low from stall_start until stall_end
+    longint unsigned stall_end;
+
+    task release_arready(int unsigned latency);
+      while (st.cycle < stall_end) #10;
+      mem_configure(latency, latency, 0, 0);
+    endtask
+
+    // Six walks are cancelled while ARREADY is low and only the first root
+    // read is on AR. A cancelled walk whose read was not yet presented must
+    // issue none, so the new context's lone miss gets a walker context at
+    // once and its first read waits on AR behind the stalled one.
+    task test_walk_wait_cancel_stall();
+      localparam int ROUNDS = 3;
+      localparam bit [VPN_W-1:0] REGION_PAGE = 52'h4_0100;
+      localparam bit [VPN_W-1:0] PROBE_WARM = 52'h8_0010;
+      localparam bit [VPN_W-1:0] PROBE_PAGE = 52'h10_0040;
+      test_space_t spaces[$];
+      test_space_t probe;
+      bit [VPN_W-1:0] pages[$];
+      bit on_path[int][bit [PA_W-4:0]];
+      bit probe_path[bit [PA_W-4:0]];
+      vt_expect expected;
+      vt_expect probe_expected;
+      vt_l1_answer_t a;
+      walk_figure_t figure;
+      vt_axi_read_t read;
+      longint unsigned retried_at[int];
+      longint unsigned reissued_at[int];
+      longint unsigned fence_first;
+      longint unsigned last_retry;
+      longint unsigned window_end;
+      longint unsigned stall_start;
+      longint unsigned released;
+      longint unsigned low;
+      int tags[$];
+      int probe_tag;
+      int probe_index;
+      int first_log;
+      int owner;
+      int latency;
+      int stall;
+      int fence_delay;
+      int gap;
+      int cancelled;
+      int others;
+      int stray_reads;
+      bit slot_wait;
+      string slot_text;
+      string kind;
+
+      for (int k = 0; k < WALKS; k++) begin
+        spaces.push_back(new_space(0, AMODE_SV39, 0, 16'(90 + k)));
+        pages.push_back(52'h4_0000 + VPN_W'(k * 'h201));
+        void'(space_map(spaces[k], pages[k], 0));
+      end
+      probe = new_space(0, AMODE_SV39, 0, 16'd200);
+      void'(space_map(probe, PROBE_WARM, 0));
+      void'(space_map(probe, PROBE_PAGE, 0));
+      image.seal();
+      st.busy_hint = 1;
+      foreach (pages[k]) begin
+        expected = model.translate(spaces[k].ctx, pages[k], load_u());
+        foreach (expected.path[j]) on_path[k][expected.path[j][PA_W-1:3]] = 1;
+      end
+      probe_expected = model.translate(probe.ctx, PROBE_PAGE, load_u());
+      foreach (probe_expected.path[j]) probe_path[probe_expected.path[j][PA_W-1:3]] = 1;
+
+      for (int form = 0; form < 3; form++) begin
+        case (form)
+          0: kind = "address fence";
+          1: kind = "fence without address or ASID";
+          default: kind = "fences naming each ASID";
+        endcase
+        for (int round = 0; round < ROUNDS; round++) begin
+          latency = $urandom_range(120, 40);
+          stall = (form == 2) ? $urandom_range(300, 200) : $urandom_range(300, 150);
+          fence_delay = $urandom_range(20, 5);
+          gap = $urandom_range(20, 0);
+          start_block();
+          mem_configure(latency, latency, 0, 0);
+
+          // the new context takes its slot on a page of another region
+          access(PORT_D, probe.ctx, PROBE_WARM, load_u(), a);
+          wait_cycles(4);
+
+          st.ar_trace = 1;
+          trace_ports(1);
+          stale_moments.delete();
+          sweep_ends.delete();
+          sweep_watch = 1;
+          fork
+            watch_sweeps();
+          join_none
+          first_log = st.axi_log.size();
+          l1[0].retry_delay = 4000;
+          l1[1].retry_delay = 4000;
+
+          // ARREADY low, six misses
+          mem_configure(latency, latency, 100, 0);
+          stall_start = st.cycle;
+          stall_end = stall_start + longint'(stall);
+          fork
+            release_arready(latency);
+          join_none
+          tags.delete();
+          for (int k = 0; k < WALKS; k++) tags.push_back(send(k % 2, spaces[k].ctx, pages[k], load_u()));
+          foreach (tags[k]) wait_accepted(k % 2, tags[k]);
+          while (st.ar_stalled.size() == 0 && st.cycle < stall_end) #10;
+          wait_cycles(fence_delay);
+
+          fence_first = 0;
+          if (form == 2) begin
+            foreach (spaces[k]) begin
+              fence_now(make_fence(FT_SFENCE, 0, 0, 1, spaces[k].ctx.asid));
+              if (fence_first == 0) fence_first = core.accept_cycle;
+              stale_moments.push_back(core.ack_cycle);
+            end
+          end else begin
+            fence_now((form == 0) ? make_fence(FT_SFENCE, 1, REGION_PAGE) : make_fence(FT_SFENCE));
+            fence_first = core.accept_cycle;
+            stale_moments.push_back(core.ack_cycle);
+          end
+
+          // the new context's miss, alone
+          while (l1[0].outstanding() + l1[1].outstanding() != 0 && st.cycle < stall_end) #10;
+          check(l1[0].outstanding() + l1[1].outstanding() == 0, $sformatf(
+                "%s, round %0d: %0d of the six requests still open when ARREADY rose", kind, round,
+                l1[0].outstanding() + l1[1].outstanding()));
+          wait_cycles(gap);
+          probe_tag = send(PORT_D, probe.ctx, PROBE_PAGE, load_u());
+          wait_done(PORT_D, probe_tag);
+          wait_idle();
+          sweep_watch = 0;
+          l1[0].retry_delay = 0;
+          l1[1].retry_delay = 0;
+          trace_ports(0);
+          collect_attempts();
+          foreach (attempts[n])
+            if (attempts[n].status == ST_RETRY && attempts[n].lane == LANE_WALK)
+              stale_moments.push_back(attempts[n].answered);
+
+          // RETRY of each walk and its reissue
+          retried_at.delete();
+          reissued_at.delete();
+          cancelled = 0;
+          last_retry = 0;
+          probe_index = -1;
+          foreach (attempts[n]) begin
+            if (attempts[n].vpn == PROBE_PAGE) probe_index = n;
+            foreach (pages[k]) begin
+              if (attempts[n].vpn != pages[k]) continue;
+              if (!retried_at.exists(k) && attempts[n].status == ST_RETRY &&
+                  attempts[n].lane == LANE_WALK) begin
+                retried_at[k] = attempts[n].answered;
+                cancelled++;
+                if (attempts[n].answered > last_retry) last_retry = attempts[n].answered;
+              end else if (retried_at.exists(k) && !reissued_at.exists(k)) begin
+                reissued_at[k] = attempts[n].accepted;
+              end
+            end
+          end
+          check(cancelled == WALKS, $sformatf("%s, round %0d: %0d of the six walks answered RETRY",
+                                              kind, round, cancelled));
+          if (probe_index < 0) begin
+            fail($sformatf("%s, round %0d: no acceptance of the new context's miss traced", kind,
+                           round));
+            st.ar_trace = 0;
+            st.ar_stalled.delete();
+            continue;
+          end
+
+          // Reads after the RETRY answers, up to the first reissue, belong
+          // to the stalled read or to the new context's walk.
+          window_end = attempts[probe_index].answered;
+          foreach (reissued_at[k]) if (reissued_at[k] < window_end) window_end = reissued_at[k];
+          check(window_end == attempts[probe_index].answered, $sformatf(
+                "%s, round %0d: a reissue was accepted before the new context's answer", kind,
+                round));
+          released = 0;
+          stray_reads = 0;
+          for (int j = first_log; j < st.axi_log.size(); j++) begin
+            read = st.axi_log[j];
+            if (read.ar_cycle < stall_start || read.ar_cycle > window_end) continue;
+            if (released == 0 || read.ar_cycle < released) released = read.ar_cycle;
+            if (probe_path.exists(read.addr[PA_W-1:3]) && read.ar_cycle >= attempts[probe_index].accepted)
+              continue;
+            low = first_valid(read);
+            owner = -1;
+            foreach (pages[k]) if (on_path[k].exists(read.addr[PA_W-1:3])) owner = k;
+            if (owner >= 0 && retried_at.exists(owner) && low > retried_at[owner]) begin
+              stray_reads++;
+              fail($sformatf("%s, round %0d: read %h (ID %0d) of the cancelled walk of vpn %h first presented in %0d, after its RETRY in %0d, handshake %0d",
+                             kind, round, read.addr, read.id, pages[owner], low, retried_at[owner],
+                             read.ar_cycle));
+            end else if (owner < 0 && low > fence_first) begin
+              stray_reads++;
+              fail($sformatf("%s, round %0d: read %h (ID %0d) of no live walk first presented in %0d",
+                             kind, round, read.addr, read.id, low));
+            end
+          end
+
+          // the new context's figure
+          slot_wait = form == 1;
+          slot_text = "holds its slot";
+          if (slot_wait) slot_text = "may wait for a slot";
+          figure = walk_figure(attempts[probe_index], probe_expected.path, slot_wait);
+          others = others_outstanding(probe_index);
+          $display("walk_wait_cancel_stall, %s, round %0d: latency %0d, ARREADY low from %0d for %0d cycles (first handshake %0d), fence %0d cycles after the root read, last RETRY %0d, new miss accepted %0d (%0d others outstanding, %s), first read %0d cycles after the walk could start, %0d reads, overhead %0d with %0d cycles of forced wait (%0d over AR-to-R trips), %0d stray reads",
+                   kind, round, latency, stall_start, stall, released, fence_delay, last_retry,
+                   attempts[probe_index].accepted, others,
+                   slot_text, figure.first_read,
+                   figure.reads, figure.overhead, figure.forced, figure.raw, stray_reads);
+          check(attempts[probe_index].lane == LANE_WALK && attempts[probe_index].status == ST_OK &&
+                figure.reads > 0, $sformatf("%s, round %0d: new miss answered %s with %0d reads",
+                                            kind, round, status_name(attempts[probe_index].status),
+                                            figure.reads));
+          check(others == 0, $sformatf("%s, round %0d: new miss accepted with %0d others outstanding",
+                                       kind, round, others));
+          check(attempts[probe_index].accepted < released, $sformatf(
+                "%s, round %0d: new miss accepted in %0d, after ARREADY rose", kind, round,
+                attempts[probe_index].accepted));
+          if (others <= WALKS - 1 && figure.overhead > 3 * figure.reads)
+            fail($sformatf("%s, round %0d: new miss accepted in %0d, ARREADY low until %0d, overhead %0d cycles for %0d reads with %0d cycles of forced wait counted, first read %0d cycles after the walk could start",
+                           kind, round, attempts[probe_index].accepted, released, figure.overhead,
+                           figure.reads, figure.forced, figure.first_read));
+          st.ar_trace = 0;
+          st.ar_stalled.delete();
+        end
+      end
+    endtask
+
     vt_context_t sweep_fillers[$];
     vt_context_t sweep_probe;
 

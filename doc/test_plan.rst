@@ -1200,11 +1200,15 @@ These run in every test, whatever it drives:
   against the model, ``irq`` exactly one cycle after each ``EVENT`` read;
 - ``core_fence_ack`` in the cycle of the TLB's acknowledge of a hart fence,
   never otherwise, and at most 34 cycles after the hart presented it;
-- ``PSLVERR`` only on a refused ``PUSH``, ``PREADY`` in every access phase
-  out of reset, the response input always ready, the request input ready
-  whenever the target queue has room;
-- in reset and until the first cycle out of reset, no ready, valid,
-  acknowledge or ``irq`` output high, and no unknown control output ever;
+- ``PSLVERR`` only on a refused ``PUSH``, ``PREADY`` high in every cycle out
+  of reset, the response input always ready, the request input ready
+  whenever the target queue has room, also in the two cycles between a fall
+  of ``rst_n`` and the agent's own reset;
+- from the second rising edge after ``rst_n`` falls until the first cycle
+  out of reset, no ready, valid, acknowledge or ``irq`` output high, and no
+  unknown control output ever;
+- with the edge watch on, no change of the ``fab_*`` and ``apb_*`` outputs
+  and ``irq`` between rising edges;
 - an APB read and a hart fence in the first cycle after every reset.
 
 A command completes without error only when every target answered done, so
@@ -1300,6 +1304,25 @@ many times.
        messages are in flight toward it. Firmware reboots with a new
        generation. Every operation ends, and answers from before a reset are
        stray.
+   * - ``reset_async_edge``
+     - Node 1 (node 7 of NODES 64) is reset 16 times in mid-traffic, with
+       ``rst_n`` falling 0.25 ns after a rising edge, 0.5 ns before and after
+       the falling edge, and 0.25 ns before the next rising edge, in turn.
+       Every other reset lasts the minimum of two cycles and the others 3 to
+       8. Before each fall the fabric holds the node's request output or its
+       response output, so that a message is presented when ``rst_n``
+       falls, and in two rounds of three a read of ``TIMEOUT`` or ``DONE``
+       or a refused ``PUSH`` of a malformed command has its access phase in
+       the cycle of the fall. The ``fab_*`` and ``apb_*`` outputs and
+       ``irq`` must not change between 0.1 ns after a rising edge, just
+       after the fall and 0.1 ns before the next edge. The agent must work
+       as usual until the second rising edge after the fall, with presented
+       messages unchanged, ``PREADY`` and ``fab_rsp_rx_ready`` high, and then
+       keep every output of the reset table low until its first cycle out
+       of reset, in which an APB access must complete. After each reset the
+       node reads ``STATUS`` and ``DONE`` before it boots, and the model
+       checks that even a two-cycle reset cleared them. At least 12 falls
+       must find a message presented and 8 an access phase.
    * - ``random``, ``random_errors``, ``random_resets``, ``random_timeouts``
      - Every node pushes random commands for 30,000 cycles, with hart fences,
        random fabric delays and backpressure, TLB ready gaps, random L1 and

@@ -80,7 +80,8 @@ module tb_sda
     return (a * (NODES - 1)) / (AGENTS - 1);
   endfunction
 
-  // agents
+  // Agents. The hart, its TLB, L1 TLBs and drain logic take rst_n
+  // asynchronously, so their inputs to the agent drop as it falls.
   for (genvar a = 0; a < AGENTS; a++) begin : g_node
     assign node_id[a] = NODE_W'(id_of(a));
     vt_sda #(
@@ -106,7 +107,7 @@ module tb_sda
         .apb_prdata(prdata[a]),
         .apb_pready(pready[a]),
         .apb_pslverr(pslverr[a]),
-        .core_fence_valid(core_valid[a]),
+        .core_fence_valid(core_valid[a] && rst_n[a]),
         .core_fence_ready(core_ready[a]),
         .core_fence_type(core_type[a]),
         .core_fence_addr_valid(core_addr_valid[a]),
@@ -117,7 +118,7 @@ module tb_sda
         .core_fence_vmid(core_vmid[a]),
         .core_fence_ack(core_ack[a]),
         .tlb_fence_valid(tlb_valid[a]),
-        .tlb_fence_ready(tlb_ready[a]),
+        .tlb_fence_ready(tlb_ready[a] && rst_n[a]),
         .tlb_fence_type(tlb_type[a]),
         .tlb_fence_addr_valid(tlb_addr_valid[a]),
         .tlb_fence_addr(tlb_addr[a]),
@@ -125,9 +126,9 @@ module tb_sda
         .tlb_fence_asid(tlb_asid[a]),
         .tlb_fence_vmid_valid(tlb_vmid_valid[a]),
         .tlb_fence_vmid(tlb_vmid[a]),
-        .tlb_fence_ack(tlb_ack[a]),
+        .tlb_fence_ack(tlb_ack[a] && rst_n[a]),
         .l1_flush_valid(l1_valid[a]),
-        .l1_flush_ready(l1_ready[a]),
+        .l1_flush_ready(l1_ready[a] && rst_n[a]),
         .l1_flush_type(l1_type[a]),
         .l1_flush_addr_valid(l1_addr_valid[a]),
         .l1_flush_addr(l1_addr[a]),
@@ -135,9 +136,9 @@ module tb_sda
         .l1_flush_asid(l1_asid[a]),
         .l1_flush_vmid_valid(l1_vmid_valid[a]),
         .l1_flush_vmid(l1_vmid[a]),
-        .l1_flush_ack(l1_ack[a]),
+        .l1_flush_ack(l1_ack[a] && rst_n[a]),
         .drain_req(drain_req[a]),
-        .drain_ack(drain_ack[a]),
+        .drain_ack(drain_ack[a] && rst_n[a]),
         .fab_req_tx_valid(req_tx_valid[a]),
         .fab_req_tx_ready(req_tx_ready[a]),
         .fab_req_tx_msg(req_tx_msg[a]),
@@ -278,7 +279,7 @@ module tb_sda
   always @(posedge clk) begin
     if (env != null) begin
       for (int a = 0; a < AGENTS; a++) begin
-        rst_n[a] <= env.cur[a].rst_n;
+        if (env.cur[a].rst_n || env.fall_delay[a] == 0.0 || !rst_n[a]) rst_n[a] <= env.cur[a].rst_n;
         psel[a] <= env.cur[a].psel;
         penable[a] <= env.cur[a].penable;
         pwrite[a] <= env.cur[a].pwrite;
@@ -304,6 +305,103 @@ module tb_sda
         rsp_tx_ready[a] <= env.cur[a].rsp_tx_ready;
         rsp_rx_valid[a] <= env.cur[a].rsp_rx_valid;
         rsp_rx_msg[a] <= rsp_pack(env.cur[a].rsp_rx);
+      end
+    end
+  end
+
+  // falls of rst_n inside the period
+  for (genvar a = 0; a < AGENTS; a++) begin : g_fall
+    always @(posedge clk) begin
+      if (env != null && !env.cur[a].rst_n && rst_n[a] && env.fall_delay[a] != 0.0) begin
+        #(env.fall_delay[a]);
+        rst_n[a] = 1'b0;
+      end
+    end
+  end
+
+  // Outputs sampled by the fabric, the APB bridge and the interrupt
+  // controller, which must change only at rising edges of clk. We take them
+  // just after each edge and compare just before the next one and just
+  // after a fall of rst_n between edges.
+  localparam int SEEN_W = 1 + REQ_W + 1 + RSP_W + 3 + APB_DATA_W + 2;
+
+  function automatic logic [SEEN_W-1:0] seen_outputs(int a);
+    return {
+      req_tx_valid[a],
+      req_tx_msg[a],
+      rsp_tx_valid[a],
+      rsp_tx_msg[a],
+      req_rx_ready[a],
+      rsp_rx_ready[a],
+      pready[a],
+      prdata[a],
+      pslverr[a],
+      irq[a]
+    };
+  endfunction
+
+  function automatic string seen_diff(logic [SEEN_W-1:0] was, logic [SEEN_W-1:0] now);
+    string names[10] = '{
+        "fab_req_tx_valid",
+        "fab_req_tx_msg",
+        "fab_rsp_tx_valid",
+        "fab_rsp_tx_msg",
+        "fab_req_rx_ready",
+        "fab_rsp_rx_ready",
+        "apb_pready",
+        "apb_prdata",
+        "apb_pslverr",
+        "irq"
+    };
+    int widths[10] = '{1, REQ_W, 1, RSP_W, 1, 1, 1, APB_DATA_W, 1, 1};
+    int top = SEEN_W;
+    string text = "";
+    foreach (names[k]) begin
+      logic [SEEN_W-1:0] field = ((was ^ now) >> (top - widths[k])) & ((SEEN_W'(1) << widths[k]) - 1);
+      if (field != 0 && text != "") text = {text, ", "};
+      if (field != 0) text = {text, names[k]};
+      top -= widths[k];
+    end
+    return text;
+  endfunction
+
+  realtime last_edge;
+  always @(posedge clk) last_edge = $realtime;
+
+  for (genvar a = 0; a < AGENTS; a++) begin : g_edge
+    logic [SEEN_W-1:0] after_edge;
+    logic after_rst_n;
+
+    function automatic void compare(string when);
+      logic [SEEN_W-1:0] now = seen_outputs(a);
+      env.edge_samples++;
+      if (now !== after_edge)
+        env.fail($sformatf(
+                 "node %0d: %s changed between rising edges of clk, %s (rst_n %b after the edge)",
+                 ids[a],
+                 seen_diff(
+                     after_edge, now
+                 ),
+                 when,
+                 after_rst_n
+                 ));
+    endfunction
+
+    always @(posedge clk) begin
+      if (env != null && env.edge_watch) begin
+        #0.1;
+        after_edge  = seen_outputs(a);
+        after_rst_n = rst_n[a];
+        #9.8;
+        compare("just before the next edge");
+      end
+    end
+
+    always @(negedge rst_n[a]) begin
+      if (env != null && env.edge_watch && $realtime - last_edge >= 0.2) begin
+        #0.05;
+        compare($sformatf(
+                "just after rst_n fell %.2f ns after the edge", $realtime - 0.05 - last_edge));
       end
     end
   end

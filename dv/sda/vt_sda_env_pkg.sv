@@ -6,8 +6,12 @@ package vt_sda_env_pkg;
   import vt_sda_ref_pkg::*;
   import vt_sda_tb_pkg::*;
 
-  // cycles from the rst_n release to the agent's own release
+  // cycles from a fall or rise of rst_n to the agent's own reset or release
+  localparam int ENTRY_CYCLES = 2;
   localparam int RELEASE_CYCLES = 2;
+
+  // rst_n must be low at two rising edges of clk
+  localparam int MIN_LOW_CYCLES = 2;
 
   class sda_env;
     int agents;
@@ -26,9 +30,18 @@ package vt_sda_env_pkg;
     int reset_left[];
     int resets[];
     longint release_at[];
+    longint fall_at[];
     longint cycle;
     int errors;
     bit probe_after_reset = 1;
+
+    // A fall of rst_n can be moved from the rising edge into the period, by
+    // this many ns (0 for the edge itself). The edge watch then checks the
+    // outputs that the fabric, the APB bridge and the interrupt controller
+    // sample between edges.
+    real fall_delay[];
+    bit edge_watch;
+    int edge_samples;
 
     // port events of one node, for the timing tests
     int trace_agent = -1;
@@ -41,6 +54,7 @@ package vt_sda_env_pkg;
     bit trace_core_q;
     int probes;
     int first_cycle_accesses;
+    longint first_out_access[];
 
     // presentation of the fabric outputs
     longint req_shown[];
@@ -76,6 +90,9 @@ package vt_sda_env_pkg;
       reset_left = new[agents];
       resets = new[agents];
       release_at = new[agents];
+      fall_at = new[agents];
+      fall_delay = new[agents];
+      first_out_access = new[agents];
       fanout_first = new[agents];
       fanout_last = new[agents];
       fanout_count = new[agents];
@@ -108,6 +125,12 @@ package vt_sda_env_pkg;
 
     // Reset one node (agent and its local models) for a number of cycles
     function void reset_node(int a, int cycles);
+      check(cycles >= MIN_LOW_CYCLES, $sformatf(
+            "node %0d: a reset of %0d cycles, below the %0d rising edges that rst_n must be low",
+            ids[a],
+            cycles,
+            MIN_LOW_CYCLES
+            ));
       if (cycles > reset_left[a]) reset_left[a] = cycles;
     endfunction
 
@@ -117,6 +140,21 @@ package vt_sda_env_pkg;
 
     function bit in_reset(int a);
       return !cur[a].rst_n || reset_left[a] != 0 || cycle < release_at[a] + RELEASE_CYCLES;
+    endfunction
+
+    // The agent samples rst_n through two flops, so it enters reset at the
+    // second rising edge after the fall and leaves it at the second after
+    // the rise. Before the first of those edges after power-on its outputs
+    // are not defined.
+    function bit agent_down(int a, longint t, bit rst_n);
+      if (t < ENTRY_CYCLES) return 1;
+      if (!rst_n) return t >= fall_at[a] + ENTRY_CYCLES;
+      return t < release_at[a] + RELEASE_CYCLES;
+    endfunction
+
+    // the fabric treats the node as reset while the agent is, up to the rise
+    function bit fabric_down(int a, longint t, bit rst_n);
+      return !rst_n && agent_down(a, t, rst_n);
     endfunction
 
     // While a node is in reset nothing may move at its ports
@@ -145,10 +183,13 @@ package vt_sda_env_pkg;
         end else next[a].rst_n = 1;
         if (!next[a].rst_n && cur[a].rst_n) begin
           resets[a]++;
+          fall_at[a] = t + 1;
           model.hit(
               reset_left[(a+1)%agents] != 0 || agents == 1 ? "reset_with_others" : "reset_lone_node");
         end
         if (next[a].rst_n && !cur[a].rst_n) release_at[a] = t + 1;
+        fabric.up[a] = !fabric_down(a, t, cur[a].rst_n);
+        fabric.up_next[a] = !fabric_down(a, t + 1, next[a].rst_n);
       end
 
       // irq one cycle after an EVENT read
@@ -158,17 +199,17 @@ package vt_sda_env_pkg;
         if (cur[a].rst_n && !in_reset(a)) model.irq_after_read(a, e, outs[a].irq);
       end
 
+      // Until the agent enters reset it works as usual, also with rst_n low.
       for (int a = 0; a < agents; a++) begin
-        if (!cur[a].rst_n || t < release_at[a] + RELEASE_CYCLES) begin
-          reset_checks(a);
-          if (!cur[a].rst_n) model.reset_node(a, t);
+        if (agent_down(a, t, cur[a].rst_n)) begin
+          if (t >= ENTRY_CYCLES) reset_checks(a);
+          model.reset_node(a, t);
           req_open[a] = 0;
           rsp_open[a] = 0;
           continue;
         end
         check(outs[a].rsp_rx_ready, $sformatf("node %0d: response input not ready", ids[a]));
-        if (cur[a].psel && cur[a].penable)
-          check(outs[a].pready, $sformatf("node %0d: PREADY low in an access phase", ids[a]));
+        check(outs[a].pready, $sformatf("node %0d: PREADY low out of reset", ids[a]));
         if (model.held(a) < model.tq_depth)
           check(outs[a].req_rx_ready, $sformatf(
                 "node %0d: request input not ready with %0d entries held", ids[a], model.held(a)));
@@ -229,6 +270,7 @@ package vt_sda_env_pkg;
               irq_event.push_back(op.rdata[7:0]);
             end
           end
+          if (t == release_at[a] + RELEASE_CYCLES) first_out_access[a] = t;
           if (t < release_at[a] + RELEASE_CYCLES + 4) begin
             first_cycle_accesses++;
             model.hit("apb_access_first_cycle_out_of_reset");

@@ -78,6 +78,9 @@ package vt_sda_tb_pkg;
     int rx_gap_pct = 10;
     int req_room = 4;
     int tx_allow[];
+    bit rsp_hold[];
+    bit up[];
+    bit up_next[];
     sda_flight req_fly[$];
     sda_flight rsp_fly[$];
     sda_flight req_show[];
@@ -95,6 +98,9 @@ package vt_sda_tb_pkg;
       req_show = new[agents];
       rsp_show = new[agents];
       tx_allow = new[agents];
+      rsp_hold = new[agents];
+      up = new[agents];
+      up_next = new[agents];
       foreach (tx_allow[a]) tx_allow[a] = -1;
     endfunction
 
@@ -170,11 +176,14 @@ package vt_sda_tb_pkg;
       if (f.dst_agent >= 0) rsp_fly.push_back(f);
     endfunction
 
-    // one cycle: outs and cur are this cycle's pins, next gets the next cycle's
+    // One cycle: outs and cur are this cycle's pins, next gets the next
+    // cycle's. A node is down, and its messages are dropped, from the cycle
+    // its agent enters reset until rst_n rises (up and up_next, set by the
+    // environment).
     function void step(longint t, sda_out_t outs[], sda_in_t cur[], ref sda_in_t next[]);
       // handshakes of this cycle
       for (int a = 0; a < agents; a++) begin
-        if (!cur[a].rst_n) continue;
+        if (!up[a]) continue;
         if (outs[a].req_tx_valid && cur[a].req_tx_ready) begin
           take_req(outs[a].req_tx, t);
           if (tx_allow[a] > 0) tx_allow[a]--;
@@ -186,7 +195,7 @@ package vt_sda_tb_pkg;
       while (inject_q.size() != 0) take_req(inject_q.pop_front(), t);
 
       for (int a = 0; a < agents; a++) begin
-        if (!next[a].rst_n) drop_to(a);
+        if (!up_next[a]) drop_to(a);
 
         // backpressure toward each sender
         next[a].req_tx_ready = !chance(tx_stall_pct);
@@ -195,12 +204,12 @@ package vt_sda_tb_pkg;
           if (d >= 0 && in_flight_to(d) >= req_room) next[a].req_tx_ready = 0;
         end
         if (tx_allow[a] == 0) next[a].req_tx_ready = 0;
-        next[a].rsp_tx_ready = !chance(tx_stall_pct);
+        next[a].rsp_tx_ready = !chance(tx_stall_pct) && !rsp_hold[a];
 
         // deliveries, in any order among the arrived
-        if (next[a].rst_n && req_show[a] == null && !chance(rx_gap_pct))
+        if (up_next[a] && req_show[a] == null && !chance(rx_gap_pct))
           req_show[a] = pull(req_fly, a, t);
-        if (next[a].rst_n && rsp_show[a] == null && !chance(rx_gap_pct))
+        if (up_next[a] && rsp_show[a] == null && !chance(rx_gap_pct))
           rsp_show[a] = pull(rsp_fly, a, t);
         next[a].req_rx_valid = req_show[a] != null;
         if (req_show[a] != null) next[a].req_rx = req_show[a].req;
@@ -429,6 +438,7 @@ package vt_sda_tb_pkg;
     int max_latency;
     longint worst_at;
     int latency_hist[int];
+    bit reset_seen;
 
     function new(int agent_index);
       index = agent_index;
@@ -460,14 +470,18 @@ package vt_sda_tb_pkg;
     // returns 1 when the agent accepts the hart's fence in this cycle
     function bit step(longint t, sda_out_t o, sda_in_t c, ref sda_in_t n);
       bit took = 0;
+      // The environment samples the fall cycle before a fall late in the
+      // period, so the acknowledge is checked from the next cycle.
       if (!c.rst_n) begin
         presenting = 0;
         waiting = 0;
         want.delete();
         n.core_valid = 0;
-        if (o.core_ack) fail("core_fence_ack in reset");
+        if (o.core_ack && reset_seen) fail("core_fence_ack in reset");
+        reset_seen = 1;
         return 0;
       end
+      reset_seen = 0;
       if (o.core_ack) begin
         if (!waiting) fail("core_fence_ack with no hart fence in progress");
         else begin
@@ -540,28 +554,18 @@ package vt_sda_tb_pkg;
       index = agent_index;
     endfunction
 
-    function void abort_all();
-      if (cur != null) begin
-        cur.aborted = 1;
-        cur.done = 1;
-      end
-      cur = null;
-      access = 0;
-      foreach (q[k]) begin
-        q[k].aborted = 1;
-        q[k].done = 1;
-      end
-      q.delete();
-    endfunction
-
-    // returns the access that ends in this cycle
+    // Returns the access that ends in this cycle. The firmware stops with
+    // the fall of rst_n, but the bridge is not reset with the node, so an
+    // access under way goes on and waits for PREADY, which comes in the
+    // first cycle out of reset at the latest.
     function sda_apb_op step(longint t, sda_out_t o, sda_in_t c, ref sda_in_t n);
       sda_apb_op ended = null;
       if (!c.rst_n) begin
-        abort_all();
-        n.psel = 0;
-        n.penable = 0;
-        return null;
+        foreach (q[k]) begin
+          q[k].aborted = 1;
+          q[k].done = 1;
+        end
+        q.delete();
       end
       if (cur != null && access && o.pready) begin
         cur.slverr = o.pslverr;

@@ -76,6 +76,7 @@ package vt_sda_test_pkg;
         "reset_tgt": test_reset_tgt();
         "reset_system": test_reset_system();
         "reset_first_cycle": test_reset_first_cycle();
+        "reset_async_edge": test_reset_async_edge();
         "random": test_random(0);
         "random_errors": test_random(1);
         "random_resets": test_random(2);

@@ -215,7 +215,7 @@ task test_cover_resets();
   while (!(env.l1[5].busy && env.tlb[5].busy) && env.cycle < stop_at) #10;
   if (env.l1[5].busy && env.tlb[5].busy) model.hit("reset_with_fence_and_flush_open");
   else fail("node 5: no TLB fence beside an open L1 flush before its reset");
-  env.reset_node(5, 1);
+  env.reset_node(5, 2);
   wait_cycles(4);
   env.l1[5].never = 0;
   env.tlb[5].ack_plan.delete();

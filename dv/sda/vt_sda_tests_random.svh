@@ -27,7 +27,7 @@ task test_random(int mode);
       wait_cycles(1500 + $urandom_range(2000, 0));
       env.drain[a].never = 0;
       env.l1[a].never = 0;
-      env.reset_node(a, 1 + $urandom_range(6, 0));
+      env.reset_node(a, 2 + $urandom_range(5, 0));
     end else if (mode == 3) begin
       // short and changing limits, and GEN writes while operations are in flight
       for (int a = 0; a < agents; a++) begin
@@ -36,8 +36,8 @@ task test_random(int mode);
         if ($urandom_range(2, 0) == 0) fw[a].new_gen();
       end
     end else if (mode == 2) begin
-      if ($urandom_range(5, 0) == 0) env.reset_all(1 + $urandom_range(4, 0));
-      else env.reset_node($urandom_range(agents - 1, 0), 1 + $urandom_range(8, 0));
+      if ($urandom_range(5, 0) == 0) env.reset_all(2 + $urandom_range(3, 0));
+      else env.reset_node($urandom_range(agents - 1, 0), 2 + $urandom_range(7, 0));
     end
     if ($urandom_range(3, 0) == 0) set_delays(1, 1 + $urandom_range(60, 0), 30, 30);
   end

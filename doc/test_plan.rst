@@ -222,6 +222,24 @@ the block still shows.
        in every case. With AR waits alone the reissues took up to 95 cycles
        when the fence met the root reads at once and 45 when it came 50
        cycles later, and the new context's miss took 92 and 42.
+   * - ``walk_wait_cancel_stall``
+     - Six V=0 Sv39 contexts (ASIDs 90 to 95) miss on cold pages of one
+       1 GiB region while ARREADY is held low for 150 to 300 cycles, so
+       the first root read waits on AR and the other five walks have
+       presented nothing. 5 to 20 cycles after that read first shows, a
+       fence cancels the six walks, and their reissues are held back. The
+       fence is an sfence.vma with an address in the region, one without an
+       address or ASID, or six without an address that each name one of the
+       ASIDs, three rounds of each with a fresh reset, a memory latency
+       fixed at 40 to 120 cycles and random stall lengths. Once the six RETRY
+       answers are in, and 0 to 20 cycles later, a seventh context (ASID
+       200) presents one miss of 3 reads in another region while ARREADY is
+       still low. It took its slot on another page before the stall, and
+       only the fence without an ASID takes it away again. Its figure must
+       be within 3 cycles per read, counted as in ``walk_wait_cancel``.
+       Up to its answer, every read on AR other than its own must have been
+       first presented before the RETRY of the walk it belongs to, which
+       leaves only the read that was stalled at the fence.
    * - ``walk_wait_sweep_end``
      - Thirteen filler contexts with a 1 GiB leaf and a probe context take 14
        slots, two more fillers make the slot table retire the two oldest
@@ -1226,12 +1244,16 @@ These run in every test, whatever it drives:
   against the model, ``irq`` exactly one cycle after each ``EVENT`` read;
 - ``core_fence_ack`` in the cycle of the TLB's acknowledge of a hart fence,
   never otherwise, and at most 34 cycles after the hart presented it;
-- ``PSLVERR`` only on a refused ``PUSH``, ``PREADY`` in every access phase
-  and ``PRDATA`` zero whenever ``PSEL`` is low or ``PWRITE`` is high, both
-  out of reset, the response input always ready, the request input ready
-  whenever the target queue has room;
-- in reset and until the first cycle out of reset, no ready, valid,
-  acknowledge or ``irq`` output high, and no unknown control output ever;
+- ``PSLVERR`` only on a refused ``PUSH``, ``PREADY`` high in every cycle out
+  of reset, ``PRDATA`` zero whenever ``PSEL`` is low or ``PWRITE`` is high,
+  the response input always ready, the request input ready whenever the
+  target queue has room, also in the two cycles between a fall of ``rst_n``
+  and the agent's own reset;
+- from the second rising edge after ``rst_n`` falls until the first cycle
+  out of reset, no ready, valid, acknowledge or ``irq`` output high, and no
+  unknown control output ever;
+- with the edge watch on, no change of the ``fab_*`` and ``apb_*`` outputs
+  and ``irq`` between rising edges;
 - an APB read and a hart fence in the first cycle after every reset.
 
 A command completes without error only when every target answered done, so
@@ -1327,6 +1349,25 @@ many times.
        messages are in flight toward it. Firmware reboots with a new
        generation. Every operation ends, and answers from before a reset are
        stray.
+   * - ``reset_async_edge``
+     - Node 1 (node 7 of NODES 64) is reset 16 times in mid-traffic, with
+       ``rst_n`` falling 0.25 ns after a rising edge, 0.5 ns before and after
+       the falling edge, and 0.25 ns before the next rising edge, in turn.
+       Every other reset lasts the minimum of two cycles and the others 3 to
+       8. Before each fall the fabric holds the node's request output or its
+       response output, so that a message is presented when ``rst_n``
+       falls, and in two rounds of three a read of ``TIMEOUT`` or ``DONE``
+       or a refused ``PUSH`` of a malformed command has its access phase in
+       the cycle of the fall. The ``fab_*`` and ``apb_*`` outputs and
+       ``irq`` must not change between 0.1 ns after a rising edge, just
+       after the fall and 0.1 ns before the next edge. The agent must work
+       as usual until the second rising edge after the fall, with presented
+       messages unchanged, ``PREADY`` and ``fab_rsp_rx_ready`` high, and then
+       keep every output of the reset table low until its first cycle out
+       of reset, in which an APB access must complete. After each reset the
+       node reads ``STATUS`` and ``DONE`` before it boots, and the model
+       checks that even a two-cycle reset cleared them. At least 12 falls
+       must find a message presented and 8 an access phase.
    * - ``random``, ``random_errors``, ``random_resets``, ``random_timeouts``
      - Every node pushes random commands for 30,000 cycles, with hart fences,
        random fabric delays and backpressure, TLB ready gaps, random L1 and

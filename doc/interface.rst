@@ -75,6 +75,12 @@ dropped, and reads outstanding on AXI are forgotten. The AXI slave must be
 reset together with the block, because a read response that arrives after the
 reset would carry an ID the block no longer expects.
 
+In a node with a shootdown agent, ``rst_n`` must be low at two rising edges
+of ``clk`` at least, as `Agent clock and reset`_ requires of the agent. A
+shorter pulse could reset the block and not the agent. The block would then
+drop a fence of the agent without an acknowledge, and the agent's target
+queue would stall.
+
 After reset the block clears the main array, one set a cycle, for ``SETS``
 cycles (an init pass). While the block is in reset and during the init pass,
 ``ireq_ready``, ``dreq_ready`` and ``fence_ready`` are low, so no transfer is
@@ -866,13 +872,20 @@ flops, so that its own reset asserts and releases only at rising edges of
 falls and leaves it at the second rising edge after ``rst_n`` rises. The
 first cycle after that edge is the first cycle out of reset. ``rst_n`` must
 be low at two rising edges of ``clk`` at least, and ``clk`` must run while it
-is low.
+is low. At power-up the outputs are unknown until the second rising edge of
+``clk`` with ``rst_n`` low.
 
-The fabric and the APB bridge are not reset with the node, and their flops
-sample the agent's ports on the same clock. So every output of the agent
-changes only at rising edges of ``clk``, also when ``rst_n`` falls between
-two edges. Until it enters reset the agent works as usual, and what it
-accepts or starts in those cycles is then dropped by the reset, as below.
+The fabric, the APB bridge and the receiver of ``irq`` are not reset with the
+node, and their flops sample the agent's ports on the same clock. So the
+fabric ports, the APB slave and ``irq`` change only at rising edges of
+``clk``, also when ``rst_n`` falls between two edges. The ports toward the
+hart, the TLB, the L1 TLBs and the drain logic connect blocks of one reset
+domain. Some of their outputs follow inputs from those blocks within the
+cycle (``core_fence_ready`` and ``core_fence_ack`` follow the TLB's ready and
+acknowledge, and ``tlb_fence_valid`` and its fields the hart's fence), so
+they can change between edges when those blocks are reset. Until it enters
+reset the agent works as usual, and what it accepts or starts in those
+cycles is then dropped by the reset, as below.
 
 A node is one reset domain. The agent, its hart, the hart's Veldt-TLB, its L1
 TLBs and its drain logic are reset together, by one ``rst_n``, and nothing

@@ -5,8 +5,10 @@ Register interface
 ------------------
 
 The register interface (``vt_sda_reg``) is an APB4 slave without wait
-states. ``apb_pready`` is the released reset itself, so the slave is ready in
-the first cycle out of reset and in every cycle after it, and low in reset.
+states. ``apb_pready`` is the agent's synchronized reset itself, so the slave
+is ready in the first cycle out of reset and in every cycle after it, and
+low in reset. That reset is a flop output (see `Whole agent`_), so
+``apb_pready`` changes only at rising edges of ``clk``.
 A write takes effect at the end of its access cycle. A read is a
 combinational mux of the register flops selected by ``apb_paddr[11:2]``, and
 ``apb_prdata`` is zero outside a read. Every register is a flop with the
@@ -169,9 +171,9 @@ requests of two commands follow each other without a gap.
 Answers
 ~~~~~~~
 
-``fab_rsp_rx_ready`` is the released reset, so a response is taken in every
-cycle out of reset. It goes into a register first (R1), and the match works
-on that register in the next cycle. An answer counts for operation ``o`` when
+``fab_rsp_rx_ready`` is the synchronized reset, so a response is taken in
+every cycle out of reset. It goes into a register first (R1), and the match
+works on that register in the next cycle. An answer counts for operation ``o`` when
 the OP field names ``o``, the operation is live and had not expired two cycles
 before, the GEN field equals the operation's ``gen``, and the SRC node is set
 in ``sent`` and clear in ``answered``. The SRC decode, the 64-bit AND with
@@ -382,7 +384,8 @@ Ready and reset
 ``fab_req_rx_ready`` comes from the entry count and is gated by the reset.
 It is low in reset, high in the first cycle out of reset, and it does not
 depend on ``fab_req_rx_valid``. Every other output comes from a flop that the
-reset clears.
+reset clears. The gate and the clears act only at rising edges of ``clk``,
+because the reset is itself a flop output (see `Whole agent`_).
 
 Timing
 ~~~~~~
@@ -431,7 +434,9 @@ handshakes against it. ``make test-sda-tgt`` runs the target with the
 sequencer against models of the TLB, the L1 TLBs, the drain and the fabric,
 at the default size and with two and sixteen entries, and ``make formal``
 proves the answer order and the drain batches with two entries (run
-``sdatgt``).
+``sdatgt``). A request that the fabric withdraws is allowed only when the
+agent enters reset at most two edges later, because the fabric may drop a
+waiting request as soon as ``rst_n`` falls.
 
 Fence sequencer
 ---------------
@@ -476,7 +481,10 @@ without a register: ``core_fence_valid`` selects the port in the same cycle,
 ``core_fence_ack`` is ``tlb_fence_ack`` gated by the owner. The two outputs
 that the hart can reach combinationally (``tlb_fence_valid`` and
 ``core_fence_ready``) are also gated by the reset, because nothing else holds
-a hart fence off while the agent is in reset.
+a hart fence off while the agent is in reset. They follow the hart and the
+TLB within the cycle, so they change between clock edges when those blocks
+are reset. Only blocks of the node sample them, and those are in reset
+then.
 
 Here is the worst case for the hart. The previous fence was the hart's, and
 in cycle H both the hart and the sequencer present one. The sequencer wins and
@@ -561,21 +569,46 @@ acknowledge, the tie rule, at most one fence of the other side for each
 waiting side, the 33-cycle bound once the TLB has left its init pass, the
 pages of each job in order, and each flush after the TLB acknowledge of its
 page. ``make formal`` proves the port sharing, the hart's bound and the
-flush order with a 2-bit page count (run ``sdaseq``).
+flush order with a 2-bit page count (run ``sdaseq``). A hart fence withdrawn
+before its transfer is allowed only when the agent enters reset at most two
+edges later, because the hart is reset by ``rst_n`` directly.
 
 Whole agent
 -----------
 
 ``vt_sda`` connects the four units and holds the reset synchronizer
-(``vt_rst_sync``), whose output is the ``rst_n`` of every unit. The outputs
-that must be low in reset and ready in the first cycle out of it
-(``apb_pready``, the two fabric readies, ``tlb_fence_valid`` and
-``core_fence_ready``) are gated by that synchronized reset directly.
+(``vt_sda_rst_sync``), whose output is the ``rst_n`` of every unit. It is two
+flops on ``clk`` that sample the ``rst_n`` port, so the agent enters reset at
+the second rising edge after ``rst_n`` falls and leaves it at the second
+after it rises. Every flop of the agent keeps its active-low asynchronous
+clear, but the net that drives the clears is a flop output, so they act in
+step with ``clk``. The outputs that must be low in reset and ready in the
+first cycle out of it (``apb_pready``, the two fabric readies,
+``tlb_fence_valid`` and ``core_fence_ready``) are gated by that reset
+directly. The ``rst_n`` port drives nothing but the first synchronizer flop,
+so no output depends on it within the cycle.
 
-The file list ``rtl/vt_sda.f`` names the agent's own files and finds
-``vt_rst_sync`` on the library path (``-y``). The TLB's list names the same
-file, and the system testbench reads both lists, so a second explicit entry
-would declare the module twice (Verilator's MODDUP).
+The two synchronizer flops have no clear. A clear from ``rst_n`` would make
+the reset assert between edges again, and the fabric and the APB bridge,
+which are not reset with the node, would see the readies and valids fall in
+their setup window. The price is paid at power-up: until the second rising
+edge of ``clk`` with ``rst_n`` low, the synchronizer and every flop behind it
+hold unknown values. The TLB keeps ``vt_rst_sync``, which asserts
+asynchronously.
+
+Until the second rising edge after ``rst_n`` falls, the agent runs as usual.
+A message that it takes or presents then is dropped at the reset, and the fabric may
+already have discarded it, which the fabric contract allows. The hart, the
+TLB, the L1 TLBs and the drain logic may already be in reset, so their
+inputs to the agent can fall without a handshake in those cycles.
+
+``rtl/sva/vt_sda_rst_sync_chk.sv`` checks from the third edge on that the
+agent's reset equals ``rst_n`` of two edges before. A clear from ``rst_n``
+would show there as a reset that comes too early.
+
+The file list ``rtl/vt_sda.f`` names every file of the agent, the
+synchronizer included, and none of the TLB's, so the system testbench reads
+both lists without declaring a module twice.
 
 The agent is a layout unit of ``make pnr`` at full size (``NODES`` 64). It
 keeps the default core utilization (40%) and placement density (0.55) of
@@ -608,4 +641,11 @@ real figure. With a false path from the synchronizer added to
 worst slack is +1,127 ps, from ``drain_ack`` through the target's limit check
 and the sequencer's grant to ``tlb_fence_addr``. The worst path between flops
 is then the page increment of the sequencer, 1,224 ps with a slack of +1,814
-ps.
+ps. Such a false path only shows the logic behind the reset. The reset net
+must reach the gated outputs and the clears of the output flops within the
+cycle of its edge, when it asserts as when it releases, so it stays timed
+like data.
+
+The figures in the table come from a netlist in which ``rst_n`` still
+cleared the two synchronizer flops. As plain flops they change the count by
+at most two cells.

@@ -141,7 +141,7 @@ module vt_sda (
   // interrupt
   output irq;
 
-  // reset release
+  // own reset, sampled on clk
   wire rst_n_sync;
 
   // command push
@@ -188,7 +188,7 @@ module vt_sda (
   wire tgt_job_abort;
   wire seq_job_done;
 
-  vt_rst_sync u_rst_sync (
+  vt_sda_rst_sync u_rst_sync (
       .clk(clk),
       .rst_n_in(rst_n),
       .rst_n_out(rst_n_sync)

@@ -218,17 +218,30 @@ module vt_sda_seq_chk (
   reg [FIELDS_W-1:0] l1_stalled_fields;
   reg [FIELDS_W+PAGES_W-1:0] job_stalled_fields;
 
+  // The hart is reset by rst_n directly, up to two edges before the agent,
+  // and may drop its fence then, which also drops the fence on the TLB
+  // port. A dropped fence fails only if the agent is not in reset two edges
+  // later.
+  wire tlb_drop = tlb_stalled && !(tlb_fence_valid && tlb_fields == tlb_stalled_fields);
+  wire core_drop = core_stalled && !(core_fence_valid && core_fields == core_stalled_fields);
+  reg [1:0] tlb_dropped;
+  reg [1:0] core_dropped;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tlb_stalled  <= 1'b0;
       core_stalled <= 1'b0;
       l1_stalled   <= 1'b0;
       job_stalled  <= 1'b0;
+      tlb_dropped  <= 2'b00;
+      core_dropped <= 2'b00;
     end else begin
       tlb_stalled  <= tlb_fence_valid && !tlb_fence_ready;
       core_stalled <= core_fence_valid && !core_fence_ready;
       l1_stalled   <= l1_flush_valid && !l1_flush_ready;
       job_stalled  <= tgt_job_valid && !seq_job_ready;
+      tlb_dropped  <= {tlb_dropped[0], tlb_drop};
+      core_dropped <= {core_dropped[0], core_drop};
     end
   end
 
@@ -240,12 +253,10 @@ module vt_sda_seq_chk (
   end
 
   a_tlb_hold :
-  assert property (@(posedge clk) disable iff (!check_on)
-      tlb_stalled |-> tlb_fence_valid && tlb_fields == tlb_stalled_fields);
+  assert property (@(posedge clk) disable iff (!check_on) !tlb_dropped[1]);
 
   a_core_hold :
-  assert property (@(posedge clk) disable iff (!check_on)
-      core_stalled |-> core_fence_valid && core_fields == core_stalled_fields);
+  assert property (@(posedge clk) disable iff (!check_on) !core_dropped[1]);
 
   a_l1_hold :
   assert property (@(posedge clk) disable iff (!check_on)

@@ -138,6 +138,12 @@ module vt_sda_tgt_chk (
   reg tx_stalled;
   reg [RSP_W-1:0] tx_stalled_msg;
 
+  // The fabric may drop a waiting request once rst_n falls, up to two edges
+  // before the agent's reset. A dropped request fails only if the agent is
+  // not in reset two edges later.
+  wire rx_drop = rx_stalled && !(fab_req_rx_valid && fab_req_rx_msg == rx_stalled_msg);
+  reg [1:0] rx_dropped;
+
   function automatic [TQ_W-1:0] wrap(input [TQ_W:0] position);
     wrap = position >= TQ_DEPTH ? TQ_W'(position - TQ_DEPTH) : position[TQ_W-1:0];
   endfunction
@@ -178,6 +184,7 @@ module vt_sda_tgt_chk (
       drain_low <= 1'b0;
       job_stalled <= 1'b0;
       rx_stalled <= 1'b0;
+      rx_dropped <= 2'b00;
       tx_stalled <= 1'b0;
       sh_started <= '0;
       sh_limit <= '0;
@@ -188,6 +195,7 @@ module vt_sda_tgt_chk (
     end else begin
       job_stalled <= tgt_job_valid && !seq_job_ready;
       rx_stalled <= fab_req_rx_valid && !fab_req_rx_ready;
+      rx_dropped <= {rx_dropped[0], rx_drop};
       tx_stalled <= fab_rsp_tx_valid && !fab_rsp_tx_ready;
 
       sh_limit <= sh_limit | limit_now;
@@ -243,8 +251,7 @@ module vt_sda_tgt_chk (
 
   // handshakes
   a_rx_hold :
-  assert property (@(posedge clk) disable iff (!check_on)
-      rx_stalled |-> fab_req_rx_valid && fab_req_rx_msg == rx_stalled_msg);
+  assert property (@(posedge clk) disable iff (!check_on) !rx_dropped[1]);
 
   a_tx_hold :
   assert property (@(posedge clk) disable iff (!check_on)

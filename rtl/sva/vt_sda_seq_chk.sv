@@ -288,9 +288,18 @@ module vt_sda_seq_chk (
   a_core_ready_own :
   assert property (@(posedge clk) disable iff (!check_on) core_fence_ready |-> seq_offer_core);
 
+  // A hart fence that the hart drops in its reset also ends the offer, so
+  // this too fails only if the agent is not in reset two edges later.
+  wire offer_lost = tlb_offered && !(tlb_fence_valid && seq_offer_core == offer_core);
+  reg [1:0] offer_lost_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) offer_lost_q <= 2'b00;
+    else offer_lost_q <= {offer_lost_q[0], offer_lost};
+  end
+
   a_offer_keeps_owner :
-  assert property (@(posedge clk) disable iff (!check_on)
-      tlb_offered |-> tlb_fence_valid && seq_offer_core == offer_core);
+  assert property (@(posedge clk) disable iff (!check_on) !offer_lost_q[1]);
 
   // no fence waits at a free port
   a_port_used :

@@ -6,11 +6,13 @@ module vt_cov_reset_sda (
 );
 
   // tb_sda holds rst_n low from time zero, so there is no falling edge to
-  // wait for. We clear the counters at the first falling clock edge after a
-  // rising one with rst_n low, once every flop has taken its reset value.
+  // wait for. The agent samples rst_n on two rising edges before its flops
+  // take their reset values, so we clear the counters at the falling edge
+  // after the second rising edge with rst_n low.
   initial begin
     @(posedge clk);
     while (rst_n !== 1'b0) @(posedge clk);
+    @(posedge clk);
     @(negedge clk);
     $c("Verilated::threadContextp()->coveragep()->zero();");
   end

@@ -458,6 +458,38 @@ Faults that the reviews missed and a top-level test found, with their fix.
        Also the front-end checker's ``p_queue_ws`` and ``p_queue_ws_kill``
        in every top-level test, and the front-end proof's ``a_queue_ws``
        and ``a_queue_ws_kill`` (``make formal``)
+   * - 53
+     - Seven cold pages of one 1 GiB region, a load and a store each, start
+       six walks and queue a miss. An sfence.vma with an address and an ASID
+       cancels the walks while they wait for PTE reads and is acknowledged
+       in P+6, while their waiters get RETRY from P+3 to P+7, one per port
+       and cycle, so some RETRYs come with the acknowledge or after it. The
+       same held for fences without an address and hfence.gvma.
+     - high
+     - Requests that turn stale from P+2 to P+5 are marked, the acknowledge
+       waits for their RETRY, and from P+6 they go first on their walk
+       lane. Reviewed before the RTL (rows 44 to 46).
+     - ``fence_retry_ack`` on all four builds
+   * - 54
+     - ARREADY is low while six walks start. A fence cancels them, and when
+       ARREADY rises the five reads that were still inside the block are
+       presented for no live request, and their walker contexts stay busy
+       until those reads return. A new context's miss got its first read
+       235 cycles beyond its round trips.
+     - medium (performance)
+     - A cancelled walk whose read is not yet on AR drops it and frees its
+       context at once. Reviewed before the RTL (rows 47 and 48).
+     - ``walk_wait_cancel_stall`` on all four builds
+   * - 55
+     - With ``DEDUP=0``, two contexts of one ASID with different roots, or
+       one root read as Sv39 and as Sv48, hit each other's entries, because
+       the tag compare did not include the filling slot.
+     - high
+     - A non-global tag entry hits, and is replaced by a fill, only for the
+       slot that filled it. Global entries keep their V and VMID match.
+     - ``tag_ctx_isolation`` on all four builds, and the main-array and
+       superpage-array unit tests, whose slot keys now differ in root and
+       mode
 
 Review of kept walk-start descriptors
 -------------------------------------
@@ -507,6 +539,117 @@ page table that software changed and fenced.
        before to 5 after the fence's acceptance, with the new leaf and, in a
        second phase, with the old one taken at the read's AR handshake, for
        hfence.gvma with and without an address and a VMID
+
+
+Review of fence RETRY order, dropped reads and the agent's reset
+----------------------------------------------------------------
+
+Three changes were reviewed against the requirements before their RTL: every
+RETRY of a fence before its acknowledge, the drop of reads that cancelled
+walks have not presented, and the agent's reset sampled on ``clk``. The
+reviewer worked fences and misses in each cycle around a retirement, eight
+stale requests on one port beside finishing walks, cancels of six walks
+behind a low ARREADY, and resets that fall between two edges, and recomputed
+the acknowledge limit and the walker figure. The hit bound was found
+untouched.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 28 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - 44
+     - sfence.vma with an ASID is accepted in P, and a miss of that ASID is
+       accepted in P+1. It reads the old epoch, turns stale in L3 in P+4, and
+       its RETRY reaches the port in P+5 or later, while the first text
+       acknowledged such a fence in P+5. A miss accepted in P+2 of a slot
+       that a splinter retires in P+2 turns stale in P+5, outside the
+       marked cycles.
+     - high
+     - Requests that turn stale from P+2 to P+5 are marked, and the
+       acknowledge waits for the marking to end and for the last marked
+       RETRY to reach its port.
+     - ``fence_retry_ack`` (every fence form, with the fence 0 to 40
+       cycles after the sixth root read), and in every top-level test the
+       fence checker's assertion that no request is marked when
+       ``fence_ack`` rises and the front-end checker's shadow of the marks
+   * - 45
+     - Marked RETRYs that go first from P+6 delay the check-cycle answer of
+       a walk that finishes then, so a one-read walk answers a cycle over
+       its 3-cycle budget.
+     - medium
+     - The acknowledge limit holds whatever walks are in flight, so marked
+       RETRYs keep going first from P+6. The late walk answer is a known
+       issue, and the microarchitecture no longer says that a first waiter
+       is always answered in its check cycle.
+     - none. ``walk_overhead_stream_fence`` passes with a least
+       margin of 0
+   * - 46
+     - The worst case of an address fence still read 14 cycles with nothing
+       longer possible.
+     - low
+     - The worst case is restated for the marked RETRYs.
+     - the fence proof of ``make formal`` (run by hand, it passes at 15
+       cycles and fails at 14) and ``fence_ack_worst`` (14 cycles, the set
+       operation's case)
+   * - 47
+     - ARREADY is low. Five cancelled walks drop their queued reads in the
+       same cycle, while the finish interface carries one walk a cycle and
+       the early-free argument counts on it.
+     - medium
+     - Dropped contexts are freed by a path of their own, several in a
+       cycle. The walk entries still finish one a cycle, and the early-free
+       argument counts the dropped walks that wait for their finish.
+     - ``walk_wait_cancel_stall`` (six walks cancelled behind a low
+       ARREADY), the walker unit test's drop cases (``make test-ptw``) and
+       the walker and AXI proofs of ``make formal``
+   * - 48
+     - ARREADY is low. A cancelled walk's read is on AR, and five running
+       walks have their next reads queued behind it. A miss accepted with
+       five others outstanding finds every context held, while the ports
+       show only one busy ID, so its wait was counted nowhere.
+     - medium
+     - The interface specification counts the cycles up to 2 after the R
+       beat of such a read as round trip for a request accepted with
+       ``WALKS``-1 others outstanding.
+     - ``walk_wait_cancel_stall``, whose late miss is accepted with no
+       other request outstanding, and ``walk_wait_cancel``
+   * - 49
+     - The agent's unit document still took its reset from the TLB's
+       synchronizer, whose assertion is asynchronous.
+     - medium
+     - The agent has a synchronizer of its own whose flops ``rst_n`` does
+       not clear, and the document says so.
+     - ``reset_async_edge`` and the synchronizer checker
+       ``vt_sda_rst_sync_chk`` in every agent test
+   * - 50
+     - ``core_fence_ready`` and ``core_fence_ack`` follow the TLB's inputs,
+       which drop between edges when the TLB's asynchronous reset asserts, so
+       "every output changes only at edges" was false.
+     - low
+     - The rule is stated for the fabric ports, the APB slave and ``irq``,
+       and the hart-side outputs are described as they are.
+     - ``reset_async_edge``, which watches only the fabric, APB and
+       ``irq`` outputs between edges
+   * - 51
+     - "Reset or isolated" for the TLB's AXI slave: an isolator outside the
+       node's reset samples ARVALID as it drops between edges, and a read it
+       does not count returns during the init pass.
+     - medium
+     - The slave is reset with the node's ``rst_n``.
+     - specification only
+   * - 52
+     - A glitch on ``rst_n`` low at no rising edge resets the TLB and not the
+       agent, which then waits forever for the acknowledge of a fence that
+       the TLB dropped, and its target queue stalls.
+     - low
+     - The node's ``rst_n`` must be low at two rising edges at least, stated
+       for the TLB and for the agent.
+     - specification only
 
 
 Shootdown agent plan

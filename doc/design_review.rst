@@ -2,8 +2,9 @@ Design review
 =============
 
 The plan was reviewed twice before and during the RTL work, and the changes
-to address fences and to the walker contexts each once more before their
-RTL, each time by reading the plan or specification against the requirements
+to address fences, to the walker contexts, and to the fence RETRY order,
+cancelled reads and the agent's reset each once more before their RTL, each
+time by reading the plan or specification against the requirements
 and working concrete cases through it. Each finding below is a case that failed, with its fix and the test or
 run that checks it. Every top-level test of the TLB named below is in the test list and
 runs in ``make test-top`` (default build) and ``make test-top-variants`` (the

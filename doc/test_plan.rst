@@ -81,6 +81,14 @@ These checks run all the time, whatever the test does. Each failure prints an
        allows it for the fence form, or where the slot table may have
        retired the context's slot or had no slot to give (see the model
        README for the rule).
+   * - RETRY after ``fence_ack``
+     - The scoreboard takes a walk-lane RETRY from a fence only before that
+       fence's ``fence_ack``. A RETRY in the acknowledge cycle or later to a
+       request exposed to the fence is an error unless a later fence that the
+       request is exposed to allows it, or the slot table may have retired
+       the context's slot. Every such RETRY is printed with the acknowledge,
+       the RETRY and the request's acceptance counted from the fence's
+       acceptance P.
    * - IDs
      - Every answer matches an outstanding ID of its port, and no ID is
        answered on both lanes.

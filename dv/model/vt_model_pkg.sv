@@ -129,10 +129,12 @@ package vt_model_pkg;
     longint unsigned cycle;
   } vt_req_rec_t;
 
-  // accepted fence, with its accept cycle
+  // accepted fence, with its accept cycle and, once given, its acknowledge
   typedef struct packed {
     vt_fence_t f;
     longint unsigned cycle;
+    bit acked;
+    longint unsigned ack;
   } vt_fence_seen_t;
 
   // cycles from and to, both included
@@ -841,6 +843,7 @@ package vt_model_pkg;
     int unsigned retries_fence;
     int unsigned retries_slots;
     int unsigned retry_errors;
+    int unsigned retries_late;
     vt_fence_seen_t fence_log[$];
     vt_retry_rec_t retry_wait[$];
     bit slot_keys[vt_context_t];
@@ -1104,12 +1107,53 @@ package vt_model_pkg;
       return may_hold_split(ctx, at);
     endfunction
 
+    function string fence_name(vt_fence_t f);
+      string kind;
+      kind = (f.kind == FT_SFENCE) ? "sfence.vma" : (f.kind == FT_HVVMA) ? "hfence.vvma" :
+          "hfence.gvma";
+      return $sformatf(
+          "%s addr %s asid %s vmid %s",
+          kind,
+          f.addr_valid ? $sformatf(
+              "%h", f.addr
+          ) : "-",
+          f.asid_valid ? $sformatf(
+              "%0d", f.asid
+          ) : "-",
+          f.vmid_valid ? $sformatf(
+              "%0d", f.vmid
+          ) : "-"
+      );
+    endfunction
+
+    function string from_p(longint unsigned at, longint unsigned p);
+      longint offset;
+      offset = longint'(at) - longint'(p);
+      if (offset == 0) return "P";
+      return (offset > 0) ? $sformatf("P+%0d", offset) : $sformatf("P%0d", offset);
+    endfunction
+
+    // A RETRY that a fence's form allows, given in the cycle of its
+    // acknowledge or later. Every one is printed, beyond the usual cap.
+    function void late_retry(vt_retry_rec_t r, vt_fence_seen_t s);
+      errors++;
+      retry_errors++;
+      retries_late++;
+      $display(
+          "ERROR vt_scoreboard cycle %0d: %s accepted in cycle P=%0d, fence_ack in %s: walk-lane RETRY in %s (cycle %0d) to port %0d id %0d vpn %h accepted in %s (cycle %0d) %s, %0d contexts may hold a slot",
+          r.cycle, fence_name(s.f), s.cycle, from_p(s.ack, s.cycle), from_p(r.cycle, s.cycle),
+          r.cycle, r.port, r.id, r.req.vpn, from_p(r.req.cycle, s.cycle), r.req.cycle,
+          context_text(r.req.ctx), holder_use.num());
+    endfunction
+
     // A RETRY is allowed only as the interface specification lists: on the
     // walk lane for a request exposed to a fence (accepted no later than P+2
-    // and not answered before P) that the fence's form allows, and on either
-    // lane once enough contexts take slots for the slot table to retire one.
+    // and not answered before P) that the fence's form allows, before the
+    // fence's acknowledge, and on either lane once enough contexts take slots
+    // for the slot table to retire one.
     function void check_retry(vt_retry_rec_t r);
       string where;
+      int late;
       where = $sformatf("port %0d id %0d %s lane at cycle %0d vpn %h %s", r.port, r.id,
                         r.lane == LANE_HIT ? "hit" : "walk", r.cycle, r.req.vpn,
                         context_text(r.req.ctx));
@@ -1128,13 +1172,22 @@ package vt_model_pkg;
         return;
       end
       if (r.lane == LANE_WALK) begin
-        foreach (fence_log[k]) begin
-          if (fence_log[k].cycle > r.cycle) break;
-          if (r.req.cycle > fence_log[k].cycle + 2) continue;
-          if (fence_allows(fence_log[k].f, fence_log[k].cycle, r.req.ctx, r.req.vpn)) begin
-            retries_fence++;
-            return;
+        // newest fence first, back to the first one the request missed
+        late = -1;
+        for (int k = fence_log.size() - 1; k >= 0; k--) begin
+          if (fence_log[k].cycle > r.cycle) continue;
+          if (r.req.cycle > fence_log[k].cycle + 2) break;
+          if (!fence_allows(fence_log[k].f, fence_log[k].cycle, r.req.ctx, r.req.vpn)) continue;
+          if (fence_log[k].acked && fence_log[k].ack <= r.cycle) begin
+            if (late < 0) late = k;
+            continue;
           end
+          retries_fence++;
+          return;
+        end
+        if (late >= 0) begin
+          late_retry(r, fence_log[late]);
+          return;
         end
       end
       retry_errors++;
@@ -1324,7 +1377,7 @@ package vt_model_pkg;
 
     function void fence(vt_fence_t f, longint unsigned cycle);
       settle(cycle);
-      fence_log.push_back('{f: f, cycle: cycle});
+      fence_log.push_back('{f: f, cycle: cycle, acked: 0, ack: 0});
       slot_fence(f, cycle);
       if (fence_open.size() != 0)
         fail($sformatf("fence accepted at cycle %0d before the last ack", cycle));
@@ -1337,6 +1390,8 @@ package vt_model_pkg;
         return;
       end
       fences.push_back(fence_open.pop_front());
+      fence_log[fence_log.size()-1].acked = 1;
+      fence_log[fence_log.size()-1].ack   = cycle;
     endfunction
 
     function void reset(longint unsigned cycle);
@@ -1369,8 +1424,9 @@ package vt_model_pkg;
           "vt_scoreboard: %0d old translations, %0d global translations of other contexts, %0d fence violations, %0d outstanding",
           old_accepted, global_accepted, fence_violations, pending.size());
       $display(
-          "vt_scoreboard: RETRY allowed by a fence %0d, by slot pressure %0d (%0d with no slot), not allowed %0d (%0d contexts took slots since the last reset)",
-          retries_fence, retries_slots, retires_no_slot, retry_errors, slot_keys.num());
+          "vt_scoreboard: RETRY allowed by a fence %0d, by slot pressure %0d (%0d with no slot), not allowed %0d (%0d contexts took slots since the last reset, %0d refused after a fence_ack)",
+          retries_fence, retries_slots, retires_no_slot, retry_errors, slot_keys.num(),
+          retries_late);
     endfunction
   endclass
 

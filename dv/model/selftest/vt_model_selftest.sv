@@ -646,7 +646,7 @@ module vt_model_selftest;
     board.settle_all();
     note("sb RETRY answered before the fence", board.errors == errors + 1, "accepted");
     board.fence(f, t);
-    board.fence_ack(t + 5);
+    board.fence_ack(t + 10);
     errors = board.errors;
     void'(board.response(0, LANE_WALK, 3'd0, retry, t + 4));
     void'(board.response(0, LANE_WALK, 3'd1, retry, t + 9));
@@ -657,6 +657,38 @@ module vt_model_selftest;
     board.settle_all();
     note("sb RETRY accepted after P+2", board.errors == errors + 1, $sformatf(
          "%0d errors", board.errors - errors));
+
+    // no RETRY from a fence in the cycle of its acknowledge or later, unless
+    // a later fence that the request is exposed to allows it
+    t = 2500;
+    board.request(0, 3'd0, 52'h40201, a, LOAD_S, t - 20);
+    board.request(0, 3'd1, 52'h40201, a, LOAD_S, t - 20);
+    board.request(0, 3'd2, 52'h40201, a, LOAD_S, t + 1);
+    board.fence(f, t);
+    board.fence_ack(t + 6);
+    errors = board.errors;
+    void'(board.response(0, LANE_WALK, 3'd0, retry, t + 5));
+    void'(board.response(0, LANE_WALK, 3'd1, retry, t + 6));
+    board.settle_all();
+    note("sb RETRY in the cycle of fence_ack",
+         board.errors == errors + 1 && board.retries_late == 1, $sformatf(
+         "%0d errors", board.errors - errors));
+    board.fence(f, t + 10);
+    board.fence_ack(t + 15);
+    void'(board.response(0, LANE_WALK, 3'd2, retry, t + 12));
+    board.settle_all();
+    note("sb RETRY after fence_ack from a later fence", board.errors == errors + 1, "rejected");
+    board.request(0, 3'd0, 52'h40201, a, LOAD_S, t + 20);
+    board.fence(f, t + 21);
+    board.fence_ack(t + 26);
+    f.addr_valid = 1;
+    f.addr = 52'h80000;
+    board.fence(f, t + 30);
+    board.fence_ack(t + 36);
+    void'(board.response(0, LANE_WALK, 3'd0, retry, t + 32));
+    board.settle_all();
+    note("sb RETRY after fence_ack, later address fence outside the region",
+         board.errors == errors + 2 && board.retries_late == 2, "accepted");
 
     // address fence of VA 0x4020_1000 in Sv39 and Sv48 contexts
     t = 3000;
@@ -669,7 +701,7 @@ module vt_model_selftest;
     board.request(1, 3'd1, 52'h800_0000, b, LOAD_S, t - 5);
     board.request(1, 3'd2, 52'h40201, a, LOAD_S, t - 5);
     board.fence(f, t);
-    board.fence_ack(t + 6);
+    board.fence_ack(t + 12);
     errors = board.errors;
     void'(board.response(0, LANE_WALK, 3'd0, retry, t + 8));
     void'(board.response(1, LANE_WALK, 3'd0, retry, t + 8));
@@ -704,7 +736,7 @@ module vt_model_selftest;
     f.addr_valid = 0;
     board.request(0, 3'd0, 52'h123, c, LOAD_U, t + 10);
     board.fence(f, t + 11);
-    board.fence_ack(t + 16);
+    board.fence_ack(t + 20);
     void'(board.response(0, LANE_WALK, 3'd0, retry, t + 18));
     void'(board.response(0, LANE_WALK, 3'd1, retry, t + 18));
     board.settle_all();
@@ -724,7 +756,7 @@ module vt_model_selftest;
     board.request(1, 3'd1, 52'h1_0000, n, LOAD_U, t + 70);
     board.request(1, 3'd2, 52'h1_0000, n2, LOAD_U, t + 70);
     board.fence(f, t + 80);
-    board.fence_ack(t + 86);
+    board.fence_ack(t + 92);
     errors = board.errors;
     void'(board.response(1, LANE_WALK, 3'd1, retry, t + 90));
     void'(board.response(1, LANE_WALK, 3'd2, retry, t + 90));
@@ -732,7 +764,7 @@ module vt_model_selftest;
     note("sb RETRY of a context that may hold a split page", board.errors == errors, "rejected");
     board.request(1, 3'd1, 52'h1_0000, n, LOAD_U, t + 100);
     board.fence(f, t + 110);
-    board.fence_ack(t + 116);
+    board.fence_ack(t + 122);
     void'(board.response(1, LANE_WALK, 3'd1, retry, t + 120));
     board.settle_all();
     note("sb RETRY of a split context after a second address fence", board.errors == errors, "rejected");
@@ -746,7 +778,7 @@ module vt_model_selftest;
     board.request(1, 3'd1, 52'h1_0000, n, LOAD_U, t + 140);
     board.request(1, 3'd2, 52'h1_0000, n2, LOAD_U, t + 140);
     board.fence(f, t + 150);
-    board.fence_ack(t + 156);
+    board.fence_ack(t + 162);
     void'(board.response(1, LANE_WALK, 3'd1, retry, t + 160));
     board.settle_all();
     note("sb RETRY after a fence without an address retired the split context", board.errors == errors + 1,
@@ -768,10 +800,17 @@ module vt_model_selftest;
       void'(board.response(0, LANE_HIT, 3'd4, model.translate(extra, 52'h40201, LOAD_S).rsp,
                            t + 13 + k * 10));
     end
+    f = '0;
+    f.kind = FT_SFENCE;
+    f.addr_valid = 1;
+    f.addr = 52'h40201;
+    board.fence(f, t + 190);
+    board.fence_ack(t + 195);
     void'(board.response(1, LANE_WALK, 3'd3, retry, t + 200));
     board.settle_all();
-    note("sb RETRY of the least recently used of 15 holders", board.errors == errors &&
-         board.retries_slots == 1, $sformatf("%0d errors", board.errors - errors));
+    note("sb RETRY of the least recently used of 15 holders, after a fence_ack",
+         board.errors == errors && board.retries_slots == 1, $sformatf(
+         "%0d errors", board.errors - errors));
     extra = a;
     extra.asid = 16'd100;
     board.request(1, 3'd3, 52'h40201, extra, LOAD_S, t + 210);

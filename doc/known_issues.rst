@@ -192,6 +192,35 @@ A hit still in the pipeline counts as an outstanding request in the
 figure's condition, so the condition is looser than it must be (design
 review row 39).
 
+Walker overhead while a fence's RETRYs go first
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A walk that finishes while requests marked stale by a fence still wait in
+P+6 or later can answer up to eight cycles late on its port, beyond the
+walker figure. From P+6 the marked requests go first on their walk lane,
+because every RETRY of a fence must come before its acknowledge and the
+acknowledge limit of 16 cycles holds whatever walks are in flight (design
+review row 45).
+
+Marked requests are left in P+6 only when the lane of their port was busy
+from P+2 on, so a one-read walk of a request accepted with few others
+outstanding can miss its 3 cycles by the number of marked requests ahead of
+it. No test has shown it: ``walk_overhead_stream_fence``, which presents
+fences 1 to 3 cycles after a walk's finish, passes with a least margin of 0.
+
+Dropped walks on their entries
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A walk that a cancel or a kill finds with its read not yet on AR gives up
+its walker context at once, but keeps its walk entry until a cycle whose
+check stage finishes no walk (``doc/microarchitecture.rst``, early free).
+Until then a start can find a free context and no free entry. With round
+trips of 40 cycles or more every dropped walk has finished within six cycles
+of the last drop, but a memory that answers within a few cycles, with a walk
+finishing in nearly every cycle, can hold the entries longer. The front-end
+checker's assertion that an entry is free whenever a context is has not
+fired in any run.
+
 Queued misses and tables cached while they wait
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -365,11 +394,26 @@ Agent timing
 ~~~~~~~~~~~~
 
 Before placement, the agent as a whole has no positive slack figure from a
-make target. ``make sta-unit-vt_sda`` reports -8,777 ps, all of it on the
-reset net that the synchronizer drives through one inverter into 1,968
-flops. With that net left out by hand the worst path has +1,127 ps, and
+make target. ``make sta-unit-vt_sda`` reported -8,777 ps, all of it on the
+reset net that the synchronizer drives into 1,968 flops, on the RTL before
+the synchronizer sampled ``rst_n`` on ``clk``. With that net left out by hand the worst path has +1,127 ps, and
 each unit alone has over a nanosecond (``make sta-unit-<unit>``). The
 layout's own figures replace these.
+
+Hart-side inputs at a node reset
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The hart, its TLB, its L1 TLBs and its drain logic take ``rst_n``
+asynchronously, so their outputs to the agent can change between two edges
+when the node's reset falls, up to two edges before the agent enters its own
+reset. A flop of the agent that samples such an input at that edge, for
+example the answer flop behind ``fab_rsp_tx_valid``, which takes
+``drain_ack``, can go metastable and then has one clock period to settle
+before the fabric samples it. Either value it settles to is an allowed
+outcome (an answer for a drain that was acknowledged in that cycle, or
+none), but the period is the only synchronizer on that path. Sampling
+``rst_n`` on ``clk`` for the whole node, or a rule that the hart-side blocks
+change their outputs only at edges, would remove it.
 
 Commands behind a hung node
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -4,10 +4,10 @@
 # of the victim way is never used and dropping !victim[w] changes no row.
 
 [gold]
-read_slang -I gold/rtl -G SETS=4 -G SLOTS=4 -G WAYS=4 -G DEDUP=1 --top vt_arr gold/rtl/vt_arr.v gold/rtl/vt_ram_1rw.v
+read_slang -I gold/rtl -G SETS=4 -G SLOTS=4 -G WAYS=4 -G DEDUP=0 --top vt_arr gold/rtl/vt_arr.v gold/rtl/vt_ram_1rw.v
 
 [gate]
-read_slang -I gate/rtl -G SETS=4 -G SLOTS=4 -G WAYS=4 -G DEDUP=1 --top vt_arr gate/rtl/vt_arr.v gate/rtl/vt_ram_1rw.v
+read_slang -I gate/rtl -G SETS=4 -G SLOTS=4 -G WAYS=4 -G DEDUP=0 --top vt_arr gate/rtl/vt_arr.v gate/rtl/vt_ram_1rw.v
 
 # Only ports and flops are matched. Every flop is then a cut point whose
 # start value is seen only in the first compare, so we start it at zero to

@@ -133,25 +133,15 @@ had no scoreboard, checker or assertion error. Its only failures were 12 of
 test's own count of sweep passes. The test now fences whole address spaces
 in that build, and seeds 9 and 500 to 539 pass.
 
-Waived mutants
-~~~~~~~~~~~~~~
+Equivalent mutants at reduced sizes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Two mutants (m11, m15) stay waived, because they are equivalent to the
-design. ``make mutants-eqy`` proves that only at reduced sizes, and both
-proofs ran on the RTL before walker contexts were freed at the finish.
-
-``make mutants-eqy`` (outside CI, about 15 minutes) proves both equivalent
-with eqy at their unit's ports: m15 on vt_arr at 4 sets, 4 ways and 4 slots
-in the sharer format only (280 s), and m11 on vt_ptw at 2 walks with
-``ptw_rd_addr`` and ``ptw_fin_res`` compared only under their valids
-(606 s). The tag format of m15 was not run.
-
-The m11 proof sends its hardest partition to k-induction by the name eqy
-gives it, ``vt_ptw_equiv.u_ptw.wk_res.0`` in ``dv/formal/m11.eqy``. The
-walker no longer has ``wk_res`` (the walk results are now held in
-``ent_res``), so that partition falls back to PDR, which did not finish it in
-600 seconds before. We expect the m11 run to fail at its time-out until the
-pin names the new partition, and it has not been run on the present RTL.
+Seven mutant rows are proved equivalent instead of killed, and the proofs of
+m11 and m15 hold only at reduced sizes: m15 on vt_arr at 4 sets, 4 ways and
+4 slots in the tag format, and m11 on vt_ptw at 2 walks, 2 slots and 2
+entries in each walk cache, with ``ptw_rd_addr`` and ``ptw_fin_res`` compared
+only under their valids. The five agent rows are proved at the units'
+default sizes (``dv/formal/README.rst``, equivalent mutants).
 
 Spike cross-check
 ~~~~~~~~~~~~~~~~~

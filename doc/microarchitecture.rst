@@ -210,10 +210,9 @@ Misses and walks
        result ``ptw_fin_res`` (``RS_*`` format). A walk finishes in its check
        cycle, the cycle after its last R beat, and its walker context is
        free from the next cycle. A stale walk finishes at its next R beat
-       with the retry bit set. A dropped walk (see walk entries below)
-       finishes in a later cycle whose check stage finishes no walk, with
-       the retry bit set and the other fields undefined. At most one finish
-       a cycle.
+       with the retry bit set, and a dropped walk (see walk entries below)
+       in a later cycle whose check stage finishes no walk, with the retry
+       bit set and every other field zero. At most one finish a cycle.
    * - ``ptw_res_all``
      - Registered results of all walk entries, each held until its entry
        next finishes a walk.

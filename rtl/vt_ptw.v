@@ -418,8 +418,10 @@ module vt_ptw (
 
   assign ptw_fin_vld = fin_vld;
   assign ptw_fin_walk = fin_walk;
+  // A dropped walk finishes with a bare retry bit, because the check stage
+  // holds another walk or nothing in that cycle.
   assign ptw_fin_res[RS_RETRY_BIT] = chk_res[RS_RETRY_BIT] || !chk_fin;
-  assign ptw_fin_res[RS_RETRY_BIT-1:0] = chk_res[RS_RETRY_BIT-1:0];
+  assign ptw_fin_res[RS_RETRY_BIT-1:0] = chk_fin ? chk_res[RS_RETRY_BIT-1:0] : {RS_RETRY_BIT{1'b0}};
 
   // walk caches
   vt_ptw_cache #(

@@ -150,7 +150,7 @@ coverage` reads, and coverage runs no test again.
 | `make formal` | SymbiYosys proofs of single units at reduced sizes (`dv/formal/README.rst` gives the sizes, depths and limits) | yes |
 | `make mutants UNITS="fe ctx arr spa ptw gtlb nlc axi rsp fnc sda"` | the one-line RTL faults of `dv/mutants.tsv` (deliberate test bugs), each applied to a copy of the tree and run against its killing test | yes |
 | `make model` | the Murphi models of the TLB and of the shootdown agent (Debian package `rumur`; `make model-sda` runs the agent's alone) | no |
-| `make mutants-eqy` | eqy proofs that the two waived mutants are equivalent | no |
+| `make mutants-eqy` | eqy proofs of the mutants that no port can show | no |
 | `make synth`, `make synth-units`, `make pnr` | ASAP7 synthesis of the full design with slow-corner timing before placement, and synthesis and layout of single units with the OpenROAD flow scripts | no |
 | `make sta-unit-<unit>` | ASAP7 synthesis of one unit alone (for example `vt_sda_ini`) and its slow-corner timing before placement | no |
 | `make gl-test`, `make gl-reset` | one top-level test on the netlist of `make synth` in Verilator (`GL_TEST`, `GL_SEED`, `GL_MAXCYCLES`), and the netlist from unknown state in Icarus through reset and an idle stretch | no |
@@ -180,21 +180,22 @@ the notes below the table say otherwise.
 | walker overhead beyond the AXI round trips, one walk | at most 3 cycles a read | 2n+1 cycles for n reads (3, 7, 9, 11, 31 and 49 cycles for 1, 3, 4, 5, 15 and 24 reads) | `make test-top` (`walk_overhead`) |
 | walker overhead, six walks | at most 3 cycles a read | 2.01 cycles a read on average over 12,085 reads at the walker (2.02 over 7,388 with `HYP=0`), and one more for the lane register. The check leaves out the cycles a read waits for the AR channel behind another walk, and counts the 135 walks (125 with `HYP=0`) that waited apart | `make test-ptw` |
 | walker overhead, six walks at once at the top level | at most 3 cycles a read | at most 2n+1 cycles for n reads with AR waits counted, in waves of six walks with ARREADY high and with 25% ARREADY stalls and R gaps, and in a stream that presents a new miss whenever one of six answers, where all 144 walks of four runs met 2n+1 (7 cycles for 3 reads, against 13 before walker contexts were freed at the finish), and in the same stream with 25 to 36 address fences and 3 to 9 slot kills presented 1 to 3 cycles after a walk's finish, with ARREADY high and with 25% ARREADY stalls and R gaps, where all 288 walks of eight runs met 2n+1 with AR waits counted (default and `HYP=0` builds, seeds 1 and 2) | `make test-top` (`walk_overhead_six`, `walk_overhead_stream`, `walk_overhead_stream_fence`, `walk_overhead_stream_stall`) |
-| walker overhead after six walks are cancelled, and at a sweep-pass end | at most 3 cycles a read, with the two waits that the requirements force counted as round trip (`doc/interface.rst`, timing) | at most 6 cycles for 3 reads for requests presented again at once and 50 cycles after an address fence cancelled six walks, and after a slot retirement (without the forced waits: up to 95). At a sweep-pass end, 4 cycles for one read in the two `HYP=1` builds, a miss (known issues), and within the figure in the two `HYP=0` builds | `make test-top` (`walk_wait_cancel`, `walk_wait_sweep_end`) |
+| walker overhead after six walks are cancelled, and at a sweep-pass end | at most 3 cycles a read, with the two waits that the requirements force counted as round trip (`doc/interface.rst`, timing) | at most 6 cycles for 3 reads for requests presented again at once and 50 cycles after an address fence cancelled six walks, and after a slot retirement. Behind a cancelled read held on AR by a low ARREADY for 150 to 300 cycles, a new context's miss took 6 cycles for its 3 reads in all 72 rounds (address fences, fences without an address, fences naming each ASID), and no read of a cancelled walk was presented after its RETRY. At a sweep-pass end, 4 cycles for one read in the two `HYP=1` builds, a miss (known issues), and within the figure in the two `HYP=0` builds | `make test-top` (`walk_wait_cancel`, `walk_wait_cancel_stall`, `walk_wait_sweep_end`) |
 | reads of one walk from the root | 24 for Sv48 over Sv48x4 | 24 in every cold walk of that kind, and no walk reads past its bound (proof at 2 walks) | `make test-top` (`walk_overhead`, `fence_storm_sv48`), `make formal` |
 | reads outstanding on AXI | at most 6, one per ID | 6 reached (`hit_latency`, and `random_fastmem` with 0 to 3 cycles of latency and short slow stretches), at most 6 and one per ID checked by the AXI checker, one per ID proven at 3 walks | `make test-top` (every test, `random_fastmem`), `make formal` |
 | walks saved by deduplication, 8 contexts of 400 pages, 300 of them identical | at least 40% fewer | 52% fewer (3,371 walks against 7,041 with `DEDUP=0`) | `make dedup-compare` |
 | nested walks under address fences of their own context, outside their regions | every walk ends and fills, with no RETRY | every walk ended and filled with no RETRY, in 16 waves (Sv39 over Sv39x4) and 10 waves (Sv48 over Sv48x4) of six walks under fences 20 to 200 cycles apart for over 20,000 cycles, longest 1,488 cycles from acceptance to answer for 15 reads and 2,304 for 24 | `make test-top` (`fence_storm_sv39`, `fence_storm_sv48`) |
-| fence acknowledge | at most 16 cycles after presentation, whatever walks are in flight | at most 16, checked on all 16,348 fences, largest 12 (14 in `fence_ack_worst`, which is not in that count), and 5 to 7 cycles for the 60 fences of `fence_walks_random`, 57 of them with five or six reads outstanding | `make test-top` (every test, `fence_walks_random`) |
+| fence acknowledge | at most 16 cycles after presentation, whatever walks are in flight | at most 16, checked on all 31,349 fences of 334 runs on the four builds, largest 13 (14 in `fence_ack_worst`, which is not in that count), 10 or 11 cycles for the fences of `fence_retry_ack`, which cancel six walks with fourteen waiters, and 5 to 7 cycles for the 60 fences of `fence_walks_random`, 57 of them with five or six reads outstanding | `make test-top` (every test, `fence_retry_ack`, `fence_walks_random`) |
 | fence acknowledge, proof | at most 16 cycles after presentation | proven at 4 sets, 4 ways and 4 slots | `make formal` |
-| fence acknowledge, design worst case | 14 cycles (an address fence behind two array operations) | 14 cycles reached and never passed. Of the 52 address fences of `fence_ack_worst`, presented during a sweep pass and around a walk's fill, with the ports busy from the fence on, 13 took 14 cycles, 26 took 11 and 13 took 8 (default, `DEDUP=0` and `HYP=0` builds) | `make test-top` (`fence_ack_worst`) |
-| RETRY after a fence | only to requests accepted by P+2 and not answered before P | none outside the rules. A RETRY from slot pressure is accepted only where the slot table may retire the context (see Known issues) | `make test-top` (every test) |
+| fence acknowledge, design worst case | 15 cycles (eight requests of one port marked stale by the fence), 14 for an address fence behind two array operations (`doc/microarchitecture.rst`) | 14 cycles reached and never passed. Of the 52 address fences of `fence_ack_worst`, presented during a sweep pass and around a walk's fill, with the ports busy from the fence on, 13 took 14 cycles, 26 took 11 and 13 took 8 (default, `DEDUP=0` and `HYP=0` builds). The 15-cycle case is not reached by a test (known issues) | `make test-top` (`fence_ack_worst`) |
+| RETRY after a fence | only to requests accepted by P+2 and not answered before P, and before the fence's `fence_ack` | none outside the rules: 98,447 RETRY answers allowed by a fence over 334 runs, none of them in the cycle of the fence's acknowledge or later, and 8,832 in `fence_retry_ack` alone. A RETRY from slot pressure is accepted only where the slot table may retire the context (see Known issues) | `make test-top` (every test, `fence_retry_ack`) |
+| contexts of one ASID with different roots or modes, `DEDUP=0` | each context gets its own translation | every answer of 400 loads by ten contexts in pairs that share an ASID (and in the `HYP=1` builds a VMID) but differ in root or mode was the context's own, on all four builds | `make test-top` (`tag_ctx_isolation`) |
 | first request after reset | accepted when the 256-cycle init pass ends | accepted 258 cycles after `rst_n` rose (2 cycles of release and the 256-cycle init pass), and within 256 to 272 cycles of the rise, checked after resets in mid-traffic | `make test-top` (`reset_traffic`, `reset_zero_traffic`) |
 | context slots | 16 | after 16 contexts took slots, 16 more reserved all of them, and a 33rd context was answered RETRY on the hit lane | `make test-top` (`mc_no_slot`) |
 | main array | 2,048 entries, 256 sets of 8 ways | every row and victim checked against a 256-set, 8-way tree-PLRU model (11,493 evictions with seed 1), init pass of 256 cycles | `make test-arr` |
 | superpage array | 32 entries | every entry and victim checked against a 32-entry model (8,748 allocations with seed 1). At the top level, every hit and miss of a full array checked against the replacement rule (397 allocations and 243 evictions with seed 1) | `make test-arr`, `make test-top` (`super_array_full`) |
 | G-stage TLB and VS-stage non-leaf cache | 64 and 32 entries | the AXI reads of every walk were those of caches that keep their last 64 and 32 fills (`doc/interface.rst`, walk caches). With seed 1, 454 walks of ten address spaces made 678 non-leaf cache fills, 552 of them tables read again after eviction, and 496 walks of four VMs made 319 G-stage TLB fills, 199 of them translations walked again after eviction, with 201 hits (seeds 1 and 2, default, `DEDUP=0` and `HYP=0` builds, the last without a G-stage TLB) | `make test-top` (`wcache_capacity`) |
-| RTL line and branch coverage, test-plan cover points | 90% each, every cover point | 99.6% of lines (254 of 255) and 99.3% of branches (448 of 451) over the four builds, every cover point seen | `make coverage` |
+| RTL line and branch coverage, test-plan cover points | 90% each, every cover point | 98.9% of lines (276 of 279) and 99.4% of branches (470 of 473) over the four builds, every cover point seen | `make coverage` |
 | planted RTL faults | 30, at most two waived | 64 rows (15 of them on the shootdown agent), 2 waived: 62 killed, 0 not killed in the `.ci/run` of this release (3,233 s beside three layout runs). The waived rows m11 and m15 were proved equivalent on the released RTL at reduced sizes (606 s and 287 s) | `make mutants`, `make mutants-eqy` |
 | CI run time | about 10 minutes for lint, test and elab, 30 for all six targets | 4,640 s (77 minutes) for the released RTL on eight cores beside three layout runs, which were paused for the 71 s of the formal step: lint 22 s, elab 8 s, build 1,336 s, test 345 s (1,044 runs), coverage 16 s, and the mutants step 3,233 s as the critical path. The last quiet run, on an earlier commit of this release with fewer tests and no agent mutants, took 1,621 s on eight cores, and one pinned to two cores (`taskset -c 0,1`) 4,462 s. Neither has been repeated on the released RTL | `.ci/run` |
 | Murphi model run | at most 5 minutes each | 115 s for the longest TLB message-model run (`protocol`) on a host running a layout job. The six runs of the pipeline model with its second walk entry took up to 211 s each, run one at a time by hand. Shootdown agent: 54 s for the longest (`sda_reset`) at a load average of 15 to 24, 19 minutes for its 19 runs, most of it compiling | `make model`, `make model-sda` |
@@ -237,7 +238,8 @@ change (see Known issues).
 | last answer to `irq` | at most 5 cycles | 4 cycles for 1, 4, 7 and 8 targets | `make test-sda` (`measure_latency`) |
 | target cycles: request to first TLB fence, TLB acknowledge to L1 flush and to the next fence, L1 acknowledge to `drain_req`, `drain_ack` to answer, answer to next answer, hart fence to the TLB port | at most 3, 2, 2, 3, 2, 1 and 1 cycles | 2, 1, 1, 1, 1, 1 and 0 cycles, at `NODES` 8 and 64 | `make test-sda` (`measure_target`) |
 | `PUSH` to `irq`, one page | within the sum of the agent's timing bounds (none in the requirements) | 47, 50, 53 and 54 cycles for 1, 4, 7 and 8 targets, with a fabric delay of 10 cycles each way, TLB acknowledge after 4 cycles, L1 flush after 2 and drain after 8 | `make test-sda` (`measure_latency`) |
-| no command completes without error before every target applied and drained it | every command | checked on every command of 91 runs on three builds (8 agents at `NODES` 8, 9 agents at `NODES` 64, 4 agents with queues of two), with random fabric delay, reordering and backpressure, time-outs, errors and resets of single nodes and of the whole system | `make test-sda` |
+| no command completes without error before every target applied and drained it | every command | checked on every command of 103 runs on three builds (8 agents at `NODES` 8, 9 agents at `NODES` 64, 4 agents with queues of two), with random fabric delay, reordering and backpressure, time-outs, errors and resets of single nodes and of the whole system | `make test-sda` |
+| outputs to the fabric, the APB bridge and `irq` when `rst_n` falls between edges | change only at rising edges of `clk` | 609,128 samples, just before each edge and just after each fall, and no change between edges, over 16 lone resets a run falling 0.25, 4.5, 5.5 and 9.75 ns into the 10 ns cycle, 74 of the 80 with a message presented and 57 in an APB access phase (five runs on three builds) | `make test-sda` (`reset_async_edge`) |
 | no hit returns a translation that a completed remote fence removed | every fence type and range | checked on two agents in front of two TLBs sharing page tables, 11 runs (each fence type, page ranges, a range over `RANGE_MAX`, three random seeds), and on four agents in front of four TLBs, 10 runs (refused, empty and malformed commands and fabric messages, four lone resets of one node while it is fenced and while it fences the others, a hung drain, L1 flush or response output, two random seeds of overlapping fences from every node), all passing | `make test-sys` |
 | protocol model | no early completion, no stray answer counted, every operation can end | passes in 6 configurations, and each of 13 rules switched off gives its expected result | `make model-sda` |
 | RTL line and branch coverage of the agent, agent cover points | 90% each, every cover point | 100% of lines (93 of 93) and of branches (178 of 178) over the three builds, every one of the 45 cover points of `doc/test_plan.rst` seen. Verilator puts few points in the agent, since most of it is continuous assignments, so the cover points are the stronger measure | `make coverage` |
@@ -263,9 +265,12 @@ The whole case behind each line is in [doc/known_issues.rst](doc/known_issues.rs
 - A new context's first request accepted in the cycle an address fence is accepted is not tested, because the fence's set operation takes that SRAM cycle and the ports cannot reach the case.
 - With 15 or more contexts on slots, the scoreboard accepts a slot-pressure RETRY where the context may have been retired, because the ports do not show when a context waiting on a reserved slot is used.
 - The seed sweeps of this release are not part of `make test`, and none ran on the released RTL, because they came before walker contexts were freed at the finish.
-- Two mutants (m11, m15) stay waived, because they are equivalent to the design, which `make mutants-eqy` showed only at reduced sizes and before the walker change.
+- The equivalence proofs of mutants m11 and m15 hold only at reduced sizes, because eqy did not finish them at full size (`make mutants-eqy`).
 - The Spike cross-check runs no misaligned access and of the AMOs only `amoswap.d`, because neither the interface specification nor the model defines a misaligned access.
 - A miss that reaches L3 in the cycle a queued miss takes the walk start at a sweep-pass end starts one cycle late (4 cycles of overhead for one read in `walk_wait_sweep_end`, a known failure), because the front end has one walk start a cycle and gives it to the older miss.
+- A walk that finishes while a fence's marked RETRYs go first, from the sixth cycle after the fence, can answer up to eight cycles beyond the walker figure, because the 16-cycle fence limit takes precedence. No test has shown it.
+- The fence acknowledge's 15-cycle design case, eight marked requests on one port, is not reached by a test, because it needs a slot-table retirement of eight requests of one port in the fence's fifth cycle.
+- A walk whose read a cancel drops keeps its walk entry until a cycle without a check-cycle finish, so with a memory that answers within a few cycles a new walk can wait for an entry.
 - A queued miss walks from the tables cached at its lookup, not from tables cached while it waited, because it keeps the walk start descriptor of its own lookup.
 - A page whose fill the front end drops early (while six or more finished walks hold entries) is walked again, up to 32 of 160 pages behind back-to-back address fences in `walk_again_early_free`, because a walk entry is kept free for every free walker context.
 - The walk caches' replacement is checked only for walks one at a time after a reset, with no fence, retirement or fault between them, because only that case is specified exactly.
@@ -279,7 +284,8 @@ The whole case behind each line is in [doc/known_issues.rst](doc/known_issues.rs
 - `rtl/vt_tlb.v` has about 840 non-comment lines and is not split, because nearly all of them are wire declarations and instance connections.
 - The hart's own fence is acknowledged within 34 cycles through the agent, not the 16 of the TLB's own port, because the agent shares that port with remote fences (design review S2).
 - The agent's line and branch coverage of 100% rests on few Verilator points (93 lines), because most of the agent is continuous assignments, so its 45 cover points are the stronger measure.
-- The whole agent has no positive slack figure before placement (`make sta-unit-vt_sda` gives -8,777 ps on the unbuffered reset net of 1,968 flops), because only placement buffers that net.
+- The whole agent has no positive slack figure before placement (`make sta-unit-vt_sda` gave -8,777 ps on the unbuffered reset net of 1,968 flops), because only placement buffers that net.
+- At a lone node reset, an agent flop that samples a hart-side input as the hart enters its asynchronous reset has one clock period to settle before the fabric samples its output, because the hart side takes `rst_n` between edges.
 - A command to healthy nodes waits behind a request to a hung node, though it does not time out, because the initiator has one request output and fans out one command at a time.
 - The agent's protocol model shows that every operation can end, not that it must, because Rumur has no fairness, and the three-node runs leave out the hang to stay inside five minutes.
 - The agent relies on firmware to keep the generation rule and on the fabric to keep its fairness contract (`doc/interface.rst`, Generations), because it cannot check either in hardware.

@@ -224,6 +224,7 @@ module tb_ptw;
   int cancel_rate;
   int start_pct;
   bit traffic_on;
+  int mem_delay;
 
   pt_memory mem;
   longint cycle;
@@ -642,7 +643,8 @@ module tb_ptw;
     if (r.reads.size() == 15) covered["15 reads"]++;
   endfunction
 
-  // AXI memory: random ARREADY, 40 to 120 cycles, any order across IDs
+  // AXI memory: random ARREADY, 40 to 120 cycles or a fixed delay, any order
+  // across IDs
   typedef struct {
     int id;
     int walk;
@@ -670,6 +672,7 @@ module tb_ptw;
         rd.addr = m_axi_araddr;
         rd.due = cycle + $urandom_range(120, 40);
         rd.issued = cycle;
+        if (mem_delay > 0) rd.due = cycle + mem_delay;
         inflight.push_back(rd);
         if (m_axi_arprot != 3'b001 || m_axi_arcache != 4'b0011 || m_axi_arlock)
           fail("AR attributes");
@@ -1738,6 +1741,98 @@ module tb_ptw;
     finish_test("cancel of walks whose reads wait in the AR queue", first_error);
   endtask
 
+  // First held read after reset on the last context. Walks 0 to 4 (three
+  // reads) take contexts 0 to 4 and walk 5 (four reads) context 5. With a
+  // fixed memory delay walk 0 finishes before walk 5's third R beat, and walk
+  // 6 starts in that beat's check cycle, so walk 5's fourth read is held and
+  // must leave in the next cycle. Every other read leaves in its start or
+  // check cycle, and every walk finishes within FIRST_HELD_BOUND cycles.
+  localparam int FIRST_HELD_BOUND = 250;
+
+  task automatic test_first_held();
+    bit [37:0] page;
+    bit [37:0] extra_page;
+    longint stop;
+    longint released;
+    int first_error = errors;
+    int late_walk = WALKS - 1;
+    int extra_walk = WALKS;
+    int held = -1;
+
+    directed_setup();
+    mem_delay = 40;
+    reset_block(3);
+    released = cycle;
+
+    // six walks, one a context
+    for (int w = 0; w < WALKS; w++) begin
+      automatic int slot = (w == late_walk) ? 1 : 0;
+      find_page(slot, 0, '0, 0, page);
+      start_walk(w, slot, page, 0);
+    end
+    find_page(0, 0, '0, 0, extra_page);
+    @(negedge clk);
+    if (ptw_start_rdy) fail("first held read: a context is free after six starts");
+    if (walk_id[late_walk] != WALKS - 1)
+      fail($sformatf("first held read: walk %0d took context %0d", late_walk, walk_id[late_walk]));
+
+    // start beside walk 5's next check once walk 0 is done
+    stop = cycle + 1000;
+    while (fin_at[0] < 0 && cycle < stop) @(negedge clk);
+    meet_slot = 0;
+    meet_page = extra_page;
+    meet_start_walk = extra_walk;
+    meet_walk = late_walk;
+
+    while (cycle < stop && (meet_walk >= 0 || free_walks() < WALK_ENTRIES)) @(negedge clk);
+    if (cycle >= stop) fail("first held read: timeout");
+    meet_walk = -1;
+
+    // the start meets a check that reads
+    if (start_at[extra_walk] < released) begin
+      fail($sformatf("first held read: walk %0d did not start", extra_walk));
+    end else begin
+      foreach (beat_at[late_walk][n])
+      if (beat_at[late_walk][n] + 1 == start_at[extra_walk]) held = n + 1;
+      if (held < 0)
+        fail($sformatf(
+             "first held read: walk %0d started at %0d, not in a check cycle of walk %0d",
+             extra_walk,
+             start_at[extra_walk],
+             late_walk
+             ));
+      else if (held >= expect_res[late_walk].reads.size())
+        fail($sformatf("first held read: walk %0d needed no read after beat %0d", late_walk, held));
+      else
+        $display(
+            "first held read: walk %0d read %0d at %0d", late_walk, held, start_at[extra_walk]
+        );
+    end
+
+    // read timing and the bound
+    for (int w = 0; w <= extra_walk; w++) begin
+      if (start_at[w] < released || fin_at[w] < 0) begin
+        fail($sformatf("first held read: walk %0d did not finish", w));
+      end else if (fin_at[w] - start_at[w] > FIRST_HELD_BOUND) begin
+        fail($sformatf("first held read: walk %0d took %0d cycles", w, fin_at[w] - start_at[w]));
+      end
+      foreach (ar_at[w][n]) begin
+        automatic longint due = (n == 0) ? start_at[w] : -1;
+        if (n > 0 && n <= beat_at[w].size()) due = beat_at[w][n-1] + 1;
+        if (w == late_walk && n == held) due++;
+        if (ar_at[w][n] != due)
+          fail($sformatf(
+               "first held read: walk %0d read %0d at %0d, expected %0d", w, n, ar_at[w][n], due));
+      end
+    end
+    if (held > 0 && ar_at[late_walk].size() <= held)
+      fail($sformatf("first held read: walk %0d's held read %0d never left", late_walk, held));
+
+    mem_delay = 0;
+    reset_block(3);
+    finish_test("first held read after reset on the last context", first_error);
+  endtask
+
   string need_cancel[$] = '{
       "cancel running",
       "cancel finished",
@@ -1975,6 +2070,7 @@ module tb_ptw;
     test_levels();
     test_cancels();
     test_drops();
+    test_first_held();
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "walker unit test failed");

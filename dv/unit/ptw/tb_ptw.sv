@@ -1857,10 +1857,12 @@ module tb_ptw;
     lookup_pct = 60;
     reset_block(3);
 
-    // A check-cycle read that meets a start waits in its walk's register and
-    // leaves in the next cycle. Walk 5's second read is made to meet walk 0's
-    // start, as the first read to wait after reset, so the round-robin
-    // pointer of waiting reads is at its reset value when it picks walk 5.
+    // A check-cycle read that meets a start waits in its context's register
+    // and leaves in the next cycle. Walk 5's second read is made to meet walk
+    // 0's start, as the first read to wait after reset, so the round-robin
+    // pointer of waiting reads is at its reset value when it picks walk 5's
+    // context. That is context 0, the first taken after reset, and
+    // test_first_held covers the highest one.
     first_error = errors;
     begin
       automatic int slot = 0;

@@ -4,15 +4,15 @@ Veldt-TLB implementation
 We implement the block for ASAP7 at 320 MHz (3,125 ps) with Yosys and the
 stock OpenROAD flow scripts. ``make synth`` synthesizes the full-size default
 build and times it at the slow corner (SS, 0.63 V, 100 C) before placement,
-with wire loads ignored. It gives +867 ps of slack, where the worst path ends
-at an output port and the worst inside a unit is +1,004 ps in vt_ctx, and
-178,008 cells (35,260 um2). That is over the 40,000-cell limit of the layout
-flow, so the layout is unit by unit.
+with wire loads ignored. It gives +695.5 ps of slack, where the worst path
+ends at an output port and the worst inside a unit is +775.1 ps in vt_ctx,
+and 191,390 cells (37,137 um2). That is over the 40,000-cell limit of the
+layout flow, so the layout is unit by unit.
 
 Layout
 ------
 
-The full design is 4.5 times the 40,000-cell budget of the layout flow on our
+The full design is 4.8 times the 40,000-cell budget of the layout flow on our
 machines, so ``make pnr`` lays it out unit by unit with the stock OpenROAD flow
 scripts for ASAP7. Every run reads the same ``syn/config.mk`` and
 ``syn/vt_tlb.sdc``. ``VT_UNIT`` selects the top, and the size table in
@@ -300,12 +300,12 @@ detailed routing.
 Gate-level runs
 ---------------
 
-The gate-level runs use the full-size netlist of ``make synth`` on the final
-RTL, 178,000 standard cells and 8 ``fakeram_256x128`` macros (178,008 cells).
-The platform has no simulation model of the fakeram macros, so
-``dv/gl/vt_fakeram.v`` models them with the behavior of ``rtl/vt_ram_1rw.v``. The
-bound checkers are left out because the internals they bind to are gone, and
-the testbench's scoreboard checks every answer.
+The gate-level runs use the full-size netlist of ``make synth``, 191,382
+standard cells and 8 ``fakeram_256x128`` macros (191,390 cells). The platform
+has no simulation model of the fakeram macros, so ``dv/gl/vt_fakeram.v``
+models them with the behavior of ``rtl/vt_ram_1rw.v``. The bound checkers are
+left out because the internals they bind to are gone, and the testbench's
+scoreboard checks every answer.
 
 .. list-table::
    :header-rows: 1
@@ -315,19 +315,15 @@ the testbench's scoreboard checks every answer.
      - result
      - wall time
    * - ``make gl-test``
-     - ``random``, seed 21, 1,350,879 cycles: 24,622 requests, 93,158 page-table reads (422 answered with an error), 3,285 fences and 169 resets
-     - passed, 21,965 answers checked, no error
-     - 1,387 s build, 249 s run (shared machine)
+     - ``random``, seed 21, 1,046,052 cycles: 21,304 requests, 72,972 page-table reads (399 answered with an error), 2,471 fences and 128 resets
+     - passed, 19,287 answers checked, no error, with the same counts as the run on the RTL
+     - 427 s build, 102 s run (shared machine)
    * - ``make gl-reset``
      - 2 cycles with ``rst_n`` and every input unknown, 8 in reset, 1,000 idle
      - every control output known from the first reset cycle on
-     - 26 s build, 88 s run
+     - 13 s build, 59 s run
 
-
-``make gl-test`` ran in a tree with the final RTL and the testbench as it was
-before this release's changes to the scoreboard's RETRY rule and its new
-tests. The other tests were not run on this netlist. On the netlist of the earlier RTL, ``smoke``, ``walk_v0``, ``super_mix``,
-``walk_nested`` and ``fence_forms`` passed as well.
+The other tests were not run on this netlist.
 
 In ``make gl-reset`` every flop and RAM word starts at X, and so do the inputs
 and ``rst_n`` for the first two cycles. While ``rst_n`` is unknown, every control

@@ -11,7 +11,7 @@ Veldt-TLB
 Layout of the whole block
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-No layout of the whole block has been run. The full-size design is 4.5 times
+No layout of the whole block has been run. The full-size design is 4.8 times
 the 40,000-cell layout limit, so it is laid out only unit by unit, and the
 G-stage TLB and the walker only at reduced sizes (see
 ``doc/implementation.rst``).
@@ -35,21 +35,6 @@ run alone on a 23 GB machine.
 The vt_fe layout in ``doc/implementation.rst`` is of the RTL before walker
 contexts were split from walk entries. Neither vt_fe nor the walker has been
 laid out on the RTL of this release.
-
-Synthesis and gate-level runs
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The full-size synthesis and the gate-level runs are of the RTL before walker
-contexts were freed at the finish. Only vt_fe and vt_ptw were synthesized
-again after that change, each alone.
-
-The README figures of ``make synth`` (178,008 cells, +867 ps before
-placement), ``make gl-test`` and ``make gl-reset`` come from that earlier
-RTL. After the change vt_fe grew from 15,861 to 21,178 cells and the walker
-with its caches from 84,052 to 94,355 at full size
-(``doc/implementation.rst``), and the full design was not synthesized
-again. Neither gate-level run has been repeated on a netlist of the released
-RTL.
 
 Formal proofs
 ~~~~~~~~~~~~~

@@ -199,12 +199,12 @@ the notes below the table say otherwise.
 | planted RTL faults | 30, at most two waived | 64 rows (15 of them on the shootdown agent), 2 waived: 62 killed, 0 not killed in the `.ci/run` of this release (3,233 s beside three layout runs). The waived rows m11 and m15 were proved equivalent on the released RTL at reduced sizes (606 s and 287 s) | `make mutants`, `make mutants-eqy` |
 | CI run time | about 10 minutes for lint, test and elab, 30 for all six targets | 4,640 s (77 minutes) for the released RTL on eight cores beside three layout runs, which were paused for the 71 s of the formal step: lint 22 s, elab 8 s, build 1,336 s, test 345 s (1,044 runs), coverage 16 s, and the mutants step 3,233 s as the critical path. The last quiet run, on an earlier commit of this release with fewer tests and no agent mutants, took 1,621 s on eight cores, and one pinned to two cores (`taskset -c 0,1`) 4,462 s. Neither has been repeated on the released RTL | `.ci/run` |
 | Murphi model run | at most 5 minutes each | 115 s for the longest TLB message-model run (`protocol`) on a host running a layout job. The six runs of the pipeline model with its second walk entry took up to 211 s each, run one at a time by hand. Shootdown agent: 54 s for the longest (`sda_reset`) at a load average of 15 to 24, 19 minutes for its 19 runs, most of it compiling | `make model`, `make model-sda` |
-| slow-corner slack at 320 MHz, before placement | 0 ps or more | +867 ps (the worst path ends at an output port; the worst inside a unit is +1,004 ps in vt_ctx) | `make synth` |
-| cells, full size | layout limit 40,000 | 178,008 (35,260 um2), over the limit, so the layout is unit by unit | `make synth` |
+| slow-corner slack at 320 MHz, before placement | 0 ps or more | +695.5 ps (the worst path ends at an output port; the worst inside a unit is +775.1 ps in vt_ctx) | `make synth` |
+| cells, full size | layout limit 40,000 | 191,390 (37,137 um2), over the limit, so the layout is unit by unit | `make synth` |
 | layout, every unit | every net routed, no router DRC violation | met by the 9 of 11 units that finished, vt_axi, vt_rsp and vt_fnc of them on the released RTL. The walker has not finished, and the agent's run was still in detailed routing (see doc/implementation.rst) | `make pnr` |
 | layout slack at 3,125 ps, slow and fast corners | 0 ps or more, setup and hold | met by the 9 units that finished, worst +370.8 ps setup and +3.2 ps hold (see doc/implementation.rst) | `make pnr` |
 | block past 40,000 cells | laid out at reduced sizes or unit by unit | unit by unit, every unit at full size except vt_gtlb (44,971 cells) and the walker with its caches (94,355), which are configured at reduced sizes | `make synth-units` |
-| synthesized netlist, one top-level test | passes | `random` seed 21 passed, 1,350,879 cycles on the full-size netlist (see doc/implementation.rst) | `make gl-test` |
+| synthesized netlist, one top-level test | passes | `random` seed 21 passed, 1,046,052 cycles and 19,287 answers checked on the full-size netlist, with the same counts as on the RTL (see doc/implementation.rst) | `make gl-test` |
 | synthesized netlist from unknown state in Icarus | every control output known after reset | known from the first reset cycle on, ready 258 cycles after the release (see doc/implementation.rst) | `make gl-reset` |
 
 Every figure is of the default build (`DEDUP=1`, `HYP=1`) unless its row
@@ -221,10 +221,7 @@ the cycle in which a request or fence is first presented, and walker overhead
 from 3 cycles after the acceptance. The proofs of `make formal` are at the
 small sizes that `dv/formal/README.rst` gives. The synthesis figures are for
 the full-size default build at the ASAP7 slow corner (SS, 0.63 V, 100 C)
-before placement, with wire loads ignored. The `make synth`, `make gl-test`
-and `make gl-reset` rows are of the RTL before walker contexts were freed at
-the finish, since only vt_fe and vt_ptw were synthesized again after that
-change (see Known issues).
+before placement, with wire loads ignored.
 
 ### Shootdown agent
 
@@ -258,9 +255,8 @@ figures of the `NODES` 64 build.
 
 The whole case behind each line is in [doc/known_issues.rst](doc/known_issues.rst).
 
-- No layout of the whole block has been run, because the full-size design is 4.5 times the 40,000-cell layout limit, so it is laid out unit by unit, and vt_gtlb and the walker only at reduced sizes.
+- No layout of the whole block has been run, because the full-size design is 4.8 times the 40,000-cell layout limit, so it is laid out unit by unit, and vt_gtlb and the walker only at reduced sizes.
 - The layout targets are not shown to be met for the walker, because at 16 and 8 walk-cache entries `make pnr` did not finish its detailed routing in three runs (the last was killed at 22.3 GB), and the run at 4 and 4 entries has not been made.
-- The full-size synthesis and the gate-level runs are of the RTL before walker contexts were freed at the finish, because only vt_fe and vt_ptw were synthesized again after that change.
 - The formal proofs are bounded or at small sizes, because larger runs did not finish within their time-outs, and the front end's 17-cycle answer bound is checked only to depth 24.
 - A new context's first request accepted in the cycle an address fence is accepted is not tested, because the fence's set operation takes that SRAM cycle and the ports cannot reach the case.
 - With 15 or more contexts on slots, the scoreboard accepts a slot-pressure RETRY where the context may have been retired, because the ports do not show when a context waiting on a reserved slot is used.

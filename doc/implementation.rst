@@ -32,11 +32,11 @@ a negative slack.
      - layout size
      - reason
    * - vt_axi
-     - 2,112
+     - 1,155
      - full
      -
    * - vt_rsp
-     - 4,164
+     - 5,481
      - full
      -
    * - vt_gtlb
@@ -52,11 +52,11 @@ a negative slack.
      - full
      -
    * - vt_spa
-     - 25,073
+     - 24,337
      - full
      -
    * - vt_fe
-     - 21,178 (15,861 before walker contexts were split from walk entries)
+     - 24,759
      - full
      -
    * - vt_ctx
@@ -64,28 +64,27 @@ a negative slack.
      - full
      -
    * - vt_fnc
-     - 903
+     - 939
      - full
      -
    * - vt_ptw with both walk caches
-     - 94,355 (84,052 before the split)
+     - 94,355
      - ``GTLB_ENTRIES`` 4, ``NLC_ENTRIES`` 4
-     - the G-stage TLB alone is over the budget, and at 16 and 8 entries (50,531 cells after clock tree) detailed routing needed more than the machine's 24 GB
+     - the G-stage TLB alone is over the budget, and at 16 and 8 entries (50,531 cells after clock tree) detailed routing needed more than the machine's 23 GB
    * - vt_sda
-     - 19,882
+     - 19,866
      - full (``NODES`` 64)
      -
 
-
-The cell counts are from ``make synth-units`` (Yosys, before placement).
-After the split, only vt_fe and vt_ptw were synthesized again
-(``make synth-unit-vt_fe``, ``make synth-unit-vt_ptw``), and neither has been
-laid out on the new RTL, so the vt_fe row of the layout table below is of the
-RTL before the split. The walker is laid out with its walk caches inside it, as in the
-block, and the two caches are also laid out alone. The two caches get a core
-utilization of 25% and a placement density of 0.40, because at 40% and 0.55
-their detailed routing was still clearing thousands of violations after an
-hour.
+The cell counts of the units laid out at full size are those of the
+synthesis step of their ``make pnr`` run below. Those of vt_gtlb, vt_arr and
+the walker at full size are from ``make synth-units`` on earlier RTL, since
+vt_gtlb and the walker are laid out at reduced sizes and the main array's
+default build has not changed since. The walker is laid out with its walk
+caches inside it, as in the block, and the two caches are also laid out
+alone. The two caches get a core utilization of 25% and a placement density
+of 0.40, because at 40% and 0.55 their detailed routing was still clearing
+thousands of violations after an hour.
 
 The clock is 3,125 ps at the slow corner (WC: SS, 0.63 V, 100 C) and the fast
 corner (BC: FF, 0.77 V, 25 C). Every port other than ``clk`` has a maximum delay
@@ -105,17 +104,14 @@ logic (vt_rsp, vt_ctx, vt_fnc, vt_spa, vt_ptw) get a lower core utilization so
 that their pins can be routed.
 
 The slacks below are the worst of each corner on the extracted final layout,
-from the flow's own final report step. Cells are the standard cells after
-layout, tap cells and repair buffers included and fillers excluded. The rows
-of vt_axi, vt_rsp and vt_fnc were laid out on the released RTL (vt_fnc gave
-the same figures as its earlier run). vt_ctx, vt_nlc and vt_gtlb have not
-changed since their runs. vt_spa and vt_arr were
-laid out before the walk index grew by one bit when walker contexts were
-freed at the finish, which changed two lines in each, and have not been laid
-out again. Time and peak memory are the sums and the largest of the flow's
-steps, synthesis included, with other layout runs, synthesis or the test
-suite sharing an 8-core, 23 GB machine, so they are far above a quiet
-machine's.
+from the flow's own final report step, and every row is of the present RTL
+and SDC. Cells are the standard cells after layout, tap cells and repair
+buffers included and fillers excluded. Time and peak memory are the sums and
+the largest of the flow's steps, synthesis included, with other layout runs,
+synthesis or the test suite sharing an 8-core, 23 GB machine, so they are
+above a quiet machine's. vt_nlc and vt_gtlb, whose RTL did not change, gave
+the same figures as their runs under the earlier SDC, because no output port
+is on their worst hold path.
 
 .. list-table::
    :header-rows: 1
@@ -134,88 +130,76 @@ machine's.
      - make target
    * - vt_axi
      - full
-     - 2,601
-     - 342
-     - 44.6%
-     - +1,282.2 ps
-     - +20.0 ps
-     - +1,574.6 ps
-     - +13.7 ps
+     - 1,964
+     - 189
+     - 55.6%
+     - +1,328.9 ps
+     - +29.3 ps
+     - +1,593.2 ps
+     - +11.5 ps
      - 0
-     - 14 min, 1.7 GB
+     - 5 min, 1.8 GB
      - ``make pnr PNR_UNITS=vt_axi``
    * - vt_rsp
      - full
-     - 8,490
-     - 852
-     - 10.3%
-     - +1,336.0 ps
-     - +31.3 ps
-     - +1,906.3 ps
-     - +14.2 ps
+     - 9,267
+     - 908
+     - 11.0%
+     - +1,338.5 ps
+     - +31.5 ps
+     - +1,918.4 ps
+     - +13.1 ps
      - 0
-     - 83 min, 5.4 GB
+     - 41 min, 6.1 GB
      - ``make pnr PNR_UNITS=vt_rsp``
    * - vt_fnc
      - full
-     - 1,658
-     - 158
-     - 21.2%
-     - +1,541.9 ps
-     - +24.9 ps
-     - +1,703.0 ps
-     - +13.0 ps
+     - 1,703
+     - 164
+     - 21.0%
+     - +1,577.0 ps
+     - +20.7 ps
+     - +1,714.9 ps
+     - +10.7 ps
      - 0
-     - 10 min, 1.3 GB
+     - 3 min, 1.8 GB
      - ``make pnr PNR_UNITS=vt_fnc``
    * - vt_spa
      - full
-     - 26,986
-     - 3,706
+     - 26,452
+     - 3,667
      - 20.8%
-     - +370.8 ps
-     - +27.3 ps
-     - +1,244.5 ps
-     - +14.9 ps
+     - +341.3 ps
+     - +47.1 ps
+     - +1,226.6 ps
+     - +14.7 ps
      - 0
-     - 221 min, 9.2 GB
+     - 73 min, 10.2 GB
      - ``make pnr PNR_UNITS=vt_spa``
    * - vt_ctx
      - full
-     - 20,168
+     - 20,169
      - 2,637
      - 16.7%
-     - +681.0 ps
-     - +18.2 ps
-     - +1,284.9 ps
-     - +13.6 ps
+     - +674.6 ps
+     - +19.2 ps
+     - +1,281.5 ps
+     - +12.4 ps
      - 0
-     - 116 min, 10.0 GB
+     - 66 min, 12.7 GB
      - ``make pnr PNR_UNITS=vt_ctx``
    * - vt_fe
      - full
-     - 17,045
-     - 2,123
-     - 42.0%
-     - +505.3 ps
-     - +13.5 ps
-     - +1,191.1 ps
-     - +5.4 ps
+     - 25,997
+     - 3,330
+     - 41.6%
+     - +471.8 ps
+     - +17.9 ps
+     - +1,182.0 ps
+     - +6.9 ps
      - 0
-     - 86 min, 5.0 GB
+     - 46 min, 8.6 GB
      - ``make pnr PNR_UNITS=vt_fe``
-   * - vt_arr
-     - full
-     - 44,057
-     - 16,247 (8 RAM macros included)
-     - 42.5%
-     - +683.5 ps
-     - +30.6 ps
-     - +1,408.7 ps
-     - +12.6 ps
-     - 0
-     - 212 min, 16.7 GB
-     - ``make pnr PNR_UNITS=vt_arr``
    * - vt_nlc
      - full
      - 19,841
@@ -226,19 +210,19 @@ machine's.
      - +1,616.7 ps
      - +13.4 ps
      - 0
-     - 74 min, 9.1 GB
+     - 34 min, 8.4 GB
      - ``make pnr PNR_UNITS=vt_nlc``
    * - vt_ptw
-     - ``GTLB_ENTRIES`` 16, ``NLC_ENTRIES`` 8
-     - 50,531 after clock tree
-     -
-     -
-     - +228.7 ps after global routing
-     - +20.1 ps after global routing
-     -
-     -
-     -
-     - detailed routing killed for lack of memory at 22.3 GB
+     - ``GTLB_ENTRIES`` 4, ``NLC_ENTRIES`` 4
+     - 40,156
+     - 4,919
+     - 19.8%
+     - +295.5 ps
+     - +22.3 ps
+     - +1,034.1 ps
+     - +11.2 ps
+     - 0
+     - 46 min, 17.5 GB
      - ``make pnr PNR_UNITS=vt_ptw``
    * - vt_gtlb
      - ``GTLB_ENTRIES`` 32
@@ -250,51 +234,33 @@ machine's.
      - +1,193.5 ps
      - +3.2 ps
      - 0
-     - 134 min, 10.9 GB
+     - 39 min, 9.9 GB
      - ``make pnr PNR_UNITS=vt_gtlb``
    * - vt_sda
      - full (``NODES`` 64)
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     - first run killed for lack of memory in detailed routing, second running
+     - 23,097
+     - 3,034
+     - 43.4%
+     - +699.4 ps
+     - +26.2 ps
+     - +1,323.6 ps
+     - +11.0 ps
+     - 0
+     - 28 min, 7.4 GB
      - ``make pnr PNR_UNITS=vt_sda``
 
 
-The main array's detailed routing took 1 hour 58 minutes on 6 threads and
-peaked at 17.1 GB, and it went from 15,035 violations after the first pass
-to none after the fourth.
+vt_spa needed two runs. The first was killed by the kernel for lack of memory
+in its first detailed-routing pass, beside three other layout runs and test
+builds. The second was held for 39 minutes in clock tree synthesis while the
+walker routed, and that wait is in its time. The walker's detailed routing
+peaked at 17.5 GB, so it ran alone beside the continuous-integration run.
 
-The walker at ``GTLB_ENTRIES`` 16 and ``NLC_ENTRIES`` 8 has not finished a
-layout in three runs. The first was stopped after 3 hours 27 minutes at a
-peak of 13.7 GB beside the main array, and the second after 34 minutes on 4
-threads because it would have needed several more hours. The third, on the
-released RTL with 8 threads and only paused builds beside it, was killed by
-the kernel for lack of memory in its second detailed-routing pass, at 22.3 GB
-after 48 minutes of flow. Its best figures are those after global routing
-with the flow's estimated parasitics: 50,531 cells, +228.7 ps of setup slack
-at the slow corner and +20.1 ps of hold slack. ``syn/config.mk`` therefore
-lays the walker out with four entries in each walk cache from now on, while
-vt_nlc (full size) and vt_gtlb (32 entries) are laid out alone. That run has
-not been made yet.
-
-The detailed routing of vt_nlc was first run on 2 threads beside the main
-array. It had 5,969 violations after its first pass and was stopped in the
-second to leave memory to the main array. Run again on 6 threads from the
-same global route, it took 36 minutes and four passes to reach none. The
-time in the table is that of the flow's steps, without the stopped run.
-
-vt_gtlb was laid out at 25% utilization and 0.40 density with 8 threads,
-beside Verilator builds and simulations of other work (its detailed routing
-averaged 1.8 cores). Detailed routing took 1 hour 43 minutes and four passes,
-from 5,032 violations after the first to none after the fourth, and peaked
-at 11.1 GB. An earlier run at 40% and 0.55 on the same RTL did not finish its
-detailed routing.
+The walker at ``GTLB_ENTRIES`` 16 and ``NLC_ENTRIES`` 8 did not finish a
+layout in three runs on earlier RTL. The last was killed by the kernel for
+lack of memory in its second detailed-routing pass at 22.3 GB. At 4 entries
+in each walk cache it needs 17.5 GB, and detailed routing goes from 10,150
+violations after its first pass to none after its seventh.
 
 
 Gate-level runs

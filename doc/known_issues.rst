@@ -16,26 +16,6 @@ the 40,000-cell layout limit, so it is laid out only unit by unit, and the
 G-stage TLB and the walker only at reduced sizes (see
 ``doc/implementation.rst``).
 
-Layout of the walker
-~~~~~~~~~~~~~~~~~~~~
-
-The layout targets are not shown to be met for the walker. Its detailed
-routing was stopped in the first pass in both of its runs, for lack of memory
-and then of time.
-
-``make pnr`` finished for nine of the ten units (vt_axi, vt_rsp, vt_fnc,
-vt_spa, vt_ctx, vt_fe, vt_arr, vt_nlc and vt_gtlb at 32 entries), with every
-net routed, no DRC violation and no negative slack at either corner. The
-walker was run with ``GTLB_ENTRIES`` 16 and ``NLC_ENTRIES`` 8. Its best
-figures are those after global routing: +249.1 ps of setup and +10.6 ps of
-hold slack with estimated parasitics. The detailed routing of the main array
-peaked at 17.1 GB, and the walker's is expected to need as much, so it must
-run alone on a 23 GB machine.
-
-The vt_fe layout in ``doc/implementation.rst`` is of the RTL before walker
-contexts were split from walk entries. Neither vt_fe nor the walker has been
-laid out on the RTL of this release.
-
 Formal proofs
 ~~~~~~~~~~~~~
 
@@ -344,15 +324,6 @@ The arbiter lets neither side wait for more than one fence of the other. The
 sequencer proof of ``make formal`` bounds the hart's acknowledge at 33 cycles
 once the TLB has left its init pass, and the measured worst case is in the
 README's results.
-
-Agent layout
-~~~~~~~~~~~~
-
-The agent's layout at 64 nodes is in ``doc/implementation.rst`` once
-``make pnr`` has finished it. Its synthesis alone gives 19,882 cells and a
-negative slack before placement on the unbuffered reset net of 1,968 flops,
-which only placement buffers (``doc/sda_microarchitecture.rst``, whole
-agent).
 
 Agent line coverage
 ~~~~~~~~~~~~~~~~~~~

@@ -256,7 +256,6 @@ figures of the `NODES` 64 build.
 The whole case behind each line is in [doc/known_issues.rst](doc/known_issues.rst).
 
 - No layout of the whole block has been run, because the full-size design is 4.8 times the 40,000-cell layout limit, so it is laid out unit by unit, and vt_gtlb and the walker only at reduced sizes.
-- The layout targets are not shown to be met for the walker, because at 16 and 8 walk-cache entries `make pnr` did not finish its detailed routing in three runs (the last was killed at 22.3 GB), and the run at 4 and 4 entries has not been made.
 - The formal proofs are bounded or at small sizes, because larger runs did not finish within their time-outs, and the front end's 17-cycle answer bound is checked only to depth 24.
 - A new context's first request accepted in the cycle an address fence is accepted is not tested, because the fence's set operation takes that SRAM cycle and the ports cannot reach the case.
 - With 15 or more contexts on slots, the scoreboard accepts a slot-pressure RETRY where the context may have been retired, because the ports do not show when a context waiting on a reserved slot is used.

@@ -189,15 +189,15 @@ the notes below the table say otherwise.
 | fence acknowledge, proof | at most 16 cycles after presentation | proven at 4 sets, 4 ways and 4 slots | `make formal` |
 | fence acknowledge, design worst case | 15 cycles (eight requests of one port marked stale by the fence), 14 for an address fence behind two array operations (`doc/microarchitecture.rst`) | 14 cycles reached and never passed. Of the 52 address fences of `fence_ack_worst`, presented during a sweep pass and around a walk's fill, with the ports busy from the fence on, 13 took 14 cycles, 26 took 11 and 13 took 8 (default, `DEDUP=0` and `HYP=0` builds). The 15-cycle case is not reached by a test (known issues) | `make test-top` (`fence_ack_worst`) |
 | RETRY after a fence | only to requests accepted by P+2 and not answered before P, and before the fence's `fence_ack` | none outside the rules: 98,447 RETRY answers allowed by a fence over 334 runs, none of them in the cycle of the fence's acknowledge or later, and 8,832 in `fence_retry_ack` alone. A RETRY from slot pressure is accepted only where the slot table may retire the context (see Known issues) | `make test-top` (every test, `fence_retry_ack`) |
-| contexts of one ASID with different roots or modes, `DEDUP=0` | each context gets its own translation | every answer of 400 loads by ten contexts in pairs that share an ASID (and in the `HYP=1` builds a VMID) but differ in root or mode was the context's own, on all four builds | `make test-top` (`tag_ctx_isolation`) |
+| contexts of one ASID with different roots or modes, `DEDUP=0` | each context gets its own translation | every answer of 400 loads by six contexts (ten in the `HYP=1` builds) in pairs that share an ASID, and in the `HYP=1` builds a VMID, but differ in root or mode was the context's own, on all four builds | `make test-top` (`tag_ctx_isolation`) |
 | first request after reset | accepted when the 256-cycle init pass ends | accepted 258 cycles after `rst_n` rose (2 cycles of release and the 256-cycle init pass), and within 256 to 272 cycles of the rise, checked after resets in mid-traffic | `make test-top` (`reset_traffic`, `reset_zero_traffic`) |
 | context slots | 16 | after 16 contexts took slots, 16 more reserved all of them, and a 33rd context was answered RETRY on the hit lane | `make test-top` (`mc_no_slot`) |
 | main array | 2,048 entries, 256 sets of 8 ways | every row and victim checked against a 256-set, 8-way tree-PLRU model (11,493 evictions with seed 1), init pass of 256 cycles | `make test-arr` |
 | superpage array | 32 entries | every entry and victim checked against a 32-entry model (8,748 allocations with seed 1). At the top level, every hit and miss of a full array checked against the replacement rule (397 allocations and 243 evictions with seed 1) | `make test-arr`, `make test-top` (`super_array_full`) |
 | G-stage TLB and VS-stage non-leaf cache | 64 and 32 entries | the AXI reads of every walk were those of caches that keep their last 64 and 32 fills (`doc/interface.rst`, walk caches). With seed 1, 454 walks of ten address spaces made 678 non-leaf cache fills, 552 of them tables read again after eviction, and 496 walks of four VMs made 319 G-stage TLB fills, 199 of them translations walked again after eviction, with 201 hits (seeds 1 and 2, default, `DEDUP=0` and `HYP=0` builds, the last without a G-stage TLB) | `make test-top` (`wcache_capacity`) |
-| RTL line and branch coverage, test-plan cover points | 90% each, every cover point | 98.9% of lines (276 of 279) and 99.4% of branches (470 of 473) over the four builds, every cover point seen | `make coverage` |
-| planted RTL faults | 30, at most two waived | 64 rows (15 of them on the shootdown agent), 2 waived: 62 killed, 0 not killed in the `.ci/run` of this release (3,233 s beside three layout runs). The waived rows m11 and m15 were proved equivalent on the released RTL at reduced sizes (606 s and 287 s) | `make mutants`, `make mutants-eqy` |
-| CI run time | about 10 minutes for lint, test and elab, 30 for all six targets | 4,640 s (77 minutes) for the released RTL on eight cores beside three layout runs, which were paused for the 71 s of the formal step: lint 22 s, elab 8 s, build 1,336 s, test 345 s (1,044 runs), coverage 16 s, and the mutants step 3,233 s as the critical path. The last quiet run, on an earlier commit of this release with fewer tests and no agent mutants, took 1,621 s on eight cores, and one pinned to two cores (`taskset -c 0,1`) 4,462 s. Neither has been repeated on the released RTL | `.ci/run` |
+| RTL line and branch coverage, test-plan cover points | 90% each, every cover point | 98.9% of lines (276 of 279) and 99.4% of branches (472 of 475) over the four builds, every cover point seen | `make coverage` |
+| planted RTL faults | 30, at most two waived | 70 rows (21 of them on the shootdown agent): 63 killed by their tests in the `.ci/run` of this release, and 7 that no port can show proved equivalent by eqy (m11 and m15 at reduced sizes), 0 waived | `make mutants`, `make mutants-eqy` |
+| CI run time | about 10 minutes for lint, test and elab, 30 for all six targets, and well inside two hours on two cores | 2,698 s (45 minutes) for this release pinned to two cores (`taskset -c 0,1`), beside layout runs on the other six: lint 24 s, elab 12 s, formal 47 s, build 789 s, test 448 s (1,076 runs), coverage 5 s, and the mutants step 1,862 s as the critical path. No run on all eight cores was made for this release | `.ci/run` |
 | Murphi model run | at most 5 minutes each | 115 s for the longest TLB message-model run (`protocol`) on a host running a layout job. The six runs of the pipeline model with its second walk entry took up to 211 s each, run one at a time by hand. Shootdown agent: 54 s for the longest (`sda_reset`) at a load average of 15 to 24, 19 minutes for its 19 runs, most of it compiling | `make model`, `make model-sda` |
 | slow-corner slack at 320 MHz, before placement | 0 ps or more | +695.5 ps (the worst path ends at an output port; the worst inside a unit is +775.1 ps in vt_ctx) | `make synth` |
 | cells, full size | layout limit 40,000 | 191,390 (37,137 um2), over the limit, so the layout is unit by unit | `make synth` |
@@ -209,14 +209,12 @@ the notes below the table say otherwise.
 
 Every figure is of the default build (`DEDUP=1`, `HYP=1`) unless its row
 names another, with the AXI memory model answering after 40 to 120 cycles in
-most tests. The counts of the `make test-top` rows are sums over 85 runs on
-the RTL before the last slot-table change (design review row 29), and
-`make coverage` ran the same tests with the same checks on all four builds
-(213 runs), where the largest hit latency (5 cycles) and fence acknowledge
-(12 cycles) were the same. In the last `.ci/run`, on the final RTL of this release, the top-level
-tests passed in 106 runs of the default build and 166 of the other three with
-no known failure, `make coverage` read the same 272 runs, every mutant row
-was run against its test (47 killed, 2 waived) and every proof passed. Latencies count from
+most tests. The counts of the rows that name `make test-top` without a
+count of their own are sums over the 334 top-level runs of the last
+`.ci/run` on the four builds (119 on the default build, 209 on the other
+three, and the six runs of `walk_wait_sweep_end` that are known failures),
+which also ran every other target with no failure. The hit latencies of
+those runs were 132,837 answers at 3 cycles, 54,515 at 4 and 39,308 at 5. Latencies count from
 the cycle in which a request or fence is first presented, and walker overhead
 from 3 cycles after the acceptance. The proofs of `make formal` are at the
 small sizes that `dv/formal/README.rst` gives. The synthesis figures are for
@@ -239,16 +237,16 @@ before placement, with wire loads ignored.
 | outputs to the fabric, the APB bridge and `irq` when `rst_n` falls between edges | change only at rising edges of `clk` | 609,128 samples, just before each edge and just after each fall, and no change between edges, over 16 lone resets a run falling 0.25, 4.5, 5.5 and 9.75 ns into the 10 ns cycle, 74 of the 80 with a message presented and 57 in an APB access phase (five runs on three builds) | `make test-sda` (`reset_async_edge`) |
 | no hit returns a translation that a completed remote fence removed | every fence type and range | checked on two agents in front of two TLBs sharing page tables, 11 runs (each fence type, page ranges, a range over `RANGE_MAX`, three random seeds), and on four agents in front of four TLBs, 10 runs (refused, empty and malformed commands and fabric messages, four lone resets of one node while it is fenced and while it fences the others, a hung drain, L1 flush or response output, two random seeds of overlapping fences from every node), all passing | `make test-sys` |
 | protocol model | no early completion, no stray answer counted, every operation can end | passes in 6 configurations, and each of 13 rules switched off gives its expected result | `make model-sda` |
-| RTL line and branch coverage of the agent, agent cover points | 90% each, every cover point | 100% of lines (93 of 93) and of branches (178 of 178) over the three builds, every one of the 45 cover points of `doc/test_plan.rst` seen. Verilator puts few points in the agent, since most of it is continuous assignments, so the cover points are the stronger measure | `make coverage` |
-| planted RTL faults in the agent | rows drawn on its lines, at most two waived in the whole table | 15 rows on its five files (m54 to m74, twelve in control logic), all killed by single-build tests. Six drawn rows that were equivalent were redrawn, not waived | `make mutants UNITS=sda` |
+| RTL line and branch coverage of the agent, agent cover points | 90% each, every cover point | 100% of lines (94 of 94) and of branches (178 of 178) over the three builds, every one of the 45 cover points of `doc/test_plan.rst` seen. Verilator puts few points in the agent, since most of it is continuous assignments, so the cover points are the stronger measure | `make coverage` |
+| planted RTL faults in the agent | rows drawn on its lines, at most two waived in the whole table | 21 rows on its five files (m54 to m74), 16 killed by single-build tests and 5 proved equivalent by eqy at the units' default sizes | `make mutants UNITS=sda`, `make mutants-eqy` |
 | proofs of the agent's units | pass at their reduced sizes | `ini`, `sdatgt` and `sdaseq` prove by PDR, unbounded in depth, that an answer is counted once and only for its request, that the target answers each accepted request exactly once and within `TQ_DEPTH` free cycles of its limit, that an aborted job ends within 15 cycles, and that the TLB port carries one fence at a time with neither side waiting for more than one fence of the other (7 to 13 s each, sizes in `dv/formal/README.rst`). Each assertion has a twin of the same name in the bound checkers | `make formal` |
 | slow-corner slack of each unit alone, before placement | 0 ps or more at 3,125 ps | reg +1,353 ps (1,753 cells), ini +1,525 ps (9,897), tgt +1,342 ps (6,900), seq +1,479 ps (1,565), each at full size | `make sta-unit-vt_sda_reg` (and `_ini`, `_tgt`, `_seq`) |
 | layout of the agent | every net routed, no router DRC violation, no negative slack at either corner | not finished: the first run was killed for lack of memory in its fourth detailed-routing pass (295 violations left), and the second was still running | `make pnr` |
 
-The agent's timing figures were measured on the released RTL in one run of
-`make test-sda SDA_TESTS="measure_fanout measure_latency measure_target
-measure_hart s2_hart_sweep"`, with the bounds that the testbench checks in
-every run. The 7-target figures are of the `NODES` 8 build and the 8-target
+The agent's timing figures are from the runs of `measure_fanout`,
+`measure_latency`, `measure_target`, `measure_hart` and `s2_hart_sweep` in the
+last `.ci/run` on the present RTL, with the bounds that the testbench checks
+in every run. The 7-target figures are of the `NODES` 8 build and the 8-target
 figures of the `NODES` 64 build.
 
 ## Known issues

@@ -67,5 +67,10 @@ export PLACE_DENSITY = $(or $(VT_DENS_$(VT_UNIT)),0.55)
 # wires and the final check sees extracted ones.
 export HOLD_SLACK_MARGIN = 10
 
+ifeq ($(VT_UNIT),vt_arr)
+export PRE_CTS_TCL = $(VT_ROOT)/syn/hold_buffers.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(VT_ROOT)/syn/hold_buffers.tcl
+endif
+
 # slack per corner after the final extraction
 export POST_FINAL_REPORT_TCL = $(VT_ROOT)/syn/corner_slack.tcl

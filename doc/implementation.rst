@@ -19,7 +19,7 @@ scripts for ASAP7. Every run reads the same ``syn/config.mk`` and
 ``syn/config.mk`` gives the parameters of a unit that does not fit at full size.
 ``make synth-units`` synthesizes every unit alone at full size, which is where
 the choice of sizes comes from. ``make pnr PNR_UNITS="vt_axi vt_rsp"`` lays out
-the named units (all ten by default, with ``PNR_CORES=4`` threads each) and ends
+the named units (all eleven by default, with ``PNR_CORES=4`` threads each) and ends
 with ``scripts/layout_report.py``, which prints the figures below. It fails on a
 missing report, an unparsed figure, an unrouted net, a router DRC violation or
 a negative slack.

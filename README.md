@@ -201,9 +201,9 @@ the notes below the table say otherwise.
 | Murphi model run | at most 5 minutes each | 115 s for the longest TLB message-model run (`protocol`) on a host running a layout job. The six runs of the pipeline model with its second walk entry took up to 211 s each, run one at a time by hand. Shootdown agent: 54 s for the longest (`sda_reset`) at a load average of 15 to 24, 19 minutes for its 19 runs, most of it compiling | `make model`, `make model-sda` |
 | slow-corner slack at 320 MHz, before placement | 0 ps or more | +695.5 ps (the worst path ends at an output port; the worst inside a unit is +775.1 ps in vt_ctx) | `make synth` |
 | cells, full size | layout limit 40,000 | 191,390 (37,137 um2), over the limit, so the layout is unit by unit | `make synth` |
-| layout, every unit | every net routed, no router DRC violation | met by the 9 of 11 units that finished, vt_axi, vt_rsp and vt_fnc of them on the released RTL. The walker has not finished, and the agent's run was still in detailed routing (see doc/implementation.rst) | `make pnr` |
-| layout slack at 3,125 ps, slow and fast corners | 0 ps or more, setup and hold | met by the 9 units that finished, worst +370.8 ps setup and +3.2 ps hold (see doc/implementation.rst) | `make pnr` |
-| block past 40,000 cells | laid out at reduced sizes or unit by unit | unit by unit, every unit at full size except vt_gtlb (44,971 cells) and the walker with its caches (94,355), which are configured at reduced sizes | `make synth-units` |
+| layout, every unit | every net routed, no router DRC violation | met by all 11 units on the present RTL and SDC (see doc/implementation.rst) | `make pnr` |
+| layout slack at 3,125 ps, slow and fast corners | 0 ps or more, setup and hold | met by all 11 units, worst +295.5 ps setup (the walker, slow corner) and +3.2 ps hold (vt_gtlb, fast corner), with outputs held 20 ps beyond what the next unit's inputs assume (see doc/implementation.rst) | `make pnr` |
+| block past 40,000 cells | laid out at reduced sizes or unit by unit | unit by unit, every unit at full size except vt_gtlb (32 of 64 entries) and the walker with its caches (4 entries in each walk cache, 40,156 cells after layout), which are configured at reduced sizes | `make synth-units`, `make pnr` |
 | synthesized netlist, one top-level test | passes | `random` seed 21 passed, 1,046,052 cycles and 19,287 answers checked on the full-size netlist, with the same counts as on the RTL (see doc/implementation.rst) | `make gl-test` |
 | synthesized netlist from unknown state in Icarus | every control output known after reset | known from the first reset cycle on, ready 258 cycles after the release (see doc/implementation.rst) | `make gl-reset` |
 
@@ -241,7 +241,7 @@ before placement, with wire loads ignored.
 | planted RTL faults in the agent | rows drawn on its lines, at most two waived in the whole table | 21 rows on its five files (m54 to m74), 16 killed by single-build tests and 5 proved equivalent by eqy at the units' default sizes | `make mutants UNITS=sda`, `make mutants-eqy` |
 | proofs of the agent's units | pass at their reduced sizes | `ini`, `sdatgt` and `sdaseq` prove by PDR, unbounded in depth, that an answer is counted once and only for its request, that the target answers each accepted request exactly once and within `TQ_DEPTH` free cycles of its limit, that an aborted job ends within 15 cycles, and that the TLB port carries one fence at a time with neither side waiting for more than one fence of the other (7 to 13 s each, sizes in `dv/formal/README.rst`). Each assertion has a twin of the same name in the bound checkers | `make formal` |
 | slow-corner slack of each unit alone, before placement | 0 ps or more at 3,125 ps | reg +1,353 ps (1,753 cells), ini +1,525 ps (9,897), tgt +1,342 ps (6,900), seq +1,479 ps (1,565), each at full size | `make sta-unit-vt_sda_reg` (and `_ini`, `_tgt`, `_seq`) |
-| layout of the agent | every net routed, no router DRC violation, no negative slack at either corner | not finished: the first run was killed for lack of memory in its fourth detailed-routing pass (295 violations left), and the second was still running | `make pnr` |
+| layout of the agent | every net routed, no router DRC violation, no negative slack at either corner | met at `NODES` 64: 23,097 cells, +699.4 ps setup and +26.2 ps hold at the slow corner, +1,323.6 ps and +11.0 ps at the fast corner, no DRC violation | `make pnr PNR_UNITS=vt_sda` |
 
 The agent's timing figures are from the runs of `measure_fanout`,
 `measure_latency`, `measure_target`, `measure_hart` and `s2_hart_sweep` in the

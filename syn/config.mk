@@ -64,8 +64,11 @@ export CORE_UTILIZATION = $(or $(VT_UTIL_$(VT_UNIT)),40)
 export PLACE_DENSITY = $(or $(VT_DENS_$(VT_UNIT)),0.55)
 
 # Hold is repaired with 10 ps to spare, because the repair sees estimated
-# wires and the final check sees extracted ones.
-export HOLD_SLACK_MARGIN = 10
+# wires and the final check sees extracted ones. The main array takes 25,
+# because with 10 one input path ended 1.5 ps short at the fast corner after
+# extraction.
+VT_HOLD_vt_arr = 25
+export HOLD_SLACK_MARGIN = $(or $(VT_HOLD_$(VT_UNIT)),10)
 
 ifeq ($(VT_UNIT),vt_arr)
 export PRE_CTS_TCL = $(VT_ROOT)/syn/hold_buffers.tcl

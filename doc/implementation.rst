@@ -97,9 +97,11 @@ clock at one of the unit's own flops rather than from the ideal edge, because
 the neighbouring units sit on the same clock tree. Measured from the ideal
 edge, every input would need a tree insertion delay of hold buffers. The
 SDC has no false or multicycle path, and ``rst_n`` is timed like data because
-inside the block it comes from the reset synchronizer. Hold is repaired with
-10 ps to spare (``HOLD_SLACK_MARGIN``), since the repair sees estimated wires
-and the final check sees extracted ones. The units with many ports for their
+inside the block it comes from the reset synchronizer. In the agent that
+synchronizer's input is ``rst_n`` itself, which is timed like data as well.
+Hold is repaired with 10 ps to spare (``HOLD_SLACK_MARGIN``), 25 in the main
+array, since the repair sees estimated wires and the final check sees
+extracted ones. The units with many ports for their
 logic (vt_rsp, vt_ctx, vt_fnc, vt_spa, vt_ptw) get a lower core utilization so
 that their pins can be routed.
 
@@ -200,6 +202,18 @@ is on their worst hold path.
      - 0
      - 46 min, 8.6 GB
      - ``make pnr PNR_UNITS=vt_fe``
+   * - vt_arr
+     - full
+     - 44,895
+     - 16,358 (8 RAM macros included)
+     - 42.5%
+     - +736.5 ps
+     - +59.8 ps
+     - +1,449.9 ps
+     - +18.3 ps
+     - 0
+     - 64 min, 16.5 GB
+     - ``make pnr PNR_UNITS=vt_arr``
    * - vt_nlc
      - full
      - 19,841
@@ -249,6 +263,18 @@ is on their worst hold path.
      - 28 min, 7.4 GB
      - ``make pnr PNR_UNITS=vt_sda``
 
+The main array needed three runs. In the first, hold repair in clock tree
+synthesis stopped at the resizer's budget of 20% of the instances (7,180
+buffers) with 837 endpoints still failing, nearly all of them RAM
+write-data inputs, which lose about 140 ps at the fast corner because the
+clock tree reaches the RAM macros after the flops that drive them.
+``syn/hold_buffers.tcl`` raises that budget to 40% for the main array alone.
+The second run routed with no violation and met every target but one: an
+input path (``ptw_fill_tr[6]`` to ``op_tr_q[62]``) had -1.5 ps of hold slack
+at the fast corner after extraction, against the 10 ps of margin that the
+repair had given it on estimated wires. The third run repairs the main
+array's hold with 25 ps to spare (8,860 hold buffers in clock tree synthesis
+and 145 after global routing) and is the row above.
 
 vt_spa needed two runs. The first was killed by the kernel for lack of memory
 in its first detailed-routing pass, beside three other layout runs and test

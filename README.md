@@ -173,9 +173,9 @@ the notes below the table say otherwise.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| hit answer, no other request or array work | 3 cycles after presentation | 3 cycles in all 3,138 such hits | `make test-top` (every test) |
+| hit answer, no other request or array work | 3 cycles after presentation | 3 cycles in all 5,526 such hits | `make test-top` (every test) |
 | hit-lane answer after acceptance | 3 cycles | 3 cycles, checked on every hit-lane answer | `make test-top` (every test) |
-| hit answer, any traffic, sweeps included | at most 5 cycles | at most 5, checked on every hit presented after the init pass (36,152 at 3, 11,316 at 4 and 7,702 at 5 cycles). `hit_latency_busy` had 4,565 hits at 4 or 5 cycles during 7 sweep passes | `make test-top` (every test) |
+| hit answer, any traffic, sweeps included | at most 5 cycles | at most 5, checked on every hit presented after the init pass (132,837 at 3, 54,515 at 4 and 39,308 at 5 cycles). `hit_latency_busy` had 5,216 hits at 4 or 5 cycles during 5 sweep passes on each of the default and `DEDUP=0` builds | `make test-top` (every test) |
 | hit throughput with six walks in flight | one accepted request a cycle | 200 accepted in 200 cycles, each answered OK on the hit lane 3 cycles later, with the six walks unanswered in every cycle of the window (default and `DEDUP=0` builds) | `make test-top` (`hit_latency`) |
 | walker overhead beyond the AXI round trips, one walk | at most 3 cycles a read | 2n+1 cycles for n reads (3, 7, 9, 11, 31 and 49 cycles for 1, 3, 4, 5, 15 and 24 reads) | `make test-top` (`walk_overhead`) |
 | walker overhead, six walks | at most 3 cycles a read | 2.01 cycles a read on average over 12,085 reads at the walker (2.02 over 7,388 with `HYP=0`), and one more for the lane register. The check leaves out the cycles a read waits for the AR channel behind another walk, and counts the 135 walks (125 with `HYP=0`) that waited apart | `make test-ptw` |
@@ -213,8 +213,7 @@ most tests. The counts of the rows that name `make test-top` without a
 count of their own are sums over the 334 top-level runs of the last
 `.ci/run` on the four builds (119 on the default build, 209 on the other
 three, and the six runs of `walk_wait_sweep_end` that are known failures),
-which also ran every other target with no failure. The hit latencies of
-those runs were 132,837 answers at 3 cycles, 54,515 at 4 and 39,308 at 5. Latencies count from
+which also ran every other target with no failure. Latencies count from
 the cycle in which a request or fence is first presented, and walker overhead
 from 3 cycles after the acceptance. The proofs of `make formal` are at the
 small sizes that `dv/formal/README.rst` gives. The synthesis figures are for

@@ -163,6 +163,17 @@ outstanding can miss its 3 cycles by the number of marked requests ahead of
 it. No test has shown it: ``walk_overhead_stream_fence``, which presents
 fences 1 to 3 cycles after a walk's finish, passes with a least margin of 0.
 
+Fence acknowledge at its design worst case
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The fence acknowledge's worst case of 15 cycles, eight requests of one port
+marked stale by the fence and all still waiting in P+6, is not reached by a
+test. It needs a retirement by the slot table that turns eight requests of
+one port stale in the fence's fifth cycle, which the tests with at most 14
+contexts never make. The fence checker asserts the 16-cycle limit in every
+top-level test, the fence proof passes at 15 cycles, and the largest figure
+measured is 14 cycles, in ``fence_ack_worst``.
+
 Dropped walks on their entries
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

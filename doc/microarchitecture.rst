@@ -273,8 +273,10 @@ Walk answers
 
 A walk's first waiter on each port is answered in the walk's check cycle,
 which puts the walk-lane response two cycles after the last R beat. The
-exception is a port that answers the marked entries of a fence first, from
-P+6 on. The waiter is then answered from ``ptw_res_all`` once they are done.
+first waiter is the lowest ID that waits on the walk, taken among the IDs
+that may still go ahead of a fence's marked entries when the port has such
+entries (see `Fences`_). A first waiter whose ID may not is answered from
+``ptw_res_all`` once the marks are done.
 
 The front end is built from three modules, with ``vt_fe`` as its top.
 
@@ -847,14 +849,44 @@ at the earliest.
 
 In the window the walk lanes keep their usual order (a waiter of the walk
 that finishes now, then a waiter of a finished walk, then a stale entry),
-except that marked entries go ahead of other stale ones. From P+6 on, a port
-answers its marked entries before anything else, one a cycle. A port has
-eight IDs, so eight marked entries of one port in P+6 (for example eight
-requests that a retirement by the slot table turns stale in P+5) are
-answered by P+13, the last RETRY reaches the port in P+14, and the
-acknowledge comes in P+15 at the latest. A walk that finishes while its
-port still answers marked entries answers its waiter there later, from its
-held result, one cycle later for each marked entry ahead of it.
+except that marked entries go ahead of other stale ones. From P+6 on, a walk
+answer can still go ahead of the marks, but each ID of a port only once.
+``vt_fe_pend`` keeps a spent flag for every port and ID. The flag is set when
+the ID is answered on the walk lane from P+6 on while its port has a marked
+entry, it stays set through the answer, so a new request with that ID
+inherits it, and every flag of a port is cleared once the port has no marked
+entry. While a port has a marked entry it answers, in this order:
+
+1. a waiter of the walk that finishes now, with its flag clear,
+2. a waiter of a finished walk, with its flag clear,
+3. a marked entry,
+4. any other waiter of the walk that finishes now or of a finished walk,
+5. a stale entry.
+
+Every answer from P+6 on of a port with a marked entry sets one clear flag,
+and the port has eight IDs, so its marked entries are answered within eight
+cycles, by P+13. The last RETRY reaches the port in P+14, and the
+acknowledge comes in P+15 at the latest, as when the marks went first. A
+port without a marked entry keeps the usual order whatever its flags.
+
+For example, take a load of page Y on the instruction port whose walk reads
+one PTE, and seven loads of page X on the same port that share one walk,
+which an address fence cancels in P+2. The seven waiters of X are marked.
+If Y's R beat comes in P+5, Y's walk finishes in P+6 and Y's ID has a clear
+flag, so Y is answered in P+6 and the seven RETRYs follow in P+7 to P+13.
+
+A request whose walk answer waits behind a mark has a spent ID, so it was
+accepted after an answer to its ID in P+6 or later, in some cycle a. Every
+cycle from P+6 until its walk finishes answered a mark or a request with a
+clear flag, and a walk-lane answer comes at least four cycles after
+acceptance. If its walk finishes in a+5 or later, the answers of a to a+4
+are of requests accepted before a, and with the mark still left at least six
+other requests were outstanding at a, so the walker figure does not apply.
+If its walk finishes in a+4, or had finished before, at least five others
+were outstanding, one of them the last mark, so exactly one mark is left and
+the request is answered in a+5. The answer is seen in a+6, 3 cycles after
+the figure's count starts, so a walk with at least one read stays within
+the figure.
 
 Address fences and walks
 ^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1055,21 +1087,23 @@ cycles: two writes, then the set read and the set write. While requests are
 presented these are three cycles apart, and the first comes no later than P+2
 because the read in P-1 blocks only P and P+1.
 
-Marks are set only up to P+5, and a port has eight pending entries at most.
-From P+6 each port answers one marked entry a cycle ahead of everything
-else, so the last is answered in P+13 and seen at the port in P+14, the
-front end's flop ``fe_fence_stale`` is low in P+14, and ``fence_ack`` comes
-in P+15. Eight marked entries on one port in P+6 need a port whose lane had
-nothing to answer in P+3 to P+5, which is the case when a retirement by the
-slot table turns eight requests of the port stale in P+5.
+Marks are set only up to P+5, and a port has eight IDs. From P+6 a port
+with a marked entry answers, in each cycle, a marked entry or a request
+whose spent flag is clear, and sets that ID's flag. After eight such cycles
+no flag of the port is clear, so the last mark is answered in P+13 at the
+latest and seen at the port in P+14, the front end's flop
+``fe_fence_stale`` is low in P+14, and ``fence_ack`` comes in P+15. The
+case needs eight answers due on one port from P+6, for example eight
+requests that a retirement by the slot table turns stale in P+5, or marked
+requests and walks of the port's other IDs finishing one a cycle from P+6.
 
 The array checker asserts the 11 cycles to ``arr_fop_done`` in the
 main-array unit test and every top-level test. In every top-level test the
 fence checker asserts the 16-cycle limit and that no entry is marked when
 ``fence_ack`` rises, and the front-end checker asserts that exactly the
-entries that turned stale in the window are marked, that a port answers its
-marked entries first after the window and that none is left eight cycles
-after it. ``make formal`` proves the 16-cycle limit at 4 sets, 4 ways and 4
+entries that turned stale in the window are marked, that after the window
+a port with a marked entry answers a marked entry or an ID whose spent flag
+is clear, and that none is left eight cycles after it. ``make formal`` proves the 16-cycle limit at 4 sets, 4 ways and 4
 slots, assuming the front end's side: ``fe_fence_stale`` is low once
 ``fnc_stale_mark`` has been low for eight cycles (one a cycle for each ID of a
 port). The front-end proof shows that side at its size of two IDs a port,

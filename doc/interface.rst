@@ -63,7 +63,8 @@ Build parameters
      - VS-stage non-leaf cache entries
    * - ``ID_W``
      - 3
-     - request ID width
+     - request ID width, at most 3, because the fence acknowledge limit
+       leaves room for one RETRY a cycle to each of a port's 2^``ID_W`` IDs
 
 Clock and reset
 ---------------
@@ -767,7 +768,11 @@ Timing
        at most ``WALKS``-1 other requests of the two ports are outstanding.
        A read is outstanding from its first ARVALID to its R beat, and its
        round trip includes the cycles in which it waits on AR, behind reads
-       of other walks or with ARREADY low. Two waits before the walk's first
+       of other walks or with ARREADY low. A request that merges onto a
+       walk already running or finished counts every read of that walk with
+       its whole round trip, also the reads before its acceptance. Another
+       request is outstanding at the acceptance if it was accepted earlier
+       and its answer is seen at the port in a later cycle. Two waits before the walk's first
        read also count as round trip, because the requirements force them
        (see below the table).
    * - hit throughput with six walks in flight

@@ -274,8 +274,8 @@ Walk answers
 A walk's first waiter on each port is answered in the walk's check cycle,
 which puts the walk-lane response two cycles after the last R beat. The
 first waiter is the lowest ID that waits on the walk, taken among the IDs
-that may still go ahead of a fence's marked entries when the port has such
-entries (see `Fences`_). A first waiter whose ID may not is answered from
+whose spent flag is clear when the port has marked entries of a fence (see
+`Fences`_). A first waiter whose flag is set is answered from
 ``ptw_res_all`` once the marks are done.
 
 The front end is built from three modules, with ``vt_fe`` as its top.
@@ -849,44 +849,63 @@ at the earliest.
 
 In the window the walk lanes keep their usual order (a waiter of the walk
 that finishes now, then a waiter of a finished walk, then a stale entry),
-except that marked entries go ahead of other stale ones. From P+6 on, a walk
-answer can still go ahead of the marks, but each ID of a port only once.
-``vt_fe_pend`` keeps a spent flag for every port and ID. The flag is set when
-the ID is answered on the walk lane from P+6 on while its port has a marked
-entry, it stays set through the answer, so a new request with that ID
-inherits it, and every flag of a port is cleared once the port has no marked
-entry. While a port has a marked entry it answers, in this order:
+except that marked entries go ahead of other stale ones. A miss gets its
+pending entry at the end of L3, so its first walk-lane answer comes in the
+next cycle at the earliest, four cycles after its acceptance, also when it
+joins a walk in that walk's check cycle.
+
+From P+6 on, a walk answer can still go ahead of the marks, but each ID of a
+port only once. ``vt_fe_pend`` keeps a spent flag for every port and ID. The
+flag is set when the ID is answered on the walk lane from P+6 on while its
+port has a marked entry. It stays set through the answer, so a new request
+with that ID inherits it, and every flag of a port is cleared once the port
+has no marked entry. While a port has a marked entry it answers, in this
+order:
 
 1. a waiter of the walk that finishes now, with its flag clear,
 2. a waiter of a finished walk, with its flag clear,
-3. a marked entry,
-4. any other waiter of the walk that finishes now or of a finished walk,
-5. a stale entry.
+3. a marked entry.
+
+Waiters with a spent flag and stale entries that are not marked wait until
+the port has no marked entry. A waiter of a finished walk, or of the walk
+that finishes now, that is passed over in a cycle in which its port answers
+a mark is held back (a second flag, cleared with its answer). Once the port
+has no marked entry, its held-back waiters go first, lowest ID first, ahead
+of the walk that finishes now, and then the usual order applies again.
 
 Every answer from P+6 on of a port with a marked entry sets one clear flag,
 and the port has eight IDs, so its marked entries are answered within eight
-cycles, by P+13. The last RETRY reaches the port in P+14, and the
-acknowledge comes in P+15 at the latest, as when the marks went first. A
-port without a marked entry keeps the usual order whatever its flags.
+cycles, by P+13, and no entry is marked from P+14. The last RETRY reaches
+the port in P+14, and the acknowledge comes in P+15 at the latest, as when
+the marks went first.
 
 For example, take a load of page Y on the instruction port whose walk reads
 one PTE, and seven loads of page X on the same port that share one walk,
-which an address fence cancels in P+2. The seven waiters of X are marked.
-If Y's R beat comes in P+5, Y's walk finishes in P+6 and Y's ID has a clear
-flag, so Y is answered in P+6 and the seven RETRYs follow in P+7 to P+13.
+which an address fence cancels in P+2. The seven waiters of X turn stale and
+are marked in P+2, and the port answers three of them in P+3 to P+5. If Y's
+R beat comes in P+5, Y's walk finishes in P+6 and Y's ID has a clear flag, so
+Y is answered in P+6, two cycles after its R beat as without the fence, and
+the last four RETRYs follow in P+7 to P+10. The acknowledge reaches P+15
+when eight answers are due on one port from P+6, for example requests of one port that
+a retirement by the slot table turns stale in P+5 while walks of the port's
+other IDs finish one a cycle from P+6.
 
 A request whose walk answer waits behind a mark has a spent ID, so it was
-accepted after an answer to its ID in P+6 or later, in some cycle a. Every
-cycle from P+6 until its walk finishes answered a mark or a request with a
-clear flag, and a walk-lane answer comes at least four cycles after
-acceptance. If its walk finishes in a+5 or later, the answers of a to a+4
-are of requests accepted before a, and with the mark still left at least six
-other requests were outstanding at a, so the walker figure does not apply.
-If its walk finishes in a+4, or had finished before, at least five others
-were outstanding, one of them the last mark, so exactly one mark is left and
-the request is answered in a+5. The answer is seen in a+6, 3 cycles after
-the figure's count starts, so a walk with at least one read stays within
-the figure.
+accepted after an answer to its ID in P+6 or later, in some cycle a. In
+every cycle from P+6 until the request could first be answered, its port
+answered a mark or a request with a clear flag, and no walk-lane answer
+comes earlier than four cycles after acceptance. If the request could first
+be answered in a+5 or later, the answers of a to a+4 are of requests
+accepted before a, since the block accepts one request a cycle, and with a
+mark still left at least six other requests were outstanding at a, so the
+walker figure does not apply. If it could be answered in a+4, the four
+answers of a to a+3 and the marks left in a+4 were all outstanding at a, so
+under the figure's condition exactly one mark is left, and it is answered in
+a+4. The request is then the port's only held-back waiter, since any other
+would be a sixth outstanding request, so it is answered in a+5 and its
+answer is seen in a+6, 3 cycles after the figure's count starts. Its walk has at least one read, whose round
+trip counts for it (``doc/interface.rst``, timing), so it stays within the
+figure.
 
 Address fences and walks
 ^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1102,8 +1121,10 @@ main-array unit test and every top-level test. In every top-level test the
 fence checker asserts the 16-cycle limit and that no entry is marked when
 ``fence_ack`` rises, and the front-end checker asserts that exactly the
 entries that turned stale in the window are marked, that after the window
-a port with a marked entry answers a marked entry or an ID whose spent flag
-is clear, and that none is left eight cycles after it. ``make formal`` proves the 16-cycle limit at 4 sets, 4 ways and 4
+a port with a marked entry answers a waiter with a clear spent flag of the
+walk that finishes now, else one of a finished walk, else a marked entry,
+that held-back waiters go first once the marks are done, and that no entry
+is marked from P+14. ``make formal`` proves the 16-cycle limit at 4 sets, 4 ways and 4
 slots, assuming the front end's side: ``fe_fence_stale`` is low once
 ``fnc_stale_mark`` has been low for eight cycles (one a cycle for each ID of a
 port). The front-end proof shows that side at its size of two IDs a port,

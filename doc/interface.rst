@@ -64,7 +64,7 @@ Build parameters
    * - ``ID_W``
      - 3
      - request ID width, at most 3, because the fence acknowledge limit
-       leaves room for one RETRY a cycle to each of a port's 2^``ID_W`` IDs
+       leaves room for one RETRY a cycle to each of the eight IDs of a port
 
 Clock and reset
 ---------------
@@ -770,7 +770,9 @@ Timing
        round trip includes the cycles in which it waits on AR, behind reads
        of other walks or with ARREADY low. A request that merges onto a
        walk already running or finished counts every read of that walk with
-       its whole round trip, also the reads before its acceptance. Another
+       its whole round trip, also the reads before its acceptance. A walk
+       that reads no PTE (a guest root out of range) counts as one read with
+       a round trip of zero. Another
        request is outstanding at the acceptance if it was accepted earlier
        and its answer is seen at the port in a later cycle. Two waits before the walk's first
        read also count as round trip, because the requirements force them

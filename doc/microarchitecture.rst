@@ -273,9 +273,12 @@ Walk answers
 
 A walk's first waiter on each port is answered in the walk's check cycle,
 which puts the walk-lane response two cycles after the last R beat. The
-first waiter is the lowest ID that waits on the walk, taken among the IDs
-whose spent flag is clear when the port has marked entries of a fence (see
-`Fences`_). A first waiter whose flag is set is answered from
+first waiter is the request that started the walk, if it waits on that
+port, and otherwise the lowest ID that waits on the walk. A request that
+merges later is younger than the one that started the walk, so it does not
+take the check-cycle answer from it. When the port has marked entries of a
+fence, the first waiter is taken among the IDs whose spent flag is clear
+(see `Fences`_), and a waiter whose flag is set is answered from
 ``ptw_res_all`` once the marks are done.
 
 The front end is built from three modules, with ``vt_fe`` as its top.
@@ -870,8 +873,9 @@ Waiters with a spent flag and stale entries that are not marked wait until
 the port has no marked entry. A waiter of a finished walk, or of the walk
 that finishes now, that is passed over in a cycle in which its port answers
 a mark is held back (a second flag, cleared with its answer). Once the port
-has no marked entry, its held-back waiters go first, lowest ID first, ahead
-of the walk that finishes now, and then the usual order applies again.
+has no marked entry, its held-back waiters come right after the waiter of
+the walk that finishes now, lowest ID first, ahead of every other waiter of a
+finished walk.
 
 Every answer from P+6 on of a port with a marked entry sets one clear flag,
 and the port has eight IDs, so its marked entries are answered within eight
@@ -881,11 +885,12 @@ the marks went first.
 
 For example, take a load of page Y on the instruction port whose walk reads
 one PTE, and seven loads of page X on the same port that share one walk,
-which an address fence cancels in P+2. The seven waiters of X turn stale and
-are marked in P+2, and the port answers three of them in P+3 to P+5. If Y's
-R beat comes in P+5, Y's walk finishes in P+6 and Y's ID has a clear flag, so
-Y is answered in P+6, two cycles after its R beat as without the fence, and
-the last four RETRYs follow in P+7 to P+10. The acknowledge reaches P+15
+which an address fence cancels in P+2 while X's root read is still
+outstanding. The seven waiters of X turn stale and are marked in P+2, and
+the port answers three of them in P+3 to P+5. If Y's R beat comes in P+5,
+Y's walk finishes in P+6 and Y's ID has a clear flag, so Y is answered in P+6
+and seen in P+7, two cycles after its R beat as without the fence, and the
+last four RETRYs follow in P+7 to P+10. The acknowledge reaches P+15
 when eight answers are due on one port from P+6, for example requests of one port that
 a retirement by the slot table turns stale in P+5 while walks of the port's
 other IDs finish one a cycle from P+6.
@@ -902,10 +907,14 @@ walker figure does not apply. If it could be answered in a+4, the four
 answers of a to a+3 and the marks left in a+4 were all outstanding at a, so
 under the figure's condition exactly one mark is left, and it is answered in
 a+4. The request is then the port's only held-back waiter, since any other
-would be a sixth outstanding request, so it is answered in a+5 and its
-answer is seen in a+6, 3 cycles after the figure's count starts. Its walk has at least one read, whose round
-trip counts for it (``doc/interface.rst``, timing), so it stays within the
-figure.
+would be a sixth outstanding request. A walk with a read that finishes in
+a+5 started by a+2, from a request accepted by a-1 and still waiting, which
+would be a sixth as well. So the request is answered in a+5 and its answer
+is seen in a+6, 3 cycles after the figure's count starts, so it is within
+the figure before any round trip of its walk is counted. A
+walk that reads nothing can finish in a+5 and go first, and a run of such
+walks holds the request back as it holds back any waiter of a finished walk
+without a fence.
 
 Address fences and walks
 ^^^^^^^^^^^^^^^^^^^^^^^^

@@ -28,10 +28,11 @@ the ``DEDUP`` and ``HYP`` parameters of ``tb_top``.
      - job
    * - L1 request model (``vt_l1_model``)
      - Presents directed requests in order and random requests drawn from the
-       test's target set, with random free IDs. It holds valid and the fields
-       until ready, keeps one request per ID, takes both lanes every cycle,
-       and presents a request again when it is answered RETRY, at once or
-       after a delay that the test sets (``retry_delay``).
+       test's target set, with random free IDs unless the test names them
+       (``id_plan``). It holds valid and the fields until ready, keeps one
+       request per ID, takes both lanes every cycle, and presents a request
+       again when it is answered RETRY, at once or after a delay that the
+       test sets (``retry_delay``).
    * - core model (``vt_core_model``)
      - Drives ``rst_n`` and the fence port. Resets are asserted and released
        between clock edges. One fence is sent at a time, and its acknowledge
@@ -39,7 +40,8 @@ the ``DEDUP`` and ``HYP`` parameters of ``tb_top``.
    * - AXI memory model, reference model, scoreboard
      - From the model package (see the model README). The memory has 40 to
        120 cycles of latency, optional ARREADY stalls, R gaps and errors, and
-       is reset with the block.
+       is reset with the block. A test can place the beat of one PTE read on
+       a chosen cycle (``mem_beat_plan``).
    * - test sequences
      - Methods of ``vt_test`` in ``dv/tb/vt_tests_*.svh``, one per named
        test. They build the page tables before the block leaves reset and
@@ -821,6 +823,27 @@ the block still shows.
        contexts take slots, so the slot table retires none. Each late RETRY
        is printed with its cycle and acceptance relative to the fence's
        acceptance, and every form must give at least one RETRY.
+   * - ``fence_mark_walk_answer``
+     - One V=0 Sv39 context with ASID 33 loads page Y on the instruction port
+       (ID 0) in cycle A, right after a walk of Y's neighbour in its 2 MiB
+       block has left both of Y's tables in the non-leaf cache, so Y's walk
+       reads its leaf PTE only. Seven loads of a cold page X in another
+       1 GiB region follow in A+1 to A+7 (IDs 1 to 7) and share one walk,
+       and a fence is accepted in P = A+11. The memory model places Y's leaf
+       beat in P+3 to P+9 and X's root beat in P+2 to P+6, one round per
+       pair, with a reset before each. The fences are sfence.vma of X with
+       and without the ASID, hfence.vvma of X with the ASID for the same
+       case in a V=1 Sv39 over Sv39x4 context (``HYP`` builds, Y's two
+       guest pages under one 2 MiB G-stage leaf), and sfence.vma without an
+       address that names a second V=0 context, whose seven loads of X then
+       wait while its slot is retired. Rounds without a fence give the
+       reference. Y's answer must be OK within 3 cycles beyond the round trip
+       of its one read, counted as in ``walk_overhead_six`` (interface
+       specification, timing), every RETRY of the fence must come before
+       ``fence_ack``, and the acknowledge must come at most 16 cycles after
+       presentation. Each round is printed with the cycles of Y's AR, beat
+       and answer, the RETRY answers and the acknowledge relative to P, and
+       each form with its rounds, late rounds and largest overhead.
    * - ``tag_ctx_isolation``
      - Contexts that share an ASID, or a VMID and an ASID, and differ only in
        root, first-stage mode or G stage: two Sv39 roots with ASID 7, an

@@ -33,6 +33,7 @@ module vt_axi_mem #(
     longint unsigned due;
     bit sending;
     bit held;
+    bit planned;
     bit [127:0] data;
   } inflight_t;
 
@@ -57,6 +58,7 @@ module vt_axi_mem #(
   longint unsigned cycle;
 
   inflight_t inflight[$];
+  longint unsigned beat_plan[bit [52:0]];
   bit [63:0] rng = 64'h9e37_79b9_7f4a_7c15 ^ 64'(SEED);
   logic ar_waiting;
   logic [2:0] ar_id_held;
@@ -83,6 +85,13 @@ module vt_axi_mem #(
   // handshake, as real memory does for a read that got there before a store.
   function void set_data_at_ar(bit on);
     data_at_ar = on;
+  endfunction
+
+  // The next read of the PTE at addr sends its beat in cycle at, or in the
+  // cycle after its handshake if that is later, ahead of other due reads.
+  // Each plan is used once.
+  function void plan_beat(bit [55:0] addr, longint unsigned at);
+    beat_plan[addr[55:3]] = at;
   endfunction
 
   function void reseed(int unsigned seed);
@@ -134,6 +143,7 @@ module vt_axi_mem #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       inflight.delete();
+      beat_plan.delete();
       m_axi_arready <= 1'b0;
       m_axi_rvalid <= 1'b0;
       m_axi_rid <= '0;
@@ -187,6 +197,12 @@ module vt_axi_mem #(
         entry.rec.resp = RESP_OKAY;
         entry.due = cycle + 64'(lat_min) + 64'(draw(lat_max - lat_min + 1));
         entry.sending = 0;
+        entry.planned = beat_plan.exists(m_axi_araddr[55:3]);
+        if (entry.planned) begin
+          entry.due = (beat_plan[m_axi_araddr[55:3]] > cycle + 1) ?
+              beat_plan[m_axi_araddr[55:3]] - 1 : cycle;
+          beat_plan.delete(m_axi_araddr[55:3]);
+        end
         entry.held = data_at_ar && image != null;
         entry.data = '0;
         if (entry.held)
@@ -203,7 +219,9 @@ module vt_axi_mem #(
         foreach (inflight[k])
         if (!inflight[k].sending && inflight[k].due <= cycle) ready_list.push_back(k);
         if (ready_list.size() != 0 && draw(100) >= r_gap_pct) begin
-          pick = ready_list[draw(ready_list.size())];
+          pick = -1;
+          foreach (ready_list[j]) if (pick < 0 && inflight[ready_list[j]].planned) pick = ready_list[j];
+          if (pick < 0) pick = ready_list[draw(ready_list.size())];
           addr = inflight[pick].rec.addr;
           resp = RESP_OKAY;
           if (image != null && image.error_resp.exists(addr[55:3])) begin

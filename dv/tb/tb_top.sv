@@ -299,6 +299,10 @@ module tb_top
       u_mem.set_data_at_ar(st.mem_data_at_ar);
       st.mem_dirty = 0;
     end
+    while (st.mem_beat_plan.size() != 0) begin
+      u_mem.plan_beat(st.mem_beat_plan[0].addr, st.mem_beat_plan[0].cycle);
+      void'(st.mem_beat_plan.pop_front());
+    end
     st.mem_cycle = u_mem.cycle;
     st.mem_outstanding = u_mem.outstanding();
     st.mem_reads = u_mem.reads;

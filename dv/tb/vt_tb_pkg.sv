@@ -40,6 +40,12 @@ package vt_tb_pkg;
     bit [ST_W-1:0] status;
   } vt_l1_event_t;
 
+  // an R beat placed on a chosen cycle, for the read of one PTE address
+  typedef struct {
+    bit [PA_W-1:0] addr;
+    longint unsigned cycle;
+  } vt_beat_plan_t;
+
   function automatic vt_l1_req_t make_req(vt_context_t ctx, bit [VPN_W-1:0] vpn, vt_attr_t attr);
     vt_l1_req_t r;
     r.ctx  = ctx;
@@ -136,6 +142,7 @@ package vt_tb_pkg;
     int unsigned mem_error_per_mille;
     bit [1:0] mem_error_kind = RESP_SLVERR;
     bit mem_data_at_ar;
+    vt_beat_plan_t mem_beat_plan[$];
 
     // memory model statistics, copied by tb_top every cycle
     longint unsigned mem_cycle;
@@ -172,6 +179,7 @@ package vt_tb_pkg;
     vt_l1_item_t queue[$];
     vt_l1_item_t held[$];
     longint unsigned held_until[$];
+    int id_plan[$];
 
     // outstanding requests by ID
     vt_l1_item_t id_item[IDS];
@@ -321,8 +329,16 @@ package vt_tb_pkg;
       trace_log.push_back(e);
     endfunction
 
+    // IDs that a test names for the next presentations are taken in order,
+    // each once it is free
     function bit pick_id(output bit [ID_W-1:0] id);
       int free[$];
+      if (id_plan.size() != 0) begin
+        id = ID_W'(id_plan[0]);
+        if (id_busy[id_plan[0]]) return 0;
+        void'(id_plan.pop_front());
+        return 1;
+      end
       for (int i = 0; i < IDS; i++) if (!id_busy[i]) free.push_back(i);
       id = '0;
       if (free.size() == 0) return 0;

@@ -844,6 +844,40 @@ the block still shows.
        presentation. Each round is printed with the cycles of Y's AR, beat
        and answer, the RETRY answers and the acknowledge relative to P, and
        each form with its rounds, late rounds and largest overhead.
+   * - ``walk_first_request``
+     - A load with ID 5 on the instruction port starts a walk that reads
+       only its leaf PTE, whose beat the memory model places 16 cycles after
+       the acceptance. A load of the same page with ID 2 follows 1 to 14
+       cycles later, on the same port or on the data port, and three loads
+       with IDs 6, 4 and 2 on one port make a third set of rounds, each round
+       from a fresh reset. The walk's own request must be answered within
+       3 cycles beyond its round trip, the later requests OK with the same
+       translation and within the figure of a request that merges onto the
+       walk, and the round must show exactly one read on AR (microarchitecture
+       document, walk answers).
+   * - ``fence_held_back``
+     - Rounds built cycle by cycle around a fence accepted in P, each from a
+       fresh reset, with the beats of one-read walks placed by the memory
+       model and eight requests on the instruction port before the fence, so
+       that a request after it takes the ID whose answer was just seen. A
+       load r, accepted with nothing else outstanding, has its walk finish
+       right after the port's last marked RETRY while a request with a spent
+       ID is held back, with r's beat from P+11 to P+14. The marks come from
+       a miss accepted in P+1 that meets the new epoch in L3 (sfence.vma
+       without an address of a second ASID, and in the ``HYP`` builds
+       hfence.vvma and hfence.gvma of a V=1 context), or from seven loads on
+       a walk that an address fence cancels in P+2. In the held-back rounds
+       a load whose ID was answered in P+6 merges onto a walk in its check
+       cycle and is due while exactly one mark is left, with five others
+       outstanding. The layouts with the late miss also run once without a
+       fence. r, and the walks whose answers time the case, must be answered
+       within 3 cycles beyond their round trip, the held-back load at most
+       6 cycles after its acceptance (microarchitecture document, fences),
+       the last marked RETRY must come where the specification's order puts
+       it, every RETRY before ``fence_ack`` and the acknowledge at most 16
+       cycles after presentation. Acceptances, IDs, beats, the fence and the
+       RETRY answers of the marked loads are checked against the plan in
+       every round, and each round prints the port's answers relative to P.
    * - ``tag_ctx_isolation``
      - Contexts that share an ASID, or a VMID and an ASID, and differ only in
        root, first-stage mode or G stage: two Sv39 roots with ASID 7, an

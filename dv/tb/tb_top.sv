@@ -315,6 +315,8 @@ module tb_top
     if (rst_n) begin
       for (int i = 0; i < EVENTS; i++) if (perf_event[i]) st.events[i]++;
       if (st.ar_trace && m_axi_arvalid && !m_axi_arready) st.ar_stalled[cycle] = 1;
+      if (st.ar_trace && ireq_valid && !ireq_ready) st.ireq_stalled[cycle] = 1;
+      if (st.ar_trace && dreq_valid && !dreq_ready) st.dreq_stalled[cycle] = 1;
       if (m_axi_rvalid && m_axi_rready) begin
         st.beat_cycle = cycle;
         st.beat_addr = st.ar_addr_of[int'(m_axi_rid)];

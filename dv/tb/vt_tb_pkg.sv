@@ -128,6 +128,11 @@ package vt_tb_pkg;
     bit ar_trace;
     bit ar_stalled[longint unsigned];
 
+    // cycles with a request presented and ready low, kept while ar_trace
+    // is set
+    bit ireq_stalled[longint unsigned];
+    bit dreq_stalled[longint unsigned];
+
     // the R beat of this cycle and the address its read asked for
     bit [PA_W-1:0] ar_addr_of[int];
     longint unsigned beat_cycle;

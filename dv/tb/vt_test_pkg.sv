@@ -61,6 +61,7 @@ package vt_test_pkg;
     `include "vt_tests_gfence.svh"
     `include "vt_tests_retry.svh"
     `include "vt_tests_lane.svh"
+    `include "vt_tests_lane_order.svh"
 
   endclass
 

@@ -279,6 +279,8 @@
         "gvma_gleaf_window": test_gvma_gleaf_window();
         "fence_retry_ack": test_fence_retry_ack();
         "fence_mark_walk_answer": test_fence_mark_walk_answer();
+        "walk_first_request": test_walk_first_request();
+        "fence_held_back": test_fence_held_back();
         "tag_ctx_isolation": test_tag_ctx_isolation();
         default: begin
           fail($sformatf("unknown test %s", name));

@@ -821,6 +821,37 @@ the block still shows.
        contexts take slots, so the slot table retires none. Each late RETRY
        is printed with its cycle and acceptance relative to the fence's
        acceptance, and every form must give at least one RETRY.
+   * - ``fence_mark_stream``
+     - One V=0 Sv39 context misses on the pages of sixteen neighbouring
+       2 MiB blocks of one 1 GiB region in page order, on random ports, so
+       its level-1 and current level-0 tables stay in the non-leaf cache
+       and almost every walk reads only its leaf. Its 8192 pages are four
+       times the main array, so a page is evicted before it comes round
+       again. Four other contexts (two Sv39 and two Sv48) keep one to three
+       requests waiting on walks, one or two of them for the same page,
+       and at most six requests are open at once (seven in about a quarter
+       of the time). The memory latency is 1 to 3 cycles with ARREADY low
+       in a quarter of the cycles, and a fence is presented every 20 to 80
+       cycles. In 60,000 misses it is an sfence.vma without an address
+       naming the ASID of one of the other contexts that has a request
+       open, which retires its slot and marks its waiting requests. In
+       20,000 more, three fences in four are an sfence.vma of the page that
+       such a context's newest open request waits for, with its ASID, and
+       the fourth names a page of the main context outside its 1 GiB region,
+       with or without its ASID. Every main miss accepted while at most five
+       other requests were outstanding must be within 3 cycles per read,
+       counted as in ``walk_overhead_six`` with the forced waits of
+       ``walk_wait_cancel`` and, for a miss accepted with exactly five
+       others outstanding, every cycle before its first read up to 2 cycles
+       after the R beat of a read that was outstanding at a fence
+       acknowledge or a walk-lane RETRY (interface specification, timing).
+       Every walk-lane RETRY must come between a fence's acceptance and its
+       ``fence_ack``. A late miss is printed with its acceptance, the
+       requests outstanding, its reads and overhead, the nearest fence and
+       the answers on its port's walk lane after its last R beat. Each phase
+       prints the misses measured and under the condition, the late ones,
+       the largest overhead for each read count, the fences and their
+       largest acknowledge time.
    * - ``tag_ctx_isolation``
      - Contexts that share an ASID, or a VMID and an ASID, and differ only in
        root, first-stage mode or G stage: two Sv39 roots with ASID 7, an

@@ -279,6 +279,7 @@
         "gvma_gleaf_window": test_gvma_gleaf_window();
         "fence_retry_ack": test_fence_retry_ack();
         "tag_ctx_isolation": test_tag_ctx_isolation();
+        "fence_mark_stream": test_fence_mark_stream();
         default: begin
           fail($sformatf("unknown test %s", name));
         end

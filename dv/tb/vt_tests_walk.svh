@@ -312,6 +312,10 @@
     int ar_ids[longint unsigned];
     bit ids_stale_full[longint unsigned];
 
+    // stale reads of the last scan, first ARVALID and R beat
+    longint unsigned stale_first[$];
+    longint unsigned stale_beat[$];
+
     // fence acknowledges and walk-lane RETRY answers, and sweep-pass ends
     longint unsigned stale_moments[$];
     longint unsigned sweep_ends[$];
@@ -338,6 +342,8 @@
       longint unsigned high;
       ar_ids.delete();
       ids_stale_full.delete();
+      stale_first.delete();
+      stale_beat.delete();
       busy = 0;
       stale = 0;
       foreach (st.axi_log[k]) begin
@@ -348,6 +354,10 @@
         is_stale = 0;
         foreach (stale_moments[m])
           if (stale_moments[m] >= low && stale_moments[m] <= st.axi_log[k].r_cycle) is_stale = 1;
+        if (is_stale) begin
+          stale_first.push_back(low);
+          stale_beat.push_back(st.axi_log[k].r_cycle);
+        end
         if (low <= from) begin
           busy++;
           if (is_stale) stale++;
@@ -386,13 +396,23 @@
     // acceptance to the start of that read's round trip. A cycle counts when
     // every ID is busy with a stale read among them, and for a context that
     // may wait for a slot every cycle counts up to the second sweep-pass end
-    // after acceptance. scan_axi must have covered the span.
+    // after acceptance. With behind_stale set, for a request accepted while
+    // WALKS-1 others were outstanding, every cycle also counts up to 2 cycles
+    // after the R beat of a stale read first presented before the first
+    // read, since walks queued behind it inside the block can hold the other
+    // walker contexts. scan_axi must have covered the span.
     function longint unsigned forced_wait(longint unsigned accepted, longint unsigned first_start,
-                                          bit slot_wait);
+                                          bit slot_wait, bit behind_stale = 0);
       longint unsigned slot_end;
+      longint unsigned stale_end;
       longint unsigned held;
       int ends;
       slot_end = accepted + 3;
+      stale_end = 0;
+      if (behind_stale)
+        foreach (stale_first[k])
+          if (stale_first[k] < first_start && stale_beat[k] + 3 > stale_end)
+            stale_end = stale_beat[k] + 3;
       if (slot_wait) begin
         slot_end = first_start;
         ends = 0;
@@ -406,7 +426,7 @@
       end
       held = 0;
       for (longint unsigned c = accepted + 3; c < first_start; c++)
-        if (c < slot_end || ids_stale_full.exists(c)) held++;
+        if (c < slot_end || c < stale_end || ids_stale_full.exists(c)) held++;
       return held;
     endfunction
 

@@ -1,0 +1,499 @@
+// Fence marks beside a stream of one-read walks, included in vt_test
+
+    // The main context walks 16 neighbouring 2 MiB blocks of one 1 GiB region
+    // in page order, so its level-1 and current level-0 tables stay in the
+    // non-leaf cache and most walks read only the leaf. 8192 pages are four
+    // times the main array, so a page has been evicted when it comes round
+    // again.
+    localparam bit [VPN_W-1:0] MARK_MAIN_BASE = 52'h4_0000;
+    localparam int MARK_MAIN_PAGES = 16 * 512;
+    localparam bit [VPN_W-1:0] MARK_MAIN_WARM = MARK_MAIN_BASE + 52'h2000;
+    localparam int MARK_OTHERS = 4;
+    localparam int MARK_OTHER_PAGES = 1024;
+    localparam int MARK_BLOCK = 1000;
+
+    typedef struct {
+      vt_fence_t f;
+      longint unsigned presented;
+      longint unsigned accepted;
+      longint unsigned acked;
+    } mark_fence_t;
+
+    test_space_t mark_main;
+    test_space_t mark_others[MARK_OTHERS];
+    bit [PA_W-1:0] mark_path[MARK_MAIN_PAGES][3];
+    int mark_next_main;
+    int mark_next_other[MARK_OTHERS];
+
+    // requests sent and not yet answered, main (-1) or other context
+    int mark_open_port[$];
+    int mark_open_tag[$];
+    int mark_open_owner[$];
+    bit [VPN_W-1:0] mark_open_vpn[$];
+
+    // fence stream
+    bit mark_stop;
+    bit mark_hold;
+    bit mark_fencing;
+    bit mark_in_fence;
+    mark_fence_t mark_fence_log[$];
+
+    // figures of the running phase
+    string mark_phase_name;
+    int mark_measured;
+    int mark_under;
+    int mark_five;
+    int mark_late;
+    int mark_late_retry;
+    int mark_late_first_rule;
+    int mark_behind_stale;
+    int mark_hits;
+    int mark_retries;
+    int mark_fences;
+    int mark_worst_ack;
+    int mark_reads[int];
+    longint signed mark_most[int];
+    int mark_tails[int];
+
+    // four 2 MiB blocks of the context's own 1 GiB region, in turn
+    function bit [VPN_W-1:0] mark_other_page(int owner, int index);
+      int page;
+      page = index % MARK_OTHER_PAGES;
+      return region_page(AMODE_SV39, 2 + owner, (VPN_W'(page % 4) << 9) | VPN_W'(page / 4));
+    endfunction
+
+    function bit mark_is_main(bit [VPN_W-1:0] vpn);
+      return vpn >= MARK_MAIN_BASE && vpn < MARK_MAIN_BASE + VPN_W'(MARK_MAIN_PAGES);
+    endfunction
+
+    function void mark_prune();
+      for (int k = mark_open_tag.size() - 1; k >= 0; k--) begin
+        if (!answer(mark_open_port[k], mark_open_tag[k]).done) continue;
+        mark_open_port.delete(k);
+        mark_open_tag.delete(k);
+        mark_open_owner.delete(k);
+        mark_open_vpn.delete(k);
+      end
+    endfunction
+
+    function int mark_other_open();
+      int count;
+      count = 0;
+      foreach (mark_open_owner[k]) if (mark_open_owner[k] >= 0) count++;
+      return count;
+    endfunction
+
+    function void mark_send(int owner, vt_context_t ctx, bit [VPN_W-1:0] vpn);
+      int port;
+      port = $urandom_range(1);
+      mark_open_port.push_back(port);
+      mark_open_tag.push_back(send(port, ctx, vpn, load_u()));
+      mark_open_owner.push_back(owner);
+      mark_open_vpn.push_back(vpn);
+    endfunction
+
+    function void mark_send_main();
+      mark_send(-1, mark_main.ctx, MARK_MAIN_BASE + VPN_W'(mark_next_main % MARK_MAIN_PAGES));
+      mark_next_main++;
+    endfunction
+
+    // Requests of one page share its walk, and each of them is marked when
+    // a fence cancels it.
+    int mark_copies;
+
+    function void mark_send_other();
+      int owner;
+      bit [VPN_W-1:0] vpn;
+      owner = $urandom_range(MARK_OTHERS - 1);
+      vpn = mark_other_page(owner, mark_next_other[owner]);
+      mark_next_other[owner]++;
+      repeat ($urandom_range(1, mark_copies)) mark_send(owner, mark_others[owner].ctx, vpn);
+    endfunction
+
+    // An other context with a request open is named when there is one. In
+    // the address phase three fences in four name the page of the request
+    // sent last among those, which is the likeliest to wait still, and the
+    // fourth a page of the main context outside its 1 GiB region, with or
+    // without its ASID.
+    function vt_fence_t mark_pick_fence(int phase);
+      int waiting[$];
+      int pick;
+      int owner;
+      bit [VPN_W-1:0] page;
+      foreach (mark_open_owner[k]) if (mark_open_owner[k] >= 0) waiting.push_back(k);
+      pick = -1;
+      if (waiting.size() != 0)
+        pick = (phase == 0) ? waiting[$urandom_range(waiting.size() - 1)] : waiting[waiting.size() - 1];
+      owner = (pick >= 0) ? mark_open_owner[pick] : $urandom_range(MARK_OTHERS - 1);
+      if (phase == 0) return make_fence(FT_SFENCE, 0, 0, 1, mark_others[owner].ctx.asid);
+
+      if ($urandom_range(3) != 0) begin
+        if (pick >= 0) page = mark_open_vpn[pick];
+        else page = mark_other_page(owner, $urandom_range(MARK_OTHER_PAGES - 1));
+        return make_fence(FT_SFENCE, 1, page, 1, mark_others[owner].ctx.asid);
+      end
+      page = region_page(AMODE_SV39, $urandom_range(64, 127), VPN_W'($urandom_range('h3_ffff)));
+      return make_fence(FT_SFENCE, 1, page, $urandom_range(1), mark_main.ctx.asid);
+    endfunction
+
+    // One fence presented 20 to 80 cycles after the last one, held back
+    // while a block is measured
+    task mark_fence_stream(int phase);
+      mark_fence_t record;
+      longint unsigned next;
+      mark_fencing = 1;
+      next = st.cycle + longint'($urandom_range(20, 80));
+      while (!mark_stop) begin
+        if (mark_hold || st.cycle + 2 < next) begin
+          #10;
+          continue;
+        end
+        mark_in_fence = 1;
+        record.f = mark_pick_fence(phase);
+        fence_now(record.f);
+        record.presented = core.present_cycle;
+        record.accepted = core.accept_cycle;
+        record.acked = core.ack_cycle;
+        mark_fence_log.push_back(record);
+        mark_in_fence = 0;
+        next = core.present_cycle + longint'($urandom_range(20, 80));
+      end
+      mark_fencing = 0;
+    endtask
+
+    // The fence accepted last at or before a cycle, or the first one after it
+    function int mark_nearest_fence(longint unsigned at);
+      int found;
+      found = -1;
+      foreach (mark_fence_log[k]) if (mark_fence_log[k].accepted <= at) found = k;
+      if (found < 0 && mark_fence_log.size() != 0) found = 0;
+      return found;
+    endfunction
+
+    function string mark_fence_line(int k, longint unsigned accepted, longint unsigned answered);
+      mark_fence_t r;
+      if (k < 0) return "no fence";
+      r = mark_fence_log[k];
+      return $sformatf("%s presented %0d, accepted P=%0d, fence_ack %s, miss accepted %s and answered %s",
+                       fence_text(r.f), r.presented, r.accepted, cycle_from(r.acked, r.accepted),
+                       cycle_from(accepted, r.accepted), cycle_from(answered, r.accepted));
+    endfunction
+
+    // Walker figure of every main miss of the block, with the reads, round
+    // trips and forced waits of overhead_walks
+    function void mark_measure(longint unsigned from, longint unsigned to);
+      vt_axi_read_t trip[$];
+      vt_axi_read_t mine[$];
+      int by_id[int][$];
+      int id_place[$];
+      int by_leaf[bit [PA_W-4:0]][$];
+      int leaf_reads[$];
+      int walk_lane[int][longint unsigned];
+      bit [PA_W-4:0] leaf;
+      bit [PA_W-4:0] upper[2];
+      attempt_t at;
+      int page;
+      int found;
+      int id;
+      int place;
+      int earlier;
+      int others;
+      int reads;
+      int nearest;
+      bit behind_retry;
+      longint unsigned earliest;
+      longint unsigned start;
+      longint unsigned trips;
+      longint unsigned forced;
+      longint unsigned forced_first;
+      longint signed head;
+      longint signed tail;
+      longint signed overhead;
+      string line;
+
+      collect_attempts();
+      stale_moments.delete();
+      foreach (mark_fence_log[k]) begin
+        stale_moments.push_back(mark_fence_log[k].acked);
+        mark_fences++;
+        if (int'(mark_fence_log[k].acked - mark_fence_log[k].presented) > mark_worst_ack)
+          mark_worst_ack = int'(mark_fence_log[k].acked - mark_fence_log[k].presented);
+      end
+
+      // Only fences give RETRY here, each between its acceptance and its
+      // acknowledge, since five contexts never run out of slots.
+      foreach (attempts[n]) begin
+        if (attempts[n].lane == LANE_WALK) walk_lane[attempts[n].port][attempts[n].answered] = n;
+        if (attempts[n].status != ST_RETRY || attempts[n].lane != LANE_WALK) continue;
+        stale_moments.push_back(attempts[n].answered);
+        mark_retries++;
+        found = 0;
+        foreach (mark_fence_log[k])
+          if (mark_fence_log[k].accepted <= attempts[n].answered &&
+              attempts[n].answered < mark_fence_log[k].acked)
+            found = 1;
+        if (!found)
+          fail($sformatf("%s: walk-lane RETRY in cycle %0d to port %0d id %0d vpn %h accepted %0d, outside every fence's span from acceptance to fence_ack (%s)",
+                         mark_phase_name, attempts[n].answered, attempts[n].port, attempts[n].id,
+                         attempts[n].vpn, attempts[n].accepted,
+                         mark_fence_line(mark_nearest_fence(attempts[n].answered),
+                                         attempts[n].accepted, attempts[n].answered)));
+      end
+
+      scan_axi(from, to);
+      trip = st.axi_log;
+      trip.sort() with (item.ar_cycle);
+      foreach (trip[k]) begin
+        id_place.push_back(by_id[int'(trip[k].id)].size());
+        by_id[int'(trip[k].id)].push_back(k);
+        by_leaf[trip[k].addr[PA_W-1:3]].push_back(k);
+      end
+
+      foreach (attempts[n]) begin
+        at = attempts[n];
+        if (!mark_is_main(at.vpn) || at.status == ST_RETRY) continue;
+        if (at.lane == LANE_HIT) begin
+          mark_hits++;
+          continue;
+        end
+        if (at.status != ST_OK) begin
+          fail($sformatf("%s: main miss vpn %h answered %s", mark_phase_name, at.vpn,
+                         status_name(at.status)));
+          continue;
+        end
+
+        // The leaf read names the walk's AXI ID, and the reads of that ID
+        // just before it on the page's path belong to the same walk.
+        page = int'(at.vpn - MARK_MAIN_BASE);
+        leaf = mark_path[page][2][PA_W-1:3];
+        upper[0] = mark_path[page][0][PA_W-1:3];
+        upper[1] = mark_path[page][1][PA_W-1:3];
+        found = -1;
+        leaf_reads.delete();
+        if (by_leaf.exists(leaf)) leaf_reads = by_leaf[leaf];
+        foreach (leaf_reads[j])
+          if (trip[leaf_reads[j]].ar_cycle >= at.accepted && trip[leaf_reads[j]].r_cycle <= at.answered)
+            found = leaf_reads[j];
+        if (found < 0) begin
+          fail($sformatf("%s: main miss port %0d id %0d vpn %h accepted %0d, answered OK on the walk lane in %0d with no read of its leaf PTE",
+                         mark_phase_name, at.port, at.id, at.vpn, at.accepted, at.answered));
+          continue;
+        end
+        mine.delete();
+        mine.push_back(trip[found]);
+        id = int'(trip[found].id);
+        place = id_place[found];
+        while (place > 0) begin
+          earlier = by_id[id][place - 1];
+          if (trip[earlier].ar_cycle < at.accepted ||
+              (trip[earlier].addr[PA_W-1:3] != upper[0] && trip[earlier].addr[PA_W-1:3] != upper[1]))
+            break;
+          mine.push_front(trip[earlier]);
+          place--;
+        end
+
+        others = others_outstanding(n);
+        reads = mine.size();
+        trips = 0;
+        forced = 0;
+        forced_first = 0;
+        head = 0;
+        earliest = at.accepted + 3;
+        foreach (mine[j]) begin
+          trips += read_trip(mine[j], earliest, start);
+          if (j == 0) begin
+            head = longint'(start) - longint'(at.accepted + 3);
+            forced = forced_wait(at.accepted, start, 0, others == WALKS - 1);
+            forced_first = forced_wait(at.accepted, start, 0);
+          end
+          earliest = mine[j].r_cycle;
+        end
+        overhead = longint'(at.answered) - longint'(at.accepted + 3) - longint'(trips + forced);
+        tail = longint'(at.answered) - longint'(mine[reads - 1].r_cycle);
+
+        mark_measured++;
+        if (others > WALKS - 1) continue;
+        mark_under++;
+        if (others == WALKS - 1) mark_five++;
+        if (forced != forced_first) mark_behind_stale++;
+        mark_reads[reads]++;
+        mark_tails[int'(tail)]++;
+        if (!mark_most.exists(reads) || overhead > mark_most[reads]) mark_most[reads] = overhead;
+        if (overhead + longint'(forced) - longint'(forced_first) > 3 * reads) mark_late_first_rule++;
+        if (overhead <= 3 * reads) continue;
+
+        // the port's walk lane between the last R beat and the answer
+        behind_retry = 0;
+        line = "";
+        for (longint unsigned c = mine[reads - 1].r_cycle + 1; c < at.answered; c++) begin
+          if (!walk_lane[at.port].exists(c)) continue;
+          line = {line, $sformatf(" %0d:%s id %0d vpn %h", c,
+                                  status_name(attempts[walk_lane[at.port][c]].status),
+                                  attempts[walk_lane[at.port][c]].id,
+                                  attempts[walk_lane[at.port][c]].vpn)};
+          if (attempts[walk_lane[at.port][c]].status == ST_RETRY) behind_retry = 1;
+        end
+        if (line == "") line = " none";
+        mark_late++;
+        if (behind_retry) mark_late_retry++;
+        nearest = mark_nearest_fence(at.answered);
+
+        // Every late miss is printed, beyond the usual cap on messages.
+        errors++;
+        $display("ERROR test cycle %0d: %s: main miss port %0d id %0d vpn %h accepted %0d with %0d others outstanding, %0d reads, answered %0d, overhead %0d cycles over %0d allowed (%0d cycles of forced wait, %0d before the first read's round trip, answer %0d cycles after the last R beat); nearest fence %s",
+                 st.cycle, mark_phase_name, at.port, at.id, at.vpn, at.accepted, others, reads,
+                 at.answered, overhead, 3 * reads, forced, head, tail,
+                 mark_fence_line(nearest, at.accepted, at.answered));
+        $display("  walk lane of port %0d after the last R beat:%s", at.port, line);
+      end
+    endfunction
+
+    // Misses of the main context, MARK_BLOCK to a block. At most six
+    // requests are open at once, or seven in about a quarter of the 64-cycle
+    // stretches, and one to three of them belong to the other contexts.
+    task mark_block(int misses);
+      longint unsigned from;
+      int sent;
+      int cap;
+      int other_target;
+      from = st.cycle;
+      trace_ports(1);
+      sent = 0;
+      cap = WALKS;
+      other_target = 2;
+      while (sent < misses) begin
+        if (st.cycle % 64 == 0) begin
+          cap = ($urandom_range(3) == 0) ? WALKS + 1 : WALKS;
+          other_target = $urandom_range(1, 3);
+        end
+        mark_prune();
+        while (mark_open_tag.size() < cap && sent < misses) begin
+          if (mark_other_open() < other_target) begin
+            mark_send_other();
+          end else begin
+            mark_send_main();
+            sent++;
+          end
+        end
+        #10;
+      end
+      while (mark_open_tag.size() != 0) begin
+        mark_prune();
+        #10;
+      end
+
+      // Every read and fence of the block must be over before its figures.
+      mark_hold = 1;
+      while (mark_in_fence) #10;
+      while (st.mem_outstanding != 0) #10;
+      wait_cycles(4);
+      trace_ports(0);
+      mark_measure(from, st.cycle);
+      st.axi_log.delete();
+      st.ar_stalled.delete();
+      mark_fence_log.delete();
+      mark_hold = 0;
+    endtask
+
+    task mark_phase(int phase, int misses);
+      longint unsigned start;
+      string line;
+      mark_phase_name = (phase == 0) ? "sfence.vma of other ASIDs" : "address fences";
+      mark_copies = (phase == 0) ? 2 : 3;
+      mark_measured = 0;
+      mark_under = 0;
+      mark_five = 0;
+      mark_late = 0;
+      mark_late_retry = 0;
+      mark_late_first_rule = 0;
+      mark_behind_stale = 0;
+      mark_hits = 0;
+      mark_retries = 0;
+      mark_fences = 0;
+      mark_worst_ack = 0;
+      mark_reads.delete();
+      mark_most.delete();
+      mark_tails.delete();
+      start = st.cycle;
+
+      mark_stop = 0;
+      mark_hold = 0;
+      fork
+        mark_fence_stream(phase);
+      join_none
+      for (int done = 0; done < misses; done += MARK_BLOCK) mark_block(MARK_BLOCK);
+      mark_stop = 1;
+      while (mark_fencing) #10;
+
+      line = "";
+      foreach (mark_most[reads])
+        line = {line, $sformatf(" %0d:%0d/%0d", reads, mark_reads[reads], mark_most[reads])};
+      $display("fence_mark_stream, %s: %0d misses measured, %0d under the figure's condition (%0d with five others outstanding), %0d late (%0d behind walk-lane RETRYs of their port), %0d hits, %0d cycles",
+               mark_phase_name, mark_measured, mark_under, mark_five, mark_late, mark_late_retry,
+               mark_hits, st.cycle - start);
+      $display("fence_mark_stream, %s: reads:misses/largest overhead under the condition:%s",
+               mark_phase_name, line);
+      line = "";
+      foreach (mark_tails[n]) line = {line, $sformatf(" %0d:%0d", n, mark_tails[n])};
+      $display("fence_mark_stream, %s: answer cycles after the last R beat:misses:%s",
+               mark_phase_name, line);
+      $display("fence_mark_stream, %s: %0d fences, largest ack %0d cycles after presentation, %0d walk-lane RETRY answers, %0d misses credited with a wait behind a stale read (%0d would be late without that credit)",
+               mark_phase_name, mark_fences, mark_worst_ack, mark_retries, mark_behind_stale,
+               mark_late_first_rule);
+
+      // the stream must be the one described
+      check(mark_under >= misses * 6 / 10, $sformatf("%s: only %0d of %0d misses under the condition",
+                                                   mark_phase_name, mark_under, misses));
+      check(mark_reads.exists(1) && mark_reads[1] >= mark_under * 9 / 10, $sformatf(
+            "%s: only %0d of %0d measured misses read their leaf alone", mark_phase_name,
+            mark_reads.exists(1) ? mark_reads[1] : 0, mark_under));
+      check(mark_fences >= (st.cycle - start) / 100, $sformatf(
+            "%s: only %0d fences in %0d cycles", mark_phase_name, mark_fences, st.cycle - start));
+      check(mark_retries >= mark_fences / ((phase == 0) ? 1 : 4), $sformatf(
+            "%s: only %0d walk-lane RETRY answers for %0d fences", mark_phase_name, mark_retries,
+            mark_fences));
+    endtask
+
+    // One main context, four others whose requests wait on walks, and a fence
+    // naming one of the others every 20 to 80 cycles, with 1 to 3 cycles of
+    // memory latency and ARREADY low a quarter of the cycles
+    task test_fence_mark_stream();
+      vt_expect expected;
+      mark_main = new_space(0, AMODE_SV39, 0, 16'd1);
+      for (int k = 0; k < MARK_MAIN_PAGES; k++)
+        void'(space_map(mark_main, MARK_MAIN_BASE + VPN_W'(k), 0));
+      void'(space_map(mark_main, MARK_MAIN_WARM, 0));
+      for (int owner = 0; owner < MARK_OTHERS; owner++) begin
+        mark_others[owner] = new_space(0, owner[0] ? AMODE_SV48 : AMODE_SV39, 0, 16'(11 + owner));
+        for (int k = 0; k < MARK_OTHER_PAGES; k++)
+          void'(space_map(mark_others[owner], mark_other_page(owner, k), 0));
+      end
+      image.seal();
+      for (int k = 0; k < MARK_MAIN_PAGES; k++) begin
+        expected = model.translate(mark_main.ctx, MARK_MAIN_BASE + VPN_W'(k), load_u());
+        check(expected.path.size() == 3, $sformatf("main page %0d: a path of %0d reads", k,
+                                                   expected.path.size()));
+        if (expected.path.size() == 3) for (int j = 0; j < 3; j++) mark_path[k][j] = expected.path[j];
+      end
+
+      st.busy_hint = 1;
+      mem_configure(1, 3, 25, 0);
+      start_block();
+      st.ar_trace = 1;
+
+      // every context takes its slot, and the main context's level-1 table
+      // is cached
+      void'(send(PORT_D, mark_main.ctx, MARK_MAIN_WARM, load_u()));
+      foreach (mark_others[owner])
+        void'(send(owner % 2, mark_others[owner].ctx, mark_other_page(owner, MARK_OTHER_PAGES - 1),
+                   load_u()));
+      wait_idle();
+      while (st.mem_outstanding != 0) #10;
+      st.axi_log.delete();
+      st.ar_stalled.delete();
+
+      mark_phase(0, 60 * MARK_BLOCK);
+      mark_phase(1, 20 * MARK_BLOCK);
+      st.ar_trace = 0;
+      st.ar_stalled.delete();
+    endtask

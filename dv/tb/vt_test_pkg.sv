@@ -62,6 +62,7 @@ package vt_test_pkg;
     `include "vt_tests_retry.svh"
     `include "vt_tests_lane.svh"
     `include "vt_tests_lane_order.svh"
+    `include "vt_tests_lane_stream.svh"
 
   endclass
 

@@ -282,6 +282,7 @@
         "walk_first_request": test_walk_first_request();
         "fence_held_back": test_fence_held_back();
         "tag_ctx_isolation": test_tag_ctx_isolation();
+        "fence_mark_stream": test_fence_mark_stream();
         default: begin
           fail($sformatf("unknown test %s", name));
         end

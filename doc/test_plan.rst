@@ -821,6 +821,27 @@ the block still shows.
        contexts take slots, so the slot table retires none. Each late RETRY
        is printed with its cycle and acceptance relative to the fence's
        acceptance, and every form must give at least one RETRY.
+   * - ``fence_ack_busy_lane``
+     - Every fence form with targets meets a port whose eight IDs are all in
+       use. One to four of them wait on walks of a covered context that the
+       fence cancels, whose root reads return from P+1 to P+12, or, when the
+       fence retires its targets, on misses queued behind a full walker. The
+       others wait on at most five walks of an unaffected context (another
+       ASID, another VMID, or a 1 GiB region outside the fenced one), with
+       the memory model placing each leaf read so that the walks finish one
+       a cycle from P+3 or from P+6, and in a sweep from every cycle of P+2
+       to P+9. A walk that the other port starts in that context finishes 5
+       to 7 cycles after the first of them, and requests queued on the port
+       take the IDs as they free up, four of them joining that walk. Each form runs
+       56 rounds on alternate ports, in which the fence must be accepted when
+       presented and acknowledged within 16 cycles, every placed R beat must
+       come in its cycle, and some request must get RETRY, each before
+       ``fence_ack``. The log gives the largest acknowledge of each form
+       against the design's worst case of 15 cycles (microarchitecture
+       document, worst case of an address fence), the last RETRY and the walk
+       answers that waited behind it. The ``HYP=0`` builds run the sfence.vma
+       forms only, and there sfence.vma without an address and ASID also
+       covers the unaffected context, so every request of the round is marked.
    * - ``tag_ctx_isolation``
      - Contexts that share an ASID, or a VMID and an ASID, and differ only in
        root, first-stage mode or G stage: two Sv39 roots with ASID 7, an

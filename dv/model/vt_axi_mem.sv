@@ -33,6 +33,7 @@ module vt_axi_mem #(
     longint unsigned due;
     bit sending;
     bit held;
+    bit placed;
     bit [127:0] data;
   } inflight_t;
 
@@ -47,6 +48,7 @@ module vt_axi_mem #(
   bit [1:0] error_kind = RESP_SLVERR;
   bit quiet = 0;
   bit data_at_ar = 0;
+  vt_beat_t beat_at[bit [52:0]];
 
   // statistics, kept across resets
   int unsigned reads;
@@ -83,6 +85,19 @@ module vt_axi_mem #(
   // handshake, as real memory does for a read that got there before a store.
   function void set_data_at_ar(bit on);
     data_at_ar = on;
+  endfunction
+
+  // A read of the 8-byte word at addr whose AR handshake comes before cycle
+  // ar_by sends its R beat in cycle beat, ahead of any unplaced read that is
+  // due. Placed reads due together leave one a cycle, and a read accepted
+  // from ar_by on gets the configured latency. ar_by is taken as at most
+  // beat, because a read cannot return before its AR.
+  function void place_beat(bit [55:0] addr, longint unsigned beat, longint unsigned ar_by);
+    beat_at[53'(addr >> 3)] = '{beat: beat, ar_by: (ar_by < beat) ? ar_by : beat};
+  endfunction
+
+  function void clear_beats();
+    beat_at.delete();
   endfunction
 
   function void reseed(int unsigned seed);
@@ -187,6 +202,15 @@ module vt_axi_mem #(
         entry.rec.resp = RESP_OKAY;
         entry.due = cycle + 64'(lat_min) + 64'(draw(lat_max - lat_min + 1));
         entry.sending = 0;
+        entry.placed = 0;
+        if (beat_at.exists(m_axi_araddr[55:3])) begin
+          if (beat_at[m_axi_araddr[55:3]].ar_by > cycle) begin
+            entry.due = beat_at[m_axi_araddr[55:3]].beat - 1;
+            entry.placed = 1;
+          end else begin
+            beat_at.delete(m_axi_araddr[55:3]);
+          end
+        end
         entry.held = data_at_ar && image != null;
         entry.data = '0;
         if (entry.held)
@@ -198,12 +222,19 @@ module vt_axi_mem #(
         if (inflight.size() > max_outstanding) max_outstanding = inflight.size();
       end
 
-      // next R beat, any due read in random order
+      // next R beat: a placed read first, else any due read in random order
       if (!m_axi_rvalid || m_axi_rready) begin
+        pick = -1;
         foreach (inflight[k])
-        if (!inflight[k].sending && inflight[k].due <= cycle) ready_list.push_back(k);
-        if (ready_list.size() != 0 && draw(100) >= r_gap_pct) begin
+        if (!inflight[k].sending && inflight[k].placed && inflight[k].due <= cycle &&
+            (pick < 0 || inflight[k].due < inflight[pick].due))
+          pick = k;
+        if (pick < 0)
+          foreach (inflight[k])
+          if (!inflight[k].sending && inflight[k].due <= cycle) ready_list.push_back(k);
+        if (pick < 0 && ready_list.size() != 0 && draw(100) >= r_gap_pct)
           pick = ready_list[draw(ready_list.size())];
+        if (pick >= 0) begin
           addr = inflight[pick].rec.addr;
           resp = RESP_OKAY;
           if (image != null && image.error_resp.exists(addr[55:3])) begin

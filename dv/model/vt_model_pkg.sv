@@ -115,6 +115,12 @@ package vt_model_pkg;
     bit [1:0] resp;
   } vt_axi_read_t;
 
+  // R beat placed for the reads of one address issued before ar_by
+  typedef struct packed {
+    longint unsigned beat;
+    longint unsigned ar_by;
+  } vt_beat_t;
+
   // record of an accepted fence
   typedef struct packed {
     vt_fence_t   f;

@@ -299,6 +299,8 @@ module tb_top
       u_mem.set_data_at_ar(st.mem_data_at_ar);
       st.mem_dirty = 0;
     end
+    foreach (st.mem_beats[addr]) u_mem.place_beat(addr, st.mem_beats[addr].beat, st.mem_beats[addr].ar_by);
+    st.mem_beats.delete();
     st.mem_cycle = u_mem.cycle;
     st.mem_outstanding = u_mem.outstanding();
     st.mem_reads = u_mem.reads;

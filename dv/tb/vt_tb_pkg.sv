@@ -137,6 +137,9 @@ package vt_tb_pkg;
     bit [1:0] mem_error_kind = RESP_SLVERR;
     bit mem_data_at_ar;
 
+    // R beats placed by PTE address, passed on to the memory model by tb_top
+    vt_beat_t mem_beats[bit [PA_W-1:0]];
+
     // memory model statistics, copied by tb_top every cycle
     longint unsigned mem_cycle;
     int unsigned mem_outstanding;

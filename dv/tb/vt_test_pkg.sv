@@ -60,6 +60,7 @@ package vt_test_pkg;
     `include "vt_tests_walker.svh"
     `include "vt_tests_gfence.svh"
     `include "vt_tests_retry.svh"
+    `include "vt_tests_lane_ack.svh"
 
   endclass
 

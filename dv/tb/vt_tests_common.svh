@@ -278,6 +278,7 @@
         "walk_again_early_free": test_walk_again_early_free();
         "gvma_gleaf_window": test_gvma_gleaf_window();
         "fence_retry_ack": test_fence_retry_ack();
+        "fence_ack_busy_lane": test_fence_ack_busy_lane();
         "tag_ctx_isolation": test_tag_ctx_isolation();
         default: begin
           fail($sformatf("unknown test %s", name));

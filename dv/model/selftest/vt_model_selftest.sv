@@ -1063,6 +1063,31 @@ module vt_model_selftest;
       note("axi out of order", u_mem.log.size() == 6 && !in_order, "order");
     end
 
+    // placed beats: two reads of one word one a cycle from the placed cycle,
+    // and a read issued after its placement ended with the usual latency
+    u_mem.configure(3, 3, 0, 0);
+    u_mem.clear_log();
+    begin
+      longint unsigned beat;
+      longint unsigned got[int];
+      longint unsigned trip;
+      beat = u_mem.cycle + 20;
+      u_mem.place_beat(56'h1000, beat, beat);
+      u_mem.place_beat(56'h1008, beat, u_mem.cycle);
+      read(3'd0, 56'h1000);
+      read(3'd1, 56'h1000);
+      read(3'd2, 56'h1008);
+      repeat (30) @(posedge clk);
+      foreach (u_mem.log[k]) got[int'(u_mem.log[k].id)] = u_mem.log[k].r_cycle;
+      trip = 0;
+      foreach (u_mem.log[k]) if (u_mem.log[k].id == 3'd2) trip = u_mem.log[k].r_cycle - u_mem.log[k].ar_cycle;
+      note("axi placed beats", got.num() == 3 && got[0] == beat && got[1] == beat + 1, $sformatf(
+           "beats %0d and %0d cycles after the placed one", longint'(got[0]) - longint'(beat),
+           longint'(got[1]) - longint'(beat)));
+      note("axi placement ended", trip == 4, $sformatf("round trip %0d", trip));
+    end
+    u_mem.clear_beats();
+
     // ARLEN 1 and a seventh outstanding read are protocol errors
     u_mem.configure(100, 100, 0, 0);
     read(3'd0, 56'h1000, 8'd1);

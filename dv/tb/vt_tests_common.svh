@@ -281,6 +281,7 @@
         "fence_mark_walk_answer": test_fence_mark_walk_answer();
         "walk_first_request": test_walk_first_request();
         "fence_held_back": test_fence_held_back();
+        "fence_ack_busy_lane": test_fence_ack_busy_lane();
         "tag_ctx_isolation": test_tag_ctx_isolation();
         "fence_mark_stream": test_fence_mark_stream();
         default: begin

@@ -40,8 +40,8 @@ the ``DEDUP`` and ``HYP`` parameters of ``tb_top``.
    * - AXI memory model, reference model, scoreboard
      - From the model package (see the model README). The memory has 40 to
        120 cycles of latency, optional ARREADY stalls, R gaps and errors, and
-       is reset with the block. A test can place the beat of one PTE read on
-       a chosen cycle (``mem_beat_plan``).
+       is reset with the block. A test can place the R beats of a PTE's
+       reads on chosen cycles (``mem_place_beat``).
    * - test sequences
      - Methods of ``vt_test`` in ``dv/tb/vt_tests_*.svh``, one per named
        test. They build the page tables before the block leaves reset and

@@ -33,7 +33,6 @@ module vt_axi_mem #(
     longint unsigned due;
     bit sending;
     bit held;
-    bit planned;
     bit placed;
     bit [127:0] data;
   } inflight_t;
@@ -49,7 +48,6 @@ module vt_axi_mem #(
   bit [1:0] error_kind = RESP_SLVERR;
   bit quiet = 0;
   bit data_at_ar = 0;
-  vt_beat_t beat_at[bit [52:0]];
 
   // statistics, kept across resets
   int unsigned reads;
@@ -60,7 +58,7 @@ module vt_axi_mem #(
   longint unsigned cycle;
 
   inflight_t inflight[$];
-  longint unsigned beat_plan[bit [52:0]];
+  vt_beat_t beat_at[bit [52:0]];
   bit [63:0] rng = 64'h9e37_79b9_7f4a_7c15 ^ 64'(SEED);
   logic ar_waiting;
   logic [2:0] ar_id_held;
@@ -89,20 +87,14 @@ module vt_axi_mem #(
     data_at_ar = on;
   endfunction
 
-  // The next read of the PTE at addr sends its beat in cycle at, or in the
-  // cycle after its handshake if that is later, ahead of other due reads.
-  // Each plan is used once.
-  function void plan_beat(bit [55:0] addr, longint unsigned at);
-    beat_plan[addr[55:3]] = at;
-  endfunction
-
-  // A read of the 8-byte word at addr whose AR handshake comes before cycle
-  // ar_by sends its R beat in cycle beat, ahead of any unplaced read that is
-  // due. Placed reads due together leave one a cycle, and a read accepted
-  // from ar_by on gets the configured latency. ar_by is taken as at most
-  // beat, because a read cannot return before its AR.
-  function void place_beat(bit [55:0] addr, longint unsigned beat, longint unsigned ar_by);
-    beat_at[53'(addr >> 3)] = '{beat: beat, ar_by: (ar_by < beat) ? ar_by : beat};
+  // Reads of the 8-byte word at addr with the AR handshake before cycle
+  // ar_by send their R beat in cycle beat, or in the cycle after the
+  // handshake if that is later. With once set only the next such read is
+  // placed. A read from ar_by on gets the configured latency and ends the
+  // placement.
+  function void place_beat(bit [55:0] addr, longint unsigned beat, longint unsigned ar_by = '1,
+                           bit once = 0);
+    beat_at[53'(addr >> 3)] = '{beat: beat, ar_by: ar_by, once: once};
   endfunction
 
   function void clear_beats();
@@ -158,7 +150,7 @@ module vt_axi_mem #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       inflight.delete();
-      beat_plan.delete();
+      beat_at.delete();
       m_axi_arready <= 1'b0;
       m_axi_rvalid <= 1'b0;
       m_axi_rid <= '0;
@@ -204,6 +196,7 @@ module vt_axi_mem #(
       // AR handshake
       if (m_axi_arvalid && m_axi_arready) begin
         inflight_t entry;
+        vt_beat_t place;
         check_ar();
         entry.rec.id = m_axi_arid;
         entry.rec.addr = m_axi_araddr;
@@ -212,20 +205,14 @@ module vt_axi_mem #(
         entry.rec.resp = RESP_OKAY;
         entry.due = cycle + 64'(lat_min) + 64'(draw(lat_max - lat_min + 1));
         entry.sending = 0;
-        entry.planned = beat_plan.exists(m_axi_araddr[55:3]);
-        if (entry.planned) begin
-          entry.due = (beat_plan[m_axi_araddr[55:3]] > cycle + 1) ?
-              beat_plan[m_axi_araddr[55:3]] - 1 : cycle;
-          beat_plan.delete(m_axi_araddr[55:3]);
-        end
         entry.placed = 0;
         if (beat_at.exists(m_axi_araddr[55:3])) begin
-          if (beat_at[m_axi_araddr[55:3]].ar_by > cycle) begin
-            entry.due = beat_at[m_axi_araddr[55:3]].beat - 1;
+          place = beat_at[m_axi_araddr[55:3]];
+          if (place.ar_by > cycle) begin
+            entry.due = (place.beat > cycle + 1) ? place.beat - 1 : cycle;
             entry.placed = 1;
-          end else begin
-            beat_at.delete(m_axi_araddr[55:3]);
           end
+          if (place.once || place.ar_by <= cycle) beat_at.delete(m_axi_araddr[55:3]);
         end
         entry.held = data_at_ar && image != null;
         entry.data = '0;
@@ -238,7 +225,7 @@ module vt_axi_mem #(
         if (inflight.size() > max_outstanding) max_outstanding = inflight.size();
       end
 
-      // next R beat: placed, then planned, else any due read at random
+      // next R beat: the placed read due first, else any due read at random
       if (!m_axi_rvalid || m_axi_rready) begin
         pick = -1;
         foreach (inflight[k])
@@ -248,10 +235,8 @@ module vt_axi_mem #(
         if (pick < 0)
           foreach (inflight[k])
           if (!inflight[k].sending && inflight[k].due <= cycle) ready_list.push_back(k);
-        if (pick < 0 && ready_list.size() != 0 && draw(100) >= r_gap_pct) begin
-          foreach (ready_list[j]) if (pick < 0 && inflight[ready_list[j]].planned) pick = ready_list[j];
-          if (pick < 0) pick = ready_list[draw(ready_list.size())];
-        end
+        if (pick < 0 && ready_list.size() != 0 && draw(100) >= r_gap_pct)
+          pick = ready_list[draw(ready_list.size())];
         if (pick >= 0) begin
           addr = inflight[pick].rec.addr;
           resp = RESP_OKAY;

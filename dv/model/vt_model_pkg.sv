@@ -115,10 +115,12 @@ package vt_model_pkg;
     bit [1:0] resp;
   } vt_axi_read_t;
 
-  // R beat placed for the reads of one address issued before ar_by
+  // R beat placed for the reads of one word issued before ar_by, or for the
+  // next of them only
   typedef struct packed {
     longint unsigned beat;
     longint unsigned ar_by;
+    bit once;
   } vt_beat_t;
 
   // record of an accepted fence

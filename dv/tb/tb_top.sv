@@ -299,11 +299,9 @@ module tb_top
       u_mem.set_data_at_ar(st.mem_data_at_ar);
       st.mem_dirty = 0;
     end
-    while (st.mem_beat_plan.size() != 0) begin
-      u_mem.plan_beat(st.mem_beat_plan[0].addr, st.mem_beat_plan[0].cycle);
-      void'(st.mem_beat_plan.pop_front());
-    end
-    foreach (st.mem_beats[addr]) u_mem.place_beat(addr, st.mem_beats[addr].beat, st.mem_beats[addr].ar_by);
+    foreach (st.mem_beats[addr])
+      u_mem.place_beat(addr, st.mem_beats[addr].beat, st.mem_beats[addr].ar_by,
+                       st.mem_beats[addr].once);
     st.mem_beats.delete();
     st.mem_cycle = u_mem.cycle;
     st.mem_outstanding = u_mem.outstanding();

@@ -40,12 +40,6 @@ package vt_tb_pkg;
     bit [ST_W-1:0] status;
   } vt_l1_event_t;
 
-  // an R beat placed on a chosen cycle, for the read of one PTE address
-  typedef struct {
-    bit [PA_W-1:0] addr;
-    longint unsigned cycle;
-  } vt_beat_plan_t;
-
   function automatic vt_l1_req_t make_req(vt_context_t ctx, bit [VPN_W-1:0] vpn, vt_attr_t attr);
     vt_l1_req_t r;
     r.ctx  = ctx;
@@ -147,7 +141,6 @@ package vt_tb_pkg;
     int unsigned mem_error_per_mille;
     bit [1:0] mem_error_kind = RESP_SLVERR;
     bit mem_data_at_ar;
-    vt_beat_plan_t mem_beat_plan[$];
 
     // R beats placed by PTE address, passed on to the memory model by tb_top
     vt_beat_t mem_beats[bit [PA_W-1:0]];

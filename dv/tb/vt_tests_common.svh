@@ -149,6 +149,12 @@
       st.mem_dirty = 1;
     endfunction
 
+    // R beats of the reads of one PTE, as place_beat of the memory model
+    function void mem_place_beat(bit [PA_W-1:0] addr, longint unsigned beat,
+                                 longint unsigned ar_by = '1, bit once = 0);
+      st.mem_beats[addr] = '{beat: beat, ar_by: ar_by, once: once};
+    endfunction
+
     // Address fences of each kind. A G-stage change needs hfence.gvma of the
     // guest-physical page.
     function vt_fence_t fence_for(vt_context_t ctx, bit [VPN_W-1:0] page, bit g_stage,

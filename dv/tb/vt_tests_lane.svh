@@ -125,8 +125,8 @@
       accepted = l1[0].accepted_at[tags[0]];
       p = accepted + LANE_FENCE_AFTER;
       built = st.cycle == accepted;
-      st.mem_beat_plan.push_back('{addr: y_leaf, cycle: p + longint'(y_beat)});
-      st.mem_beat_plan.push_back('{addr: x_root, cycle: p + longint'(x_beat)});
+      mem_place_beat(y_leaf, p + longint'(y_beat), .once(1));
+      mem_place_beat(x_root, p + longint'(x_beat), .once(1));
       while (st.cycle < p - 2) #10;
       acked = 0;
       if (form.kind != LANE_NONE) begin

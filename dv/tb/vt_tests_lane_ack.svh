@@ -257,7 +257,7 @@
       fresh = busy_next_u(busy_u_space(form, form.rounds));
       foreach (y[j]) begin
         leaf.push_back(busy_leaf(u, y[j]));
-        st.mem_beats[leaf[j]] = '{beat: beat[j], ar_by: beat[j]};
+        mem_place_beat(leaf[j], beat[j], beat[j]);
       end
 
       // The cancelled walks' first reads share a word and return one a
@@ -267,7 +267,7 @@
         while (busy_beat_taken(beat, p + longint'(r.hold), pages)) r.hold++;
         for (int k = 0; k < pages; k++) begin
           e = model.translate(a.ctx, x[k], load_u());
-          foreach (e.path[n]) st.mem_beats[e.path[n]] = '{beat: p + longint'(r.hold), ar_by: p};
+          foreach (e.path[n]) mem_place_beat(e.path[n], p + longint'(r.hold), p);
         end
       end
 

@@ -83,7 +83,7 @@
       tags.push_back(send(ports[0], first_space.ctx, FIRST_PAGE, load_u()));
       while (!l1[ports[0]].presenting) #10;
       accepted = st.cycle + 1;
-      st.mem_beat_plan.push_back('{addr: leaf, cycle: accepted + FIRST_BEAT});
+      mem_place_beat(leaf, accepted + FIRST_BEAT, .once(1));
 
       // a request sent in cycle c is accepted in c+2
       for (int k = 1; k < ids.size(); k++) begin
@@ -480,7 +480,7 @@
       while (!l1[items[0].port].presenting) #10;
       accepted = st.cycle + 1;
       p = accepted + HELD_LEAD;
-      foreach (beats[w]) st.mem_beat_plan.push_back('{addr: leaf[w], cycle: p + longint'(beats[w])});
+      foreach (beats[w]) mem_place_beat(leaf[w], p + longint'(beats[w]), .once(1));
       foreach (items[k]) begin
         if (k == 0 || items[k].after) continue;
         while (st.cycle + 2 < accepted + longint'(k)) #10;

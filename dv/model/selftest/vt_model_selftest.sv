@@ -1088,6 +1088,42 @@ module vt_model_selftest;
     end
     u_mem.clear_beats();
 
+    // placements used once, one passed before its handshake, and a placed
+    // beat while R gaps hold back every other
+    u_mem.clear_log();
+    begin
+      longint unsigned beat;
+      longint unsigned ar;
+      longint unsigned got[int];
+      longint unsigned trip[int];
+      beat = u_mem.cycle + 20;
+      u_mem.place_beat(56'h1000, beat, .once(1));
+      u_mem.place_beat(56'h1008, u_mem.cycle, .once(1));
+      read(3'd0, 56'h1000);
+      read(3'd1, 56'h1000);
+      read(3'd2, 56'h1008);
+      repeat (30) @(posedge clk);
+      u_mem.configure(3, 3, 0, 100);
+      read(3'd3, 56'h1000);
+      ar = u_mem.cycle - 1;
+      u_mem.place_beat(56'h1008, ar + 4, .once(1));
+      read(3'd4, 56'h1008);
+      repeat (10) @(posedge clk);
+      u_mem.configure(3, 3, 0, 0);
+      repeat (5) @(posedge clk);
+      foreach (u_mem.log[k]) begin
+        got[int'(u_mem.log[k].id)] = u_mem.log[k].r_cycle;
+        trip[int'(u_mem.log[k].id)] = u_mem.log[k].r_cycle - u_mem.log[k].ar_cycle;
+      end
+      note("axi placed once", got.num() == 5 && got[0] == beat && trip[1] == 4, $sformatf(
+           "first beat %0d cycles after the placed one, round trip of the second %0d",
+           longint'(got[0]) - longint'(beat), trip[1]));
+      note("axi placed beat passed", trip[2] == 1, $sformatf("round trip %0d", trip[2]));
+      note("axi placed beat through R gaps", got[4] == ar + 4 && got[3] > ar + 10, $sformatf(
+           "placed beat %0d cycles after the placed one, held beat %0d cycles after its AR",
+           longint'(got[4]) - longint'(ar + 4), longint'(got[3]) - longint'(ar)));
+    end
+
     // ARLEN 1 and a seventh outstanding read are protocol errors
     u_mem.configure(100, 100, 0, 0);
     read(3'd0, 56'h1000, 8'd1);
@@ -1102,6 +1138,18 @@ module vt_model_selftest;
     repeat (150) @(posedge clk);
     note("axi reset drops reads", r_beats == 0 && u_mem.outstanding() == 0, $sformatf(
          "%0d beats after reset", r_beats));
+
+    // a reset drops placements too
+    u_mem.configure(3, 3, 0, 0);
+    u_mem.clear_log();
+    u_mem.place_beat(56'h1000, u_mem.cycle + 30);
+    rst_n = 1'b0;
+    @(posedge clk);
+    rst_n = 1'b1;
+    read(3'd0, 56'h1000);
+    repeat (10) @(posedge clk);
+    note("axi reset drops placements", u_mem.log.size() == 1 &&
+         u_mem.log[0].r_cycle - u_mem.log[0].ar_cycle == 4, "placed beat after reset");
   endtask
 
   initial begin

@@ -7,8 +7,9 @@
 // of the miss, from the walk start descriptor it was given in L3. Every port
 // gets one answer a cycle: a waiter on the walk that finishes now, then one on
 // a finished walk, then a stale entry. Entries that turn stale while a fence
-// has its marking window open are marked, hold the fence's acknowledge, and
-// go first once the window has closed.
+// has its marking window open are marked and hold the fence's acknowledge.
+// After the window a walk answer can still go ahead of a port's marks, but
+// only once for each ID, so the marks are gone within one answer per ID.
 
 module vt_fe_pend (
     clk,
@@ -169,6 +170,8 @@ module vt_fe_pend (
   reg [PEND-1:0] fe_pend_follow;
   reg [PEND-1:0] fe_pend_stale;
   reg [PEND-1:0] fe_pend_mark;
+  reg [PEND-1:0] fe_pend_spent;
+  reg [PEND-1:0] fe_pend_held_back;
   reg [PEND*WALK_ENTRIES-1:0] fe_pend_wait;
   reg [PEND*PAGE_W-1:0] fe_pend_page;
   reg [PEND*SLOT_W-1:0] fe_pend_slot;
@@ -349,24 +352,31 @@ module vt_fe_pend (
   endgenerate
 
   // Walk-lane answers. The first waiter of each walk and port comes from
-  // flops only, and the late ptw_fin_walk just picks one of six.
+  // flops only, and the late ptw_fin_walk just picks one of six. It is the
+  // lowest ID with a clear spent flag, or the lowest ID if all are spent.
   wire [WALK_ENTRIES*PORTS-1:0] fe_first_any;
+  wire [WALK_ENTRIES*PORTS-1:0] fe_first_fresh;
   wire [WALK_ENTRIES*PORTS*ID_W-1:0] fe_first_id;
   wire [WALK_ENTRIES*PORTS*ATTR_W-1:0] fe_first_attr;
   wire [PEND-1:0] fe_answer_clear;
+  wire [PORTS-1:0] fe_mark_late;
+  wire [PORTS-1:0] fe_mark_taken;
 
   generate
     for (gw = 0; gw < WALK_ENTRIES; gw = gw + 1) begin : g_first_walk
       for (gp = 0; gp < PORTS; gp = gp + 1) begin : g_first_port
         wire [ IDS-1:0] mask;
+        wire [ IDS-1:0] fresh;
         wire [ID_W-1:0] first;
 
         for (gi = 0; gi < IDS; gi = gi + 1) begin : g_mask
           assign mask[gi] = fe_pend_wait[(gp*IDS+gi)*WALK_ENTRIES+gw];
         end
 
-        assign first = lowest_id(mask);
+        assign fresh = mask & ~fe_pend_spent[gp*IDS+:IDS];
+        assign first = |fresh ? lowest_id(fresh) : lowest_id(mask);
         assign fe_first_any[gw*PORTS+gp] = |mask;
+        assign fe_first_fresh[gw*PORTS+gp] = |fresh;
         assign fe_first_id[(gw*PORTS+gp)*ID_W+:ID_W] = first;
         assign fe_first_attr[(gw*PORTS+gp)*ATTR_W+:ATTR_W] =
             fe_pend_attr[(gp*IDS+first)*ATTR_W+:ATTR_W];
@@ -378,12 +388,20 @@ module vt_fe_pend (
     for (gp = 0; gp < PORTS; gp = gp + 1) begin : g_answer
       wire [WALK_ENTRIES-1:0] fin_hit;
       wire [WALK_ENTRIES-1:0] held_hit;
+      wire [WALK_ENTRIES-1:0] fin_fresh;
+      wire [WALK_ENTRIES-1:0] held_fresh;
       wire [WALK_W-1:0] held_walk;
       wire [IDS-1:0] stale;
       wire [IDS-1:0] mark;
+      wire [IDS-1:0] back;
       wire [ID_W-1:0] stale_id;
       wire [ID_W-1:0] mark_id;
-      wire mark_first;
+      wire [ID_W-1:0] back_id;
+      wire [WALK_W-1:0] back_walk;
+      wire mark_late;
+      wire back_first;
+      wire fin_go;
+      wire held_go;
       reg [ID_W-1:0] fin_id;
       reg [ATTR_W-1:0] fin_attr;
       reg fin_kill;
@@ -393,17 +411,33 @@ module vt_fe_pend (
       reg retry;
       reg fin;
       reg valid;
+      reg mark_taken;
 
       for (gw = 0; gw < WALK_ENTRIES; gw = gw + 1) begin : g_hit
         assign fin_hit[gw]  = fe_fin_walk[gw] & fe_first_any[gw*PORTS+gp];
         assign held_hit[gw] = fe_walk_done[gw] & fe_first_any[gw*PORTS+gp];
       end
 
-      assign held_walk = lowest_walk(held_hit);
+      // waiters with a clear spent flag
+      for (gw = 0; gw < WALK_ENTRIES; gw = gw + 1) begin : g_fresh
+        assign fin_fresh[gw]  = fe_fin_walk[gw] & fe_first_fresh[gw*PORTS+gp];
+        assign held_fresh[gw] = fe_walk_done[gw] & fe_first_fresh[gw*PORTS+gp];
+      end
+
+      // held-back waiters of finished walks
+      for (gi = 0; gi < IDS; gi = gi + 1) begin : g_back
+        assign back[gi] = fe_pend_held_back[gp*IDS+gi]
+            & |(fe_pend_wait[(gp*IDS+gi)*WALK_ENTRIES+:WALK_ENTRIES] & fe_walk_done);
+      end
+
       assign stale = fe_pend_stale[gp*IDS+:IDS];
       assign mark = fe_pend_mark[gp*IDS+:IDS];
       assign mark_id = lowest_id(mark);
-      assign mark_first = |mark & ~fnc_stale_mark;
+      assign mark_late = |mark & ~fnc_stale_mark;
+      assign back_id = lowest_id(back);
+      assign back_walk = lowest_walk(fe_pend_wait[(gp*IDS+back_id)*WALK_ENTRIES+:WALK_ENTRIES]);
+      assign back_first = |back & ~|mark;
+      assign held_walk = lowest_walk(mark_late ? held_fresh : held_hit);
 
       // Marked entries go first among stale ones, so an entry answered from
       // the stale branch is the marked one whenever there is one.
@@ -421,9 +455,14 @@ module vt_fe_pend (
         end
       end
 
-      // Marked entries after the marking window, then the walk finishing
-      // now, then finished walks, then stale entries. Within the window the
-      // usual order holds, so a fence does not delay a walk answer there.
+      // While a port has a mark after the window, only waiters with a clear
+      // spent flag go ahead of the marks, and the stale branch then takes the
+      // lowest mark.
+      assign fin_go  = mark_late ? |fin_fresh : |fin_hit;
+      assign held_go = mark_late ? |held_fresh : |held_hit;
+
+      // held-back waiters, the walk finishing now, finished walks, stale
+      // entries
       always @(*) begin
         valid = 1'b1;
         id = {ID_W{1'b0}};
@@ -431,17 +470,19 @@ module vt_fe_pend (
         walk = {WALK_W{1'b0}};
         retry = 1'b0;
         fin = 1'b0;
-        if (mark_first) begin
-          id = mark_id;
-          attr = fe_pend_attr[(gp*IDS+mark_id)*ATTR_W+:ATTR_W];
-          retry = 1'b1;
-        end else if (|fin_hit) begin
+        mark_taken = 1'b0;
+        if (back_first) begin
+          id = back_id;
+          attr = fe_pend_attr[(gp*IDS+back_id)*ATTR_W+:ATTR_W];
+          walk = back_walk;
+          retry = fe_walk_kill[back_walk] | fe_walk_cancel[back_walk];
+        end else if (fin_go) begin
           id = fin_id;
           attr = fin_attr;
           walk = ptw_fin_walk;
           retry = fin_kill;
           fin = 1'b1;
-        end else if (|held_hit) begin
+        end else if (held_go) begin
           id = fe_first_id[(held_walk*PORTS+gp)*ID_W+:ID_W];
           attr = fe_first_attr[(held_walk*PORTS+gp)*ATTR_W+:ATTR_W];
           walk = held_walk;
@@ -450,6 +491,7 @@ module vt_fe_pend (
           id = stale_id;
           attr = fe_pend_attr[(gp*IDS+stale_id)*ATTR_W+:ATTR_W];
           retry = 1'b1;
+          mark_taken = |mark;
         end else begin
           valid = 1'b0;
         end
@@ -461,6 +503,8 @@ module vt_fe_pend (
       assign fe_ans_walk[gp*WALK_W+:WALK_W] = walk;
       assign fe_ans_retry[gp] = retry;
       assign fe_ans_fin[gp] = fin;
+      assign fe_mark_late[gp] = mark_late;
+      assign fe_mark_taken[gp] = mark_taken;
 
       for (gi = 0; gi < IDS; gi = gi + 1) begin : g_clear
         assign fe_answer_clear[gp*IDS+gi] = valid & (id == gi);
@@ -494,6 +538,38 @@ module vt_fe_pend (
   end
 
   assign fe_fence_stale = fe_fence_stale_q;
+
+  // Spent and held-back flags. Every answer of a port with a mark after the
+  // window spends its ID until the port's last mark is answered, which bounds
+  // the answers ahead of the marks. A waiter of a finished walk that a mark
+  // passes over is held back, to go first once the marks are gone. It drops
+  // the flag if it turns stale, because only waiters go first.
+  wire [PEND-1:0] fe_spent_next;
+  wire [PEND-1:0] fe_held_back_next;
+
+  generate
+    for (gp = 0; gp < PORTS; gp = gp + 1) begin : g_spent_port
+      for (gi = 0; gi < IDS; gi = gi + 1) begin : g_spent
+        localparam integer ENTRY = gp * IDS + gi;
+
+        assign fe_spent_next[ENTRY] = |fe_mark_next[gp*IDS+:IDS]
+            & (fe_pend_spent[ENTRY] | (fe_answer_clear[ENTRY] & fe_mark_late[gp]));
+        assign fe_held_back_next[ENTRY] = ~fe_answer_clear[ENTRY] & ~fe_pend_to_stale[ENTRY]
+            & (fe_pend_held_back[ENTRY] | (fe_mark_taken[gp]
+            & |(fe_pend_wait[ENTRY*WALK_ENTRIES+:WALK_ENTRIES] & (fe_walk_done | fe_fin_walk))));
+      end
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fe_pend_spent <= {PEND{1'b0}};
+      fe_pend_held_back <= {PEND{1'b0}};
+    end else begin
+      fe_pend_spent <= fe_spent_next;
+      fe_pend_held_back <= fe_held_back_next;
+    end
+  end
 
   // pending-table state
   generate

@@ -647,14 +647,45 @@ module vt_fe_formal (
 
   wire queue_start = fe_wst_vld && !u_fe.u_pend.fe_start_l3;
 
-  // after the window a port with a marked entry answers one of them
+  // after the window a port with a marked entry answers one of them, or an
+  // ID whose spent flag is clear
   reg [PORTS-1:0] mark_answered;
 
   always @* begin
     for (e = 0; e < PORTS; e = e + 1) begin
       mark_answered[e] = u_fe.u_pend.fe_pend_mark[e*IDS+:IDS] == {IDS{1'b0}} ||
           (fe_ans_vld[e] && fe_ans_retry[e] &&
-           u_fe.u_pend.fe_pend_mark[e*IDS+fe_ans_id[e*ID_W+:ID_W]]);
+           u_fe.u_pend.fe_pend_mark[e*IDS+fe_ans_id[e*ID_W+:ID_W]]) ||
+          (fe_ans_vld[e] && !u_fe.u_pend.fe_pend_spent[e*IDS+fe_ans_id[e*ID_W+:ID_W]]);
+    end
+  end
+
+  // Spent-flag lemmas. After the window a port with a mark spends one clear
+  // ID a cycle, so its spent count equals the cycles since the window closed.
+  // The free bound is proved with them, because its induction needs that
+  // count to see the marks drain. They also need the marks gone before the
+  // next window, which the window spacing above gives only up to two-bit IDs.
+  reg [PORTS-1:0] spent_ok;
+  reg [CLOSED_W-1:0] spent_count;
+
+  always @* begin
+    for (e = 0; e < PORTS; e = e + 1) begin
+      spent_count = {CLOSED_W{1'b0}};
+      for (s = 0; s < IDS; s = s + 1) begin
+        spent_count = spent_count + {{(CLOSED_W - 1) {1'b0}}, u_fe.u_pend.fe_pend_spent[e*IDS+s]};
+      end
+      spent_ok[e] = (u_fe.u_pend.fe_pend_spent[e*IDS+:IDS] == {IDS{1'b0}} ||
+          (!fnc_stale_mark && u_fe.u_pend.fe_pend_mark[e*IDS+:IDS] != {IDS{1'b0}})) &&
+          (fnc_stale_mark || u_fe.u_pend.fe_pend_mark[e*IDS+:IDS] == {IDS{1'b0}} ||
+           spent_count == window_closed_q);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      a_spent_mark :
+      assert ((u_fe.u_pend.fe_pend_spent & u_fe.u_pend.fe_pend_mark) == {(PORTS * IDS) {1'b0}});
+      a_spent_count : assert (&spent_ok);
     end
   end
 

@@ -96,6 +96,7 @@ module vt_fe_chk (
     fe_pend_follow,
     fe_pend_stale,
     fe_pend_mark,
+    fe_pend_spent,
     fe_pend_wait,
     fe_pend_leader,
     fe_pend_write,
@@ -227,6 +228,7 @@ module vt_fe_chk (
   input [PEND-1:0] fe_pend_follow;
   input [PEND-1:0] fe_pend_stale;
   input [PEND-1:0] fe_pend_mark;
+  input [PEND-1:0] fe_pend_spent;
   input [PEND*WALK_ENTRIES-1:0] fe_pend_wait;
   input [PEND*PEND_W-1:0] fe_pend_leader;
   input [PEND-1:0] fe_pend_write;
@@ -742,16 +744,18 @@ module vt_fe_chk (
   a_fence_stale :
   assert property (@(posedge clk) disable iff (!check_on) fe_fence_stale == (fe_pend_mark != '0));
 
-  // After the window a port answers its marked entries first, one a cycle,
-  // so none is left once the window has been closed for IDS cycles.
+  // After the window a port with a marked entry answers a marked entry or an
+  // ID whose spent flag is clear, so none is left once the window has been
+  // closed for IDS cycles.
   for (genvar q = 0; q < PORTS; q = q + 1) begin : g_mark_port
     wire [ IDS-1:0] marked = fe_pend_mark[q*IDS+:IDS];
+    wire [ IDS-1:0] spent = fe_pend_spent[q*IDS+:IDS];
     wire [ID_W-1:0] answer_id = fe_ans_id[q*ID_W+:ID_W];
 
     a_mark_first :
     assert property (@(posedge clk) disable iff (!check_on)
         !fnc_stale_mark && marked != '0 |->
-        fe_ans_vld[q] && fe_ans_retry[q] && marked[answer_id]);
+        fe_ans_vld[q] && ((fe_ans_retry[q] && marked[answer_id]) || !spent[answer_id]));
   end
 
   a_mark_drained :
@@ -789,6 +793,7 @@ bind vt_fe vt_fe_chk #(
     .fe_pend_follow(u_pend.fe_pend_follow),
     .fe_pend_stale(u_pend.fe_pend_stale),
     .fe_pend_mark(u_pend.fe_pend_mark),
+    .fe_pend_spent(u_pend.fe_pend_spent),
     .fe_pend_wait(u_pend.fe_pend_wait),
     .fe_pend_leader(u_pend.fe_pend_leader),
     .fe_pend_write(u_pend.fe_pend_write),

@@ -172,6 +172,7 @@ module vt_fe_pend (
   reg [PEND-1:0] fe_pend_mark;
   reg [PEND-1:0] fe_pend_spent;
   reg [PEND-1:0] fe_pend_held_back;
+  reg [PEND-1:0] fe_pend_starter;
   reg [PEND*WALK_ENTRIES-1:0] fe_pend_wait;
   reg [PEND*PAGE_W-1:0] fe_pend_page;
   reg [PEND*SLOT_W-1:0] fe_pend_slot;
@@ -353,7 +354,8 @@ module vt_fe_pend (
 
   // Walk-lane answers. The first waiter of each walk and port comes from
   // flops only, and the late ptw_fin_walk just picks one of six. It is the
-  // lowest ID with a clear spent flag, or the lowest ID if all are spent.
+  // request that started the walk if that waits here, else the lowest ID,
+  // both taken among the IDs with a clear spent flag when there are any.
   wire [WALK_ENTRIES*PORTS-1:0] fe_first_any;
   wire [WALK_ENTRIES*PORTS-1:0] fe_first_fresh;
   wire [WALK_ENTRIES*PORTS*ID_W-1:0] fe_first_id;
@@ -367,6 +369,8 @@ module vt_fe_pend (
       for (gp = 0; gp < PORTS; gp = gp + 1) begin : g_first_port
         wire [ IDS-1:0] mask;
         wire [ IDS-1:0] fresh;
+        wire [ IDS-1:0] choice;
+        wire [ IDS-1:0] starter;
         wire [ID_W-1:0] first;
 
         for (gi = 0; gi < IDS; gi = gi + 1) begin : g_mask
@@ -374,7 +378,9 @@ module vt_fe_pend (
         end
 
         assign fresh = mask & ~fe_pend_spent[gp*IDS+:IDS];
-        assign first = |fresh ? lowest_id(fresh) : lowest_id(mask);
+        assign choice = |fresh ? fresh : mask;
+        assign starter = choice & fe_pend_starter[gp*IDS+:IDS];
+        assign first = |starter ? lowest_id(starter) : lowest_id(choice);
         assign fe_first_any[gw*PORTS+gp] = |mask;
         assign fe_first_fresh[gw*PORTS+gp] = |fresh;
         assign fe_first_id[(gw*PORTS+gp)*ID_W+:ID_W] = first;
@@ -461,7 +467,7 @@ module vt_fe_pend (
       assign fin_go  = mark_late ? |fin_fresh : |fin_hit;
       assign held_go = mark_late ? |held_fresh : |held_hit;
 
-      // held-back waiters, the walk finishing now, finished walks, stale
+      // the walk finishing now, held-back waiters, finished walks, stale
       // entries
       always @(*) begin
         valid = 1'b1;
@@ -471,17 +477,17 @@ module vt_fe_pend (
         retry = 1'b0;
         fin = 1'b0;
         mark_taken = 1'b0;
-        if (back_first) begin
-          id = back_id;
-          attr = fe_pend_attr[(gp*IDS+back_id)*ATTR_W+:ATTR_W];
-          walk = back_walk;
-          retry = fe_walk_kill[back_walk] | fe_walk_cancel[back_walk];
-        end else if (fin_go) begin
+        if (fin_go) begin
           id = fin_id;
           attr = fin_attr;
           walk = ptw_fin_walk;
           retry = fin_kill;
           fin = 1'b1;
+        end else if (back_first) begin
+          id = back_id;
+          attr = fe_pend_attr[(gp*IDS+back_id)*ATTR_W+:ATTR_W];
+          walk = back_walk;
+          retry = fe_walk_kill[back_walk] | fe_walk_cancel[back_walk];
         end else if (held_go) begin
           id = fe_first_id[(held_walk*PORTS+gp)*ID_W+:ID_W];
           attr = fe_first_attr[(held_walk*PORTS+gp)*ATTR_W+:ATTR_W];
@@ -542,8 +548,9 @@ module vt_fe_pend (
   // Spent and held-back flags. Every answer of a port with a mark after the
   // window spends its ID until the port's last mark is answered, which bounds
   // the answers ahead of the marks. A waiter of a finished walk that a mark
-  // passes over is held back, to go first once the marks are gone. It drops
-  // the flag if it turns stale, because only waiters go first.
+  // passes over is held back, to go right after the walk finishing now once
+  // the marks are gone. It drops the flag if it turns stale, because only
+  // waiters go there.
   wire [PEND-1:0] fe_spent_next;
   wire [PEND-1:0] fe_held_back_next;
 
@@ -580,14 +587,17 @@ module vt_fe_pend (
           fe_pend_follow[gi] <= 1'b0;
           fe_pend_stale[gi] <= 1'b0;
           fe_pend_wait[gi*WALK_ENTRIES+:WALK_ENTRIES] <= {WALK_ENTRIES{1'b0}};
+          fe_pend_starter[gi] <= 1'b0;
         end else if (fe_pend_write[gi]) begin
           fe_pend_lead[gi] <= fe_new_lead;
           fe_pend_follow[gi] <= fe_new_follow;
           fe_pend_stale[gi] <= fe_new_stale;
           fe_pend_wait[gi*WALK_ENTRIES+:WALK_ENTRIES] <= fe_new_wait;
+          fe_pend_starter[gi] <= fe_start_l3;
         end else if (fe_answer_clear[gi]) begin
           fe_pend_stale[gi] <= 1'b0;
           fe_pend_wait[gi*WALK_ENTRIES+:WALK_ENTRIES] <= {WALK_ENTRIES{1'b0}};
+          fe_pend_starter[gi] <= 1'b0;
         end else if (fe_pend_to_stale[gi]) begin
           fe_pend_lead[gi] <= 1'b0;
           fe_pend_follow[gi] <= 1'b0;
@@ -597,6 +607,7 @@ module vt_fe_pend (
           fe_pend_lead[gi] <= 1'b0;
           fe_pend_follow[gi] <= 1'b0;
           fe_pend_wait[gi*WALK_ENTRIES+:WALK_ENTRIES] <= fe_start_walk;
+          fe_pend_starter[gi] <= fe_queue_pick[gi];
         end
       end
     end

@@ -273,13 +273,13 @@ Walk answers
 
 A walk's first waiter on each port is answered in the walk's check cycle,
 which puts the walk-lane response two cycles after the last R beat. The
-first waiter is the request that started the walk, if it waits on that
-port, and otherwise the lowest ID that waits on the walk. A request that
-merges later is younger than the one that started the walk, so it does not
-take the check-cycle answer from it. When the port has marked entries of a
-fence, the first waiter is taken among the IDs whose spent flag is clear
-(see `Fences`_), and a waiter whose flag is set is answered from
-``ptw_res_all`` once the marks are done.
+first waiter is the oldest request of the port that waits on the walk, and
+the others follow from ``ptw_res_all`` in the order of their acceptance.
+The request that started the walk is the oldest, and a request that merges
+a cycle later is due a cycle later, so every waiter keeps its figure. When
+the port has marked entries of a fence, the first waiter is the oldest
+among the IDs whose spent flag is clear (see `Fences`_), and a waiter whose
+flag is set is answered once the marks are done.
 
 The front end is built from three modules, with ``vt_fe`` as its top.
 

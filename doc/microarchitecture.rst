@@ -274,9 +274,10 @@ Walk answers
 A walk's first waiter on each port is answered in the walk's check cycle,
 which puts the walk-lane response two cycles after the last R beat. The
 first waiter is the oldest request of the port that waits on the walk, and
-the others follow from ``ptw_res_all`` in the order of their acceptance.
-The request that started the walk is the oldest, and a request that merges
-a cycle later is due a cycle later, so every waiter keeps its figure. When
+the walk's other waiters on the port follow from ``ptw_res_all`` in the
+order of their acceptance. The request that started the walk is the oldest,
+and a request that merges a cycle later is due a cycle later, so a walk
+whose answers meet no other walk's keeps the figure for every waiter. When
 the port has marked entries of a fence, the first waiter is the oldest
 among the IDs whose spent flag is clear (see `Fences`_), and a waiter whose
 flag is set is answered once the marks are done.

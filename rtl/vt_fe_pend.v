@@ -111,6 +111,7 @@ module vt_fe_pend (
   // table shapes
   localparam IDS = 1 << ID_W;
   localparam AGE_PAIRS = (PEND * (PEND - 1)) >> 1;
+  localparam ID_PAIRS = (IDS * (IDS - 1)) >> 1;
 
   genvar gi;
   genvar gj;
@@ -172,7 +173,6 @@ module vt_fe_pend (
   reg [PEND-1:0] fe_pend_mark;
   reg [PEND-1:0] fe_pend_spent;
   reg [PEND-1:0] fe_pend_held_back;
-  reg [PEND-1:0] fe_pend_starter;
   reg [PEND*WALK_ENTRIES-1:0] fe_pend_wait;
   reg [PEND*PAGE_W-1:0] fe_pend_page;
   reg [PEND*SLOT_W-1:0] fe_pend_slot;
@@ -183,6 +183,9 @@ module vt_fe_pend (
 
   // Bit (i, j) with i < j is set when leader i was queued before leader j
   reg [AGE_PAIRS-1:0] fe_queue_age;
+
+  // Bit (i, j) of a port with i < j is set when ID i was written before ID j
+  reg [PORTS*ID_PAIRS-1:0] fe_id_age;
 
   // per-entry slot view
   wire [PEND-1:0] fe_pend_queued;
@@ -250,6 +253,28 @@ module vt_fe_pend (
 
   assign fe_queue_any   = |fe_queue_ready;
   assign fe_queue_index = lowest_entry(fe_queue_pick);
+
+  // ID order of each port, where older[(p*IDS+j)*IDS+i] is set when ID j of
+  // port p was written before ID i
+  wire [PORTS*IDS*IDS-1:0] fe_id_older;
+
+  generate
+    for (gp = 0; gp < PORTS; gp = gp + 1) begin : g_id_older_port
+      for (gi = 0; gi < IDS; gi = gi + 1) begin : g_id_older_row
+        for (gj = 0; gj < IDS; gj = gj + 1) begin : g_id_older_col
+          if (gj < gi) begin : g_below
+            localparam integer PAIR = gp * ID_PAIRS + ((gj * (2 * IDS - gj - 1)) >> 1) + gi - gj - 1;
+            assign fe_id_older[(gp*IDS+gj)*IDS+gi] = fe_id_age[PAIR];
+          end else if (gj > gi) begin : g_above
+            localparam integer PAIR = gp * ID_PAIRS + ((gi * (2 * IDS - gi - 1)) >> 1) + gj - gi - 1;
+            assign fe_id_older[(gp*IDS+gj)*IDS+gi] = ~fe_id_age[PAIR];
+          end else begin : g_self
+            assign fe_id_older[(gp*IDS+gj)*IDS+gi] = 1'b0;
+          end
+        end
+      end
+    end
+  endgenerate
 
   // L3 merge, start or queue
 
@@ -353,9 +378,9 @@ module vt_fe_pend (
   endgenerate
 
   // Walk-lane answers. The first waiter of each walk and port comes from
-  // flops only, and the late ptw_fin_walk just picks one of six. It is the
-  // request that started the walk if that waits here, else the lowest ID,
-  // both taken among the IDs with a clear spent flag when there are any.
+  // flops only, so the late ptw_fin_walk just selects among the walks. It is
+  // the oldest waiter, taken among the IDs with a clear spent flag when there
+  // are any.
   wire [WALK_ENTRIES*PORTS-1:0] fe_first_any;
   wire [WALK_ENTRIES*PORTS-1:0] fe_first_fresh;
   wire [WALK_ENTRIES*PORTS*ID_W-1:0] fe_first_id;
@@ -370,17 +395,28 @@ module vt_fe_pend (
         wire [ IDS-1:0] mask;
         wire [ IDS-1:0] fresh;
         wire [ IDS-1:0] choice;
-        wire [ IDS-1:0] starter;
+        wire [ IDS-1:0] oldest;
         wire [ID_W-1:0] first;
 
         for (gi = 0; gi < IDS; gi = gi + 1) begin : g_mask
           assign mask[gi] = fe_pend_wait[(gp*IDS+gi)*WALK_ENTRIES+gw];
         end
 
-        assign fresh = mask & ~fe_pend_spent[gp*IDS+:IDS];
+        assign fresh  = mask & ~fe_pend_spent[gp*IDS+:IDS];
         assign choice = |fresh ? fresh : mask;
-        assign starter = choice & fe_pend_starter[gp*IDS+:IDS];
-        assign first = |starter ? lowest_id(starter) : lowest_id(choice);
+
+        for (gi = 0; gi < IDS; gi = gi + 1) begin : g_oldest
+          wire [IDS-1:0] ahead;
+
+          for (gj = 0; gj < IDS; gj = gj + 1) begin : g_ahead
+            assign ahead[gj] = choice[gj] & fe_id_older[(gp*IDS+gj)*IDS+gi];
+          end
+
+          assign oldest[gi] = choice[gi] & ~|ahead;
+        end
+
+        // the order is total, so oldest is one-hot
+        assign first = lowest_id(oldest);
         assign fe_first_any[gw*PORTS+gp] = |mask;
         assign fe_first_fresh[gw*PORTS+gp] = |fresh;
         assign fe_first_id[(gw*PORTS+gp)*ID_W+:ID_W] = first;
@@ -587,17 +623,14 @@ module vt_fe_pend (
           fe_pend_follow[gi] <= 1'b0;
           fe_pend_stale[gi] <= 1'b0;
           fe_pend_wait[gi*WALK_ENTRIES+:WALK_ENTRIES] <= {WALK_ENTRIES{1'b0}};
-          fe_pend_starter[gi] <= 1'b0;
         end else if (fe_pend_write[gi]) begin
           fe_pend_lead[gi] <= fe_new_lead;
           fe_pend_follow[gi] <= fe_new_follow;
           fe_pend_stale[gi] <= fe_new_stale;
           fe_pend_wait[gi*WALK_ENTRIES+:WALK_ENTRIES] <= fe_new_wait;
-          fe_pend_starter[gi] <= fe_start_l3;
         end else if (fe_answer_clear[gi]) begin
           fe_pend_stale[gi] <= 1'b0;
           fe_pend_wait[gi*WALK_ENTRIES+:WALK_ENTRIES] <= {WALK_ENTRIES{1'b0}};
-          fe_pend_starter[gi] <= 1'b0;
         end else if (fe_pend_to_stale[gi]) begin
           fe_pend_lead[gi] <= 1'b0;
           fe_pend_follow[gi] <= 1'b0;
@@ -607,7 +640,6 @@ module vt_fe_pend (
           fe_pend_lead[gi] <= 1'b0;
           fe_pend_follow[gi] <= 1'b0;
           fe_pend_wait[gi*WALK_ENTRIES+:WALK_ENTRIES] <= fe_start_walk;
-          fe_pend_starter[gi] <= fe_queue_pick[gi];
         end
       end
     end
@@ -626,6 +658,27 @@ module vt_fe_pend (
       end
     end
   end
+
+  // ID age of each port, written for every pair of a new entry
+  generate
+    for (gp = 0; gp < PORTS; gp = gp + 1) begin : g_id_age_port
+      for (gi = 0; gi < IDS; gi = gi + 1) begin : g_id_age_row
+        for (gj = gi + 1; gj < IDS; gj = gj + 1) begin : g_id_age_col
+          localparam integer PAIR = gp * ID_PAIRS + ((gi * (2 * IDS - gi - 1)) >> 1) + gj - gi - 1;
+
+          always @(posedge clk or negedge rst_n) begin
+            if (!rst_n) begin
+              fe_id_age[PAIR] <= 1'b0;
+            end else if (fe_pend_write[gp*IDS+gj]) begin
+              fe_id_age[PAIR] <= 1'b1;
+            end else if (fe_pend_write[gp*IDS+gi]) begin
+              fe_id_age[PAIR] <= 1'b0;
+            end
+          end
+        end
+      end
+    end
+  endgenerate
 
   // queue age, written for every pair of a new leader
   generate

@@ -1132,11 +1132,16 @@ fence checker asserts the 16-cycle limit and that no entry is marked when
 entries that turned stale in the window are marked, that after the window
 a port with a marked entry answers a waiter with a clear spent flag of the
 walk that finishes now, else one of a finished walk, else a marked entry,
-that held-back waiters go first once the marks are done, and that no entry
-is marked from P+14. ``make formal`` proves the 16-cycle limit at 4 sets, 4 ways and 4
-slots, assuming the front end's side: ``fe_fence_stale`` is low once
-``fnc_stale_mark`` has been low for eight cycles (one a cycle for each ID of a
-port). The front-end proof shows that side at its size of two IDs a port,
-where it is two cycles. Run by hand with the limit lowered, the fence proof
+that once the marks are done its held-back waiters come right after the
+walk that finishes now, lowest ID first, that the usual order holds
+otherwise, with the request that started a walk as its first waiter, and
+that no entry is marked from P+14. The checker keeps the spent and
+held-back flags itself, from the answers it sees. ``make formal`` proves the
+16-cycle limit at 4 sets, 4 ways and 4 slots, assuming the front end's side:
+``fe_fence_stale`` is low once ``fnc_stale_mark`` has been low for eight
+cycles (one answer a cycle for each ID of a port). The front-end proof shows
+that side at its size of two IDs a port, where it is two cycles, together
+with the order after the window, the first waiter of a walk and the
+held-back waiters. Run by hand with the limit lowered, the fence proof
 passes at 15 cycles and fails at 14. With ``fe_fence_stale`` held low it
 passes at 14 and fails at 13, the set operation's case above.

@@ -991,10 +991,12 @@ every frame at one size, and now does both.
 Cover points
 ------------
 
-``make coverage`` reads this table. Ten of the cover points are figures
-of the end-of-test summary, which prints the performance-event counts, the
-hit-latency histogram, the largest fence acknowledge latency, the most AXI
-reads outstanding, the reset count and the scoreboard totals. Such a point
+``make coverage`` reads this table. Thirteen of the cover points are
+figures printed at the end of each run. The end-of-test summary prints the
+performance-event counts, the hit-latency histogram, the largest fence
+acknowledge latency, the most AXI reads outstanding, the reset count and the
+scoreboard totals, and the front-end checker counts the walk-lane answers
+around a fence's marks in its ``fe checker:`` line. Such a point
 counts as seen when any run of any test has a figure above zero (six or more
 for the outstanding reads), whatever its test column says. Such a figure
 shows only that the event happened somewhere. For example, ``fence of every
@@ -1063,6 +1065,15 @@ report does not read them.
    * - address fence behind two array operations (14 cycles)
      - ``fence_ack_worst: ack after N cycles`` line
      - ``fence_ack_worst``
+   * - walk answered in its check cycle beside a fence's marks
+     - ``fe checker:`` check-cycle answers beside marks
+     - ``random``
+   * - mark answered after a walk answer from P+6
+     - ``fe checker:`` marks after a walk answer
+     - ``random``
+   * - held-back waiter answered once the marks are done
+     - ``fe checker:`` held-back answers after the marks
+     - ``random``
    * - one hit a cycle while six walks stay in flight
      - ``window cycles`` and ``reads outstanding in the window`` lines
      - ``hit_latency``

@@ -232,6 +232,8 @@ def read_summaries(build, expected):
             "axi": r"axi: (\d+) reads, (\d+) errors sent, (\d+) protocol errors, (\d+) most outstanding",
             "l1": r"max hit latency \d+ \((\d+)/(\d+)/(\d+) at 3/4/5\)",
             "old": r"(\d+) old translations",
+            "lanes": r"fe checker: (\d+) check-cycle answers beside marks, (\d+) marks after a walk answer, "
+                     r"(\d+) held-back answers after the marks",
         }
         for key, pattern in patterns.items():
             found = re.findall(pattern, body)
@@ -268,6 +270,11 @@ PRINTED = {
     ],
     "six reads outstanding": [("6 outstanding", lambda r: r["axi"][3] if r["axi"][3] >= 6 else 0)],
     "old translation accepted before a fence": [("old translations accepted", lambda r: r["old"][0])],
+    "walk answered in its check cycle beside a fence's marks": [
+        ("check-cycle answers beside marks", lambda r: r["lanes"][0])],
+    "mark answered after a walk answer from P+6": [("marks after a walk answer", lambda r: r["lanes"][1])],
+    "held-back waiter answered once the marks are done": [
+        ("held-back answers after the marks", lambda r: r["lanes"][2])],
 }
 
 

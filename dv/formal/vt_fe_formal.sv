@@ -647,14 +647,123 @@ module vt_fe_formal (
 
   wire queue_start = fe_wst_vld && !u_fe.u_pend.fe_start_l3;
 
-  // after the window a port with a marked entry answers one of them
-  reg [PORTS-1:0] mark_answered;
+  // Walk-lane order, against spent and held-back flags kept here from the
+  // answers. An ID answered while its port has a mark after the window is
+  // spent until the port has none, and a waiter passed over for a mark is
+  // held back until its answer. The first waiter of the walk finishing now
+  // is the request that started it, or else the lowest ID, among clear
+  // flags while the port has marks.
+  function [ID_W-1:0] lowest_id;
+    input [IDS-1:0] mask;
+    integer i;
+    begin
+      lowest_id = {ID_W{1'b0}};
+      for (i = IDS - 1; i >= 0; i = i - 1) begin
+        if (mask[i]) lowest_id = i[ID_W-1:0];
+      end
+    end
+  endfunction
+
+  reg [PORTS*IDS-1:0] spent_q;
+  reg [PORTS*IDS-1:0] held_back_q;
+  reg [WALK_ENTRIES-1:0] fin_now;
+  reg [PORTS*IDS-1:0] fin_wait;
+  reg [PORTS*IDS-1:0] done_wait;
+  reg [PORTS-1:0] any_mark;
+  reg [PORTS-1:0] mark_answer;
+  reg [PORTS-1:0] mark_fin_ok;
+  reg [PORTS-1:0] mark_done_ok;
+  reg [PORTS-1:0] mark_retry_ok;
+  reg [PORTS-1:0] held_first_ok;
+  reg [IDS-1:0] marked;
+  reg [IDS-1:0] fin_clear;
+  reg [IDS-1:0] done_clear;
+  reg [IDS-1:0] held_wait;
+  reg [ID_W-1:0] answer_id;
+  reg [WALK_W-1:0] answer_walk;
+  reg answer_waits;
+  reg [PORTS-1:0] lane_fin_ok;
+  reg [ID_W-1:0] first_fin;
+  reg starter_here;
+
+  // request that started each walk, until its answer
+  reg [PEND_W-1:0] entry_l3_q;
+  reg [WALK_ENTRIES*PEND_W-1:0] starter_q;
+  reg [WALK_ENTRIES-1:0] starter_live_q;
+  reg [PEND_W-1:0] picked_entry;
+  reg [PEND_W-1:0] fin_starter;
+
+  always @(posedge clk) entry_l3_q <= {fe_port_l2, fe_id_l2};
 
   always @* begin
+    picked_entry = {PEND_W{1'b0}};
+    for (e = 0; e < PORTS * IDS; e = e + 1) begin
+      if (u_fe.u_pend.fe_queue_pick[e]) picked_entry = e[PEND_W-1:0];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      starter_live_q <= {WALK_ENTRIES{1'b0}};
+    end else begin
+      for (w = 0; w < WALK_ENTRIES; w = w + 1) begin
+        if (fe_wst_vld && fe_wst_walk == w) begin
+          starter_q[w*PEND_W+:PEND_W] <= u_fe.u_pend.fe_start_l3 ? entry_l3_q : picked_entry;
+          starter_live_q[w] <= 1'b1;
+        end else if (answer_hot[starter_q[w*PEND_W+:PEND_W]]) begin
+          starter_live_q[w] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always @* begin
+    for (w = 0; w < WALK_ENTRIES; w = w + 1) fin_now[w] = ptw_fin_vld && ptw_fin_walk == w;
+    for (e = 0; e < PORTS * IDS; e = e + 1) begin
+      fin_wait[e] = |(u_fe.u_pend.fe_pend_wait[e*WALK_ENTRIES+:WALK_ENTRIES] & fin_now);
+      done_wait[e] = |(u_fe.u_pend.fe_pend_wait[e*WALK_ENTRIES+:WALK_ENTRIES] & walk_busy_q & walk_done_q);
+    end
     for (e = 0; e < PORTS; e = e + 1) begin
-      mark_answered[e] = u_fe.u_pend.fe_pend_mark[e*IDS+:IDS] == {IDS{1'b0}} ||
-          (fe_ans_vld[e] && fe_ans_retry[e] &&
-           u_fe.u_pend.fe_pend_mark[e*IDS+fe_ans_id[e*ID_W+:ID_W]]);
+      marked = u_fe.u_pend.fe_pend_mark[e*IDS+:IDS];
+      any_mark[e] = |marked;
+      answer_id = fe_ans_id[e*ID_W+:ID_W];
+      answer_walk = fe_ans_walk[e*WALK_W+:WALK_W];
+      answer_waits = u_fe.u_pend.fe_pend_wait[(e*IDS+answer_id)*WALK_ENTRIES+answer_walk];
+      mark_answer[e] = fe_ans_vld[e] && fe_ans_retry[e] && marked[answer_id];
+      fin_clear = fin_wait[e*IDS+:IDS] & ~(spent_q[e*IDS+:IDS] & {IDS{any_mark[e]}});
+      done_clear = done_wait[e*IDS+:IDS] & ~(spent_q[e*IDS+:IDS] & {IDS{any_mark[e]}});
+      held_wait = held_back_q[e*IDS+:IDS] & (fin_wait[e*IDS+:IDS] | done_wait[e*IDS+:IDS]);
+      fin_starter = starter_q[ptw_fin_walk*PEND_W+:PEND_W];
+      starter_here = ptw_fin_vld && starter_live_q[ptw_fin_walk] && fin_starter[PEND_W-1] == e &&
+          fin_clear[fin_starter[ID_W-1:0]];
+      first_fin = starter_here ? fin_starter[ID_W-1:0] : lowest_id(fin_clear);
+      mark_fin_ok[e] = fnc_stale_mark || !any_mark[e] || fin_clear == {IDS{1'b0}} ||
+          (fe_ans_vld[e] && fe_ans_fin[e] && answer_id == first_fin);
+      lane_fin_ok[e] = (!fnc_stale_mark && any_mark[e]) || fin_wait[e*IDS+:IDS] == {IDS{1'b0}} ||
+          (fe_ans_vld[e] && fe_ans_fin[e] && answer_id == first_fin);
+      mark_done_ok[e] = fnc_stale_mark || !any_mark[e] || fin_clear != {IDS{1'b0}} ||
+          done_clear == {IDS{1'b0}} ||
+          (fe_ans_vld[e] && !fe_ans_fin[e] && done_clear[answer_id] && answer_waits);
+      mark_retry_ok[e] = fnc_stale_mark || !any_mark[e] || fin_clear != {IDS{1'b0}} ||
+          done_clear != {IDS{1'b0}} || mark_answer[e];
+      held_first_ok[e] = fnc_stale_mark || any_mark[e] || fin_wait[e*IDS+:IDS] != {IDS{1'b0}} ||
+          held_wait == {IDS{1'b0}} ||
+          (fe_ans_vld[e] && held_back_q[e*IDS+answer_id] &&
+           (answer_id == lowest_id(held_wait) || answer_id == lowest_id(held_back_q[e*IDS+:IDS])));
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spent_q <= {(PORTS * IDS) {1'b0}};
+      held_back_q <= {(PORTS * IDS) {1'b0}};
+    end else begin
+      for (e = 0; e < PORTS * IDS; e = e + 1) begin
+        if (!any_mark[e/IDS]) spent_q[e] <= 1'b0;
+        else if (!fnc_stale_mark && answer_hot[e]) spent_q[e] <= 1'b1;
+        if (answer_hot[e]) held_back_q[e] <= 1'b0;
+        else if (mark_answer[e/IDS] && (fin_wait[e] || done_wait[e])) held_back_q[e] <= 1'b1;
+      end
     end
   end
 
@@ -681,7 +790,11 @@ module vt_fe_formal (
       a_mark_stale :
       assert ((u_fe.u_pend.fe_pend_mark & ~u_fe.u_pend.fe_pend_stale) == {(PORTS * IDS) {1'b0}});
       a_mark_drained : assert (fnc_stale_mark || window_closed_q < IDS || !fe_fence_stale);
-      a_mark_first : assert (fnc_stale_mark || &mark_answered);
+      a_mark_fin : assert (&mark_fin_ok);
+      a_mark_done : assert (&mark_done_ok);
+      a_mark_retry : assert (&mark_retry_ok);
+      a_lane_fin : assert (&lane_fin_ok);
+      a_held_first : assert (&held_first_ok);
     end
   end
 

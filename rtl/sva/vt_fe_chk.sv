@@ -742,21 +742,192 @@ module vt_fe_chk (
   a_fence_stale :
   assert property (@(posedge clk) disable iff (!check_on) fe_fence_stale == (fe_pend_mark != '0));
 
-  // After the window a port answers its marked entries first, one a cycle,
-  // so none is left once the window has been closed for IDS cycles.
-  for (genvar q = 0; q < PORTS; q = q + 1) begin : g_mark_port
-    wire [ IDS-1:0] marked = fe_pend_mark[q*IDS+:IDS];
-    wire [ID_W-1:0] answer_id = fe_ans_id[q*ID_W+:ID_W];
+  // Walk-lane order. From P+6, while a port has a marked entry, it answers
+  // a waiter of the walk finishing now, then a waiter of a finished walk,
+  // then a mark, taking waiters only with a clear spent flag. The flags are
+  // kept here from the answers seen: an ID answered from P+6 while its port
+  // has a mark is spent until the port has none, and a waiter passed over
+  // for a mark is held back until its answer. Marks are set only while
+  // fnc_stale_mark is high, so a mark with the window closed is after it.
+  function automatic [ID_W-1:0] lowest_id(input [IDS-1:0] mask);
+    lowest_id = '0;
+    for (int i = IDS - 1; i >= 0; i--) begin
+      if (mask[i]) lowest_id = ID_W'(i);
+    end
+  endfunction
 
-    a_mark_first :
-    assert property (@(posedge clk) disable iff (!check_on)
-        !fnc_stale_mark && marked != '0 |->
-        fe_ans_vld[q] && fe_ans_retry[q] && marked[answer_id]);
+  wire [WALK_ENTRIES-1:0] walk_fin_now = ptw_fin_vld ? WALK_ENTRIES'(1) << ptw_fin_walk : '0;
+  wire [WALK_ENTRIES-1:0] walk_finished = walk_busy & walk_done;
+
+  // request that started each walk, until its answer
+  reg [PEND_W-1:0] starter[WALK_ENTRIES];
+  reg [WALK_ENTRIES-1:0] starter_live;
+  reg [PEND_W-1:0] picked_entry;
+
+  always @(*) begin
+    picked_entry = '0;
+    for (int e = 0; e < PEND; e++) begin
+      if (fe_queue_pick[e]) picked_entry = PEND_W'(e);
+    end
   end
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      starter_live <= '0;
+    end else begin
+      for (int w = 0; w < WALK_ENTRIES; w++) begin
+        if (fe_wst_vld && fe_wst_walk == w) begin
+          starter[w] <= fe_start_l3 ? entry_l3 : picked_entry;
+          starter_live[w] <= 1'b1;
+        end else if (answered[starter[w]]) begin
+          starter_live[w] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  wire [PEND_W-1:0] fin_starter = starter[ptw_fin_walk];
+  wire fin_starter_waits = ptw_fin_vld && ptw_fin_walk < WALK_ENTRIES && starter_live[ptw_fin_walk] &&
+      fe_pend_wait[fin_starter*WALK_ENTRIES+ptw_fin_walk];
+
+  wire [PORTS-1:0] cover_fin_marks;
+  wire [PORTS-1:0] cover_mark_after_walk;
+  wire [PORTS-1:0] cover_held_first;
+
+  for (genvar q = 0; q < PORTS; q = q + 1) begin : g_order
+    wire [IDS-1:0] marked = fe_pend_mark[q*IDS+:IDS];
+    wire [IDS-1:0] stale = fe_pend_stale[q*IDS+:IDS];
+    wire [IDS-1:0] fin_wait;
+    wire [IDS-1:0] done_wait;
+    wire [ID_W-1:0] answer_id = fe_ans_id[q*ID_W+:ID_W];
+    wire [WALK_W-1:0] answer_walk = fe_ans_walk[q*WALK_W+:WALK_W];
+    wire answer = fe_ans_vld[q];
+    wire answer_fin = fe_ans_fin[q];
+    wire answer_waits = answer_walk < WALK_ENTRIES &&
+        fe_pend_wait[{q[0], answer_id}*WALK_ENTRIES+answer_walk];
+
+    for (genvar i = 0; i < IDS; i = i + 1) begin : g_wait
+      wire [WALK_ENTRIES-1:0] wait_on = fe_pend_wait[(q*IDS+i)*WALK_ENTRIES+:WALK_ENTRIES];
+
+      assign fin_wait[i]  = (wait_on & walk_fin_now) != '0;
+      assign done_wait[i] = (wait_on & walk_finished) != '0;
+    end
+
+    reg [IDS-1:0] spent_q;
+    reg [IDS-1:0] held_back;
+    reg walk_beside_q;
+    wire any_mark = marked != '0;
+    wire marks_after = !fnc_stale_mark && any_mark;
+    wire [IDS-1:0] spent = spent_q & {IDS{any_mark}};
+    wire [IDS-1:0] fin_clear = fin_wait & ~spent;
+    wire [IDS-1:0] done_clear = done_wait & ~spent;
+    wire [IDS-1:0] held_wait = held_back & (fin_wait | done_wait);
+    wire mark_answer = answer && fe_ans_retry[q] && marked[answer_id];
+
+    // The first waiter of the walk finishing now is the request that
+    // started it, if it waits on this port, or else the lowest ID, both
+    // among clear flags while the port has marks.
+    wire [ID_W-1:0] starter_id = fin_starter[ID_W-1:0];
+    wire starter_here = fin_starter_waits && fin_starter[PEND_W-1] == q[0];
+    wire [ID_W-1:0] first_fin = starter_here && !spent[starter_id] ? starter_id : lowest_id(fin_clear);
+
+    always @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        spent_q <= '0;
+        held_back <= '0;
+        walk_beside_q <= 1'b0;
+      end else begin
+        for (int i = 0; i < IDS; i++) begin
+          if (!any_mark) spent_q[i] <= 1'b0;
+          else if (!fnc_stale_mark && answer && answer_id == i) spent_q[i] <= 1'b1;
+          if (answer && answer_id == i) held_back[i] <= 1'b0;
+          else if (mark_answer && (fin_wait[i] || done_wait[i])) held_back[i] <= 1'b1;
+        end
+        if (!any_mark) walk_beside_q <= 1'b0;
+        else if (marks_after && answer && !mark_answer) walk_beside_q <= 1'b1;
+      end
+    end
+
+    // marks after the window
+    a_mark_fin :
+    assert property (@(posedge clk) disable iff (!check_on)
+        marks_after && fin_clear != '0 |-> answer && answer_fin && answer_id == first_fin);
+
+    a_mark_done :
+    assert property (@(posedge clk) disable iff (!check_on)
+        marks_after && fin_clear == '0 && done_clear != '0 |->
+        answer && !answer_fin && done_clear[answer_id] && answer_waits);
+
+    a_mark_retry :
+    assert property (@(posedge clk) disable iff (!check_on)
+        marks_after && fin_clear == '0 && done_clear == '0 |-> mark_answer);
+
+    // Usual order, in the window and with no marks: the walk finishing
+    // now, held-back waiters once the marks are done, other waiters of
+    // finished walks, stale entries with marks first.
+    a_lane_fin :
+    assert property (@(posedge clk) disable iff (!check_on)
+        !marks_after && fin_wait != '0 |-> answer && answer_fin && answer_id == first_fin);
+
+    a_held_first :
+    assert property (@(posedge clk) disable iff (!check_on)
+        !fnc_stale_mark && !any_mark && fin_wait == '0 && held_wait != '0 |->
+        answer && held_back[answer_id] &&
+        (answer_id == lowest_id(held_wait) || answer_id == lowest_id(held_back)));
+
+    // Not checked while the port has a held-back entry: a_held_first
+    // orders those that still wait, and no rule orders one whose walk was
+    // cancelled since, nor one left from an earlier fence in the window.
+    a_lane_usual :
+    assert property (@(posedge clk) disable iff (!check_on)
+        !marks_after && fin_wait == '0 && held_back == '0 |->
+        (done_wait != '0 ? answer && !answer_fin && done_wait[answer_id] && answer_waits
+        : stale != '0 ? answer && fe_ans_retry[q] && stale[answer_id] && (!any_mark || marked[answer_id])
+        : !answer));
+
+    assign cover_fin_marks[q] = marks_after && answer && answer_fin;
+    assign cover_mark_after_walk[q] = marks_after && mark_answer && walk_beside_q;
+    assign cover_held_first[q] = !fnc_stale_mark && !any_mark && answer && held_back[answer_id];
+  end
+
+  // No entry is marked from P+14. window_closed is 0 in P+6, the first
+  // cycle after the window, and every answer from there sets a clear flag.
   a_mark_drained :
   assert property (@(posedge clk) disable iff (!check_on)
       window_closed >= IDS |-> fe_pend_mark == '0);
+
+  // A miss gets its entry at the end of L3 and is answered later.
+  generate
+    for (genvar q = 0; q < PORTS; q = q + 1) begin : g_answer_write
+      a_answer_after_write :
+      assert property (@(posedge clk) disable iff (!check_on)
+          fe_ans_vld[q] |-> !fe_pend_write[{q[0], fe_ans_id[q*ID_W+:ID_W]}]);
+    end
+  endgenerate
+
+  // cover points, printed at the end of the run
+  int fin_marks_count;
+  int mark_after_walk_count;
+  int held_first_count;
+
+  always @(posedge clk) begin
+    if (check_on) begin
+      fin_marks_count <= fin_marks_count + $countones(cover_fin_marks);
+      mark_after_walk_count <= mark_after_walk_count + $countones(cover_mark_after_walk);
+      held_first_count <= held_first_count + $countones(cover_held_first);
+    end
+  end
+
+  initial begin
+    fin_marks_count = 0;
+    mark_after_walk_count = 0;
+    held_first_count = 0;
+  end
+
+  final
+    $display(
+        "  fe checker: %0d check-cycle answers beside marks, %0d marks after a walk answer, %0d held-back answers after the marks",
+        fin_marks_count, mark_after_walk_count, held_first_count);
 
   // single-cycle forms for formal
   always @(posedge clk) begin

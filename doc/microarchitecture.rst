@@ -1141,7 +1141,9 @@ held-back flags itself, from the answers it sees. ``make formal`` proves the
 ``fe_fence_stale`` is low once ``fnc_stale_mark`` has been low for eight
 cycles (one answer a cycle for each ID of a port). The front-end proof shows
 that side at its size of two IDs a port, where it is two cycles, together
-with the order after the window, the first waiter of a walk and the
-held-back waiters. Run by hand with the limit lowered, the fence proof
-passes at 15 cycles and fails at 14. With ``fe_fence_stale`` held low it
+with the order after the window and the first waiter of a walk. No waiter
+can be held back at that size, and no top-level test holds one back, so the
+held-back order is asserted by the checker alone and exercised by no test
+(see the cover points of ``doc/test_plan.rst``). Run by hand with the limit
+lowered, the fence proof passes at 15 cycles and fails at 14. With ``fe_fence_stale`` held low it
 passes at 14 and fails at 13, the set operation's case above.

@@ -650,9 +650,8 @@ module vt_fe_formal (
   // Walk-lane order, against spent and held-back flags kept here from the
   // answers. An ID answered while its port has a mark after the window is
   // spent until the port has none, and a waiter passed over for a mark is
-  // held back until its answer. The first waiter of the walk finishing now
-  // is the request that started it, or else the lowest ID, among clear
-  // flags while the port has marks.
+  // held back until its answer. A walk's waiters on a port answer oldest
+  // first, among clear flags while the port has marks.
   function [ID_W-1:0] lowest_id;
     input [IDS-1:0] mask;
     integer i;
@@ -684,34 +683,20 @@ module vt_fe_formal (
   reg answer_waits;
   reg [PORTS-1:0] lane_fin_ok;
   reg [ID_W-1:0] first_fin;
-  reg starter_here;
+  reg answer_oldest;
+  integer i;
 
-  // request that started each walk, until its answer
-  reg [PEND_W-1:0] entry_l3_q;
-  reg [WALK_ENTRIES*PEND_W-1:0] starter_q;
-  reg [WALK_ENTRIES-1:0] starter_live_q;
-  reg [PEND_W-1:0] picked_entry;
-  reg [PEND_W-1:0] fin_starter;
-
-  always @(posedge clk) entry_l3_q <= {fe_port_l2, fe_id_l2};
-
-  always @* begin
-    picked_entry = {PEND_W{1'b0}};
-    for (e = 0; e < PORTS * IDS; e = e + 1) begin
-      if (u_fe.u_pend.fe_queue_pick[e]) picked_entry = e[PEND_W-1:0];
-    end
-  end
+  // older_q[e*IDS+j] is set when entry j of e's port was written before e
+  reg [PORTS*IDS*IDS-1:0] older_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      starter_live_q <= {WALK_ENTRIES{1'b0}};
-    end else begin
-      for (w = 0; w < WALK_ENTRIES; w = w + 1) begin
-        if (fe_wst_vld && fe_wst_walk == w) begin
-          starter_q[w*PEND_W+:PEND_W] <= u_fe.u_pend.fe_start_l3 ? entry_l3_q : picked_entry;
-          starter_live_q[w] <= 1'b1;
-        end else if (answer_hot[starter_q[w*PEND_W+:PEND_W]]) begin
-          starter_live_q[w] <= 1'b0;
+      older_q <= {(PORTS * IDS * IDS) {1'b0}};
+    end else if (miss_l3) begin
+      for (e = 0; e < PORTS * IDS; e = e + 1) begin
+        for (i = 0; i < IDS; i = i + 1) begin
+          if (entry_l3_hot_q[e]) older_q[e*IDS+i] <= i != e % IDS;
+          else if (entry_l3_hot_q[(e/IDS)*IDS+i]) older_q[e*IDS+i] <= 1'b0;
         end
       end
     end
@@ -733,17 +718,23 @@ module vt_fe_formal (
       fin_clear = fin_wait[e*IDS+:IDS] & ~(spent_q[e*IDS+:IDS] & {IDS{any_mark[e]}});
       done_clear = done_wait[e*IDS+:IDS] & ~(spent_q[e*IDS+:IDS] & {IDS{any_mark[e]}});
       held_wait = held_back_q[e*IDS+:IDS] & (fin_wait[e*IDS+:IDS] | done_wait[e*IDS+:IDS]);
-      fin_starter = starter_q[ptw_fin_walk*PEND_W+:PEND_W];
-      starter_here = ptw_fin_vld && starter_live_q[ptw_fin_walk] && fin_starter[PEND_W-1] == e &&
-          fin_clear[fin_starter[ID_W-1:0]];
-      first_fin = starter_here ? fin_starter[ID_W-1:0] : lowest_id(fin_clear);
+      first_fin = lowest_id(fin_clear);
+      for (i = 0; i < IDS; i = i + 1) begin
+        if (fin_clear[i] && older_q[(e*IDS+first_fin)*IDS+i]) first_fin = i[ID_W-1:0];
+      end
+      answer_oldest = 1'b1;
+      for (i = 0; i < IDS; i = i + 1) begin
+        if (u_fe.u_pend.fe_pend_wait[(e*IDS+i)*WALK_ENTRIES+answer_walk] &&
+            !(spent_q[e*IDS+i] && any_mark[e]) && older_q[(e*IDS+answer_id)*IDS+i])
+          answer_oldest = 1'b0;
+      end
       mark_fin_ok[e] = fnc_stale_mark || !any_mark[e] || fin_clear == {IDS{1'b0}} ||
           (fe_ans_vld[e] && fe_ans_fin[e] && answer_id == first_fin);
       lane_fin_ok[e] = (!fnc_stale_mark && any_mark[e]) || fin_wait[e*IDS+:IDS] == {IDS{1'b0}} ||
           (fe_ans_vld[e] && fe_ans_fin[e] && answer_id == first_fin);
       mark_done_ok[e] = fnc_stale_mark || !any_mark[e] || fin_clear != {IDS{1'b0}} ||
           done_clear == {IDS{1'b0}} ||
-          (fe_ans_vld[e] && !fe_ans_fin[e] && done_clear[answer_id] && answer_waits);
+          (fe_ans_vld[e] && !fe_ans_fin[e] && done_clear[answer_id] && answer_waits && answer_oldest);
       mark_retry_ok[e] = fnc_stale_mark || !any_mark[e] || fin_clear != {IDS{1'b0}} ||
           done_clear != {IDS{1'b0}} || mark_answer[e];
       held_first_ok[e] = fnc_stale_mark || any_mark[e] || fin_wait[e*IDS+:IDS] != {IDS{1'b0}} ||

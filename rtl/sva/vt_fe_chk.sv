@@ -759,37 +759,6 @@ module vt_fe_chk (
   wire [WALK_ENTRIES-1:0] walk_fin_now = ptw_fin_vld ? WALK_ENTRIES'(1) << ptw_fin_walk : '0;
   wire [WALK_ENTRIES-1:0] walk_finished = walk_busy & walk_done;
 
-  // request that started each walk, until its answer
-  reg [PEND_W-1:0] starter[WALK_ENTRIES];
-  reg [WALK_ENTRIES-1:0] starter_live;
-  reg [PEND_W-1:0] picked_entry;
-
-  always @(*) begin
-    picked_entry = '0;
-    for (int e = 0; e < PEND; e++) begin
-      if (fe_queue_pick[e]) picked_entry = PEND_W'(e);
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      starter_live <= '0;
-    end else begin
-      for (int w = 0; w < WALK_ENTRIES; w++) begin
-        if (fe_wst_vld && fe_wst_walk == w) begin
-          starter[w] <= fe_start_l3 ? entry_l3 : picked_entry;
-          starter_live[w] <= 1'b1;
-        end else if (answered[starter[w]]) begin
-          starter_live[w] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  wire [PEND_W-1:0] fin_starter = starter[ptw_fin_walk];
-  wire fin_starter_waits = ptw_fin_vld && ptw_fin_walk < WALK_ENTRIES && starter_live[ptw_fin_walk] &&
-      fe_pend_wait[fin_starter*WALK_ENTRIES+ptw_fin_walk];
-
   wire [PORTS-1:0] cover_fin_marks;
   wire [PORTS-1:0] cover_mark_after_walk;
   wire [PORTS-1:0] cover_held_first;
@@ -824,12 +793,24 @@ module vt_fe_chk (
     wire [IDS-1:0] held_wait = held_back & (fin_wait | done_wait);
     wire mark_answer = answer && fe_ans_retry[q] && marked[answer_id];
 
-    // The first waiter of the walk finishing now is the request that
-    // started it, if it waits on this port, or else the lowest ID, both
-    // among clear flags while the port has marks.
-    wire [ID_W-1:0] starter_id = fin_starter[ID_W-1:0];
-    wire starter_here = fin_starter_waits && fin_starter[PEND_W-1] == q[0];
-    wire [ID_W-1:0] first_fin = starter_here && !spent[starter_id] ? starter_id : lowest_id(fin_clear);
+    // A walk's waiters on a port answer oldest first, among clear flags
+    // while the port has marks. Pending entries are written in the order of
+    // acceptance, so arrival orders them.
+    reg [ID_W-1:0] first_fin;
+    reg answer_oldest;
+
+    always @(*) begin
+      first_fin = lowest_id(fin_clear);
+      for (int i = 0; i < IDS; i++) begin
+        if (fin_clear[i] && arrival[q*IDS+i] < arrival[q*IDS+first_fin]) first_fin = ID_W'(i);
+      end
+      answer_oldest = answer_walk < WALK_ENTRIES;
+      for (int i = 0; i < IDS; i++) begin
+        if (answer_walk < WALK_ENTRIES && fe_pend_wait[(q*IDS+i)*WALK_ENTRIES+answer_walk] && !spent[i] &&
+            arrival[q*IDS+i] < arrival[{q[0], answer_id}])
+          answer_oldest = 1'b0;
+      end
+    end
 
     always @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -856,7 +837,7 @@ module vt_fe_chk (
     a_mark_done :
     assert property (@(posedge clk) disable iff (!check_on)
         marks_after && fin_clear == '0 && done_clear != '0 |->
-        answer && !answer_fin && done_clear[answer_id] && answer_waits);
+        answer && !answer_fin && done_clear[answer_id] && answer_waits && answer_oldest);
 
     a_mark_retry :
     assert property (@(posedge clk) disable iff (!check_on)
@@ -881,7 +862,7 @@ module vt_fe_chk (
     a_lane_usual :
     assert property (@(posedge clk) disable iff (!check_on)
         !marks_after && fin_wait == '0 && held_back == '0 |->
-        (done_wait != '0 ? answer && !answer_fin && done_wait[answer_id] && answer_waits
+        (done_wait != '0 ? answer && !answer_fin && done_wait[answer_id] && answer_waits && answer_oldest
         : stale != '0 ? answer && fe_ans_retry[q] && stale[answer_id] && (!any_mark || marked[answer_id])
         : !answer));
 

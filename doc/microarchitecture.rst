@@ -1135,14 +1135,15 @@ a port with a marked entry answers a waiter with a clear spent flag of the
 walk that finishes now, else one of a finished walk, else a marked entry,
 that once the marks are done its held-back waiters come right after the
 walk that finishes now, lowest ID first, that the usual order holds
-otherwise, with the request that started a walk as its first waiter, and
+otherwise, that a walk's waiters on a port are answered oldest first, and
 that no entry is marked from P+14. The checker keeps the spent and
 held-back flags itself, from the answers it sees. ``make formal`` proves the
 16-cycle limit at 4 sets, 4 ways and 4 slots, assuming the front end's side:
 ``fe_fence_stale`` is low once ``fnc_stale_mark`` has been low for eight
 cycles (one answer a cycle for each ID of a port). The front-end proof shows
 that side at its size of two IDs a port, where it is two cycles, together
-with the order after the window and the first waiter of a walk. No waiter
+with the order after the window and the oldest-first order of a walk's
+waiters. No waiter
 can be held back at that size, and no top-level test holds one back, so the
 held-back order is asserted by the checker alone and exercised by no test
 (see the cover points of ``doc/test_plan.rst``). Run by hand with the limit

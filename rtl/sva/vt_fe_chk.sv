@@ -96,7 +96,6 @@ module vt_fe_chk (
     fe_pend_follow,
     fe_pend_stale,
     fe_pend_mark,
-    fe_pend_spent,
     fe_pend_wait,
     fe_pend_leader,
     fe_pend_write,
@@ -228,7 +227,6 @@ module vt_fe_chk (
   input [PEND-1:0] fe_pend_follow;
   input [PEND-1:0] fe_pend_stale;
   input [PEND-1:0] fe_pend_mark;
-  input [PEND-1:0] fe_pend_spent;
   input [PEND*WALK_ENTRIES-1:0] fe_pend_wait;
   input [PEND*PEND_W-1:0] fe_pend_leader;
   input [PEND-1:0] fe_pend_write;
@@ -744,23 +742,173 @@ module vt_fe_chk (
   a_fence_stale :
   assert property (@(posedge clk) disable iff (!check_on) fe_fence_stale == (fe_pend_mark != '0));
 
-  // After the window a port with a marked entry answers a marked entry or an
-  // ID whose spent flag is clear, so none is left once the window has been
-  // closed for IDS cycles.
-  for (genvar q = 0; q < PORTS; q = q + 1) begin : g_mark_port
-    wire [ IDS-1:0] marked = fe_pend_mark[q*IDS+:IDS];
-    wire [ IDS-1:0] spent = fe_pend_spent[q*IDS+:IDS];
-    wire [ID_W-1:0] answer_id = fe_ans_id[q*ID_W+:ID_W];
+  // Walk-lane order. From P+6, while a port has a marked entry, it answers
+  // a waiter of the walk finishing now, then a waiter of a finished walk,
+  // then a mark, taking waiters only with a clear spent flag. The flags are
+  // kept here from the answers seen: an ID answered from P+6 while its port
+  // has a mark is spent until the port has none, and a waiter passed over
+  // for a mark is held back until its answer. Marks are set only while
+  // fnc_stale_mark is high, so a mark with the window closed is after it.
+  function automatic [ID_W-1:0] lowest_id(input [IDS-1:0] mask);
+    lowest_id = '0;
+    for (int i = IDS - 1; i >= 0; i--) begin
+      if (mask[i]) lowest_id = ID_W'(i);
+    end
+  endfunction
 
-    a_mark_first :
+  wire [WALK_ENTRIES-1:0] walk_fin_now = ptw_fin_vld ? WALK_ENTRIES'(1) << ptw_fin_walk : '0;
+  wire [WALK_ENTRIES-1:0] walk_finished = walk_busy & walk_done;
+
+  wire [PORTS-1:0] cover_fin_marks;
+  wire [PORTS-1:0] cover_mark_after_walk;
+  wire [PORTS-1:0] cover_held_first;
+
+  for (genvar q = 0; q < PORTS; q = q + 1) begin : g_order
+    wire [IDS-1:0] marked = fe_pend_mark[q*IDS+:IDS];
+    wire [IDS-1:0] stale = fe_pend_stale[q*IDS+:IDS];
+    wire [IDS-1:0] fin_wait;
+    wire [IDS-1:0] done_wait;
+    wire [ID_W-1:0] answer_id = fe_ans_id[q*ID_W+:ID_W];
+    wire [WALK_W-1:0] answer_walk = fe_ans_walk[q*WALK_W+:WALK_W];
+    wire answer = fe_ans_vld[q];
+    wire answer_fin = fe_ans_fin[q];
+    wire answer_waits = answer_walk < WALK_ENTRIES &&
+        fe_pend_wait[{q[0], answer_id}*WALK_ENTRIES+answer_walk];
+
+    for (genvar i = 0; i < IDS; i = i + 1) begin : g_wait
+      wire [WALK_ENTRIES-1:0] wait_on = fe_pend_wait[(q*IDS+i)*WALK_ENTRIES+:WALK_ENTRIES];
+
+      assign fin_wait[i]  = (wait_on & walk_fin_now) != '0;
+      assign done_wait[i] = (wait_on & walk_finished) != '0;
+    end
+
+    reg [IDS-1:0] spent_q;
+    reg [IDS-1:0] held_back;
+    reg walk_beside_q;
+    wire any_mark = marked != '0;
+    wire marks_after = !fnc_stale_mark && any_mark;
+    wire [IDS-1:0] spent = spent_q & {IDS{any_mark}};
+    wire [IDS-1:0] fin_clear = fin_wait & ~spent;
+    wire [IDS-1:0] done_clear = done_wait & ~spent;
+    wire [IDS-1:0] held_wait = held_back & (fin_wait | done_wait);
+    wire mark_answer = answer && fe_ans_retry[q] && marked[answer_id];
+
+    // A walk's waiters on a port answer oldest first, among clear flags
+    // while the port has marks. Pending entries are written in the order of
+    // acceptance, so arrival orders them.
+    reg [ID_W-1:0] first_fin;
+    reg answer_oldest;
+
+    always @(*) begin
+      first_fin = lowest_id(fin_clear);
+      for (int i = 0; i < IDS; i++) begin
+        if (fin_clear[i] && arrival[q*IDS+i] < arrival[q*IDS+first_fin]) first_fin = ID_W'(i);
+      end
+      answer_oldest = answer_walk < WALK_ENTRIES;
+      for (int i = 0; i < IDS; i++) begin
+        if (answer_walk < WALK_ENTRIES && fe_pend_wait[(q*IDS+i)*WALK_ENTRIES+answer_walk] && !spent[i] &&
+            arrival[q*IDS+i] < arrival[{q[0], answer_id}])
+          answer_oldest = 1'b0;
+      end
+    end
+
+    always @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        spent_q <= '0;
+        held_back <= '0;
+        walk_beside_q <= 1'b0;
+      end else begin
+        for (int i = 0; i < IDS; i++) begin
+          if (!any_mark) spent_q[i] <= 1'b0;
+          else if (!fnc_stale_mark && answer && answer_id == i) spent_q[i] <= 1'b1;
+          if (answer && answer_id == i) held_back[i] <= 1'b0;
+          else if (mark_answer && (fin_wait[i] || done_wait[i])) held_back[i] <= 1'b1;
+        end
+        if (!any_mark) walk_beside_q <= 1'b0;
+        else if (marks_after && answer && !mark_answer) walk_beside_q <= 1'b1;
+      end
+    end
+
+    // marks after the window
+    a_mark_fin :
     assert property (@(posedge clk) disable iff (!check_on)
-        !fnc_stale_mark && marked != '0 |->
-        fe_ans_vld[q] && ((fe_ans_retry[q] && marked[answer_id]) || !spent[answer_id]));
+        marks_after && fin_clear != '0 |-> answer && answer_fin && answer_id == first_fin);
+
+    a_mark_done :
+    assert property (@(posedge clk) disable iff (!check_on)
+        marks_after && fin_clear == '0 && done_clear != '0 |->
+        answer && !answer_fin && done_clear[answer_id] && answer_waits && answer_oldest);
+
+    a_mark_retry :
+    assert property (@(posedge clk) disable iff (!check_on)
+        marks_after && fin_clear == '0 && done_clear == '0 |-> mark_answer);
+
+    // Usual order, in the window and with no marks: the walk finishing
+    // now, held-back waiters once the marks are done, other waiters of
+    // finished walks, stale entries with marks first.
+    a_lane_fin :
+    assert property (@(posedge clk) disable iff (!check_on)
+        !marks_after && fin_wait != '0 |-> answer && answer_fin && answer_id == first_fin);
+
+    a_held_first :
+    assert property (@(posedge clk) disable iff (!check_on)
+        !fnc_stale_mark && !any_mark && fin_wait == '0 && held_wait != '0 |->
+        answer && held_back[answer_id] &&
+        (answer_id == lowest_id(held_wait) || answer_id == lowest_id(held_back)));
+
+    // Not checked while the port has a held-back entry: a_held_first
+    // orders those that still wait, and no rule orders one whose walk was
+    // cancelled since, nor one left from an earlier fence in the window.
+    a_lane_usual :
+    assert property (@(posedge clk) disable iff (!check_on)
+        !marks_after && fin_wait == '0 && held_back == '0 |->
+        (done_wait != '0 ? answer && !answer_fin && done_wait[answer_id] && answer_waits && answer_oldest
+        : stale != '0 ? answer && fe_ans_retry[q] && stale[answer_id] && (!any_mark || marked[answer_id])
+        : !answer));
+
+    assign cover_fin_marks[q] = marks_after && answer && answer_fin;
+    assign cover_mark_after_walk[q] = marks_after && mark_answer && walk_beside_q;
+    assign cover_held_first[q] = !fnc_stale_mark && !any_mark && answer && held_back[answer_id];
   end
 
+  // No entry is marked from P+14. window_closed is 0 in P+6, the first
+  // cycle after the window, and every answer from there sets a clear flag.
   a_mark_drained :
   assert property (@(posedge clk) disable iff (!check_on)
       window_closed >= IDS |-> fe_pend_mark == '0);
+
+  // A miss gets its entry at the end of L3 and is answered later.
+  generate
+    for (genvar q = 0; q < PORTS; q = q + 1) begin : g_answer_write
+      a_answer_after_write :
+      assert property (@(posedge clk) disable iff (!check_on)
+          fe_ans_vld[q] |-> !fe_pend_write[{q[0], fe_ans_id[q*ID_W+:ID_W]}]);
+    end
+  endgenerate
+
+  // cover points, printed at the end of the run
+  int fin_marks_count;
+  int mark_after_walk_count;
+  int held_first_count;
+
+  always @(posedge clk) begin
+    if (check_on) begin
+      fin_marks_count <= fin_marks_count + $countones(cover_fin_marks);
+      mark_after_walk_count <= mark_after_walk_count + $countones(cover_mark_after_walk);
+      held_first_count <= held_first_count + $countones(cover_held_first);
+    end
+  end
+
+  initial begin
+    fin_marks_count = 0;
+    mark_after_walk_count = 0;
+    held_first_count = 0;
+  end
+
+  final
+    $display(
+        "  fe checker: %0d check-cycle answers beside marks, %0d marks after a walk answer, %0d held-back answers after the marks",
+        fin_marks_count, mark_after_walk_count, held_first_count);
 
   // single-cycle forms for formal
   always @(posedge clk) begin
@@ -793,7 +941,6 @@ bind vt_fe vt_fe_chk #(
     .fe_pend_follow(u_pend.fe_pend_follow),
     .fe_pend_stale(u_pend.fe_pend_stale),
     .fe_pend_mark(u_pend.fe_pend_mark),
-    .fe_pend_spent(u_pend.fe_pend_spent),
     .fe_pend_wait(u_pend.fe_pend_wait),
     .fe_pend_leader(u_pend.fe_pend_leader),
     .fe_pend_write(u_pend.fe_pend_write),

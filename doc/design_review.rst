@@ -3,7 +3,8 @@ Design review
 
 The plan was reviewed twice before and during the RTL work, and the changes
 to address fences, to the walker contexts, and to the fence RETRY order,
-cancelled reads and the agent's reset each once more before their RTL, each
+cancelled reads and the agent's reset each once more, and the change to walk
+answers beside a fence's marks twice, before their RTL, each
 time by reading the plan or specification against the requirements
 and working concrete cases through it. Each finding below is a case that failed, with its fix and the test or
 run that checks it. Every top-level test of the TLB named below is in the test list and
@@ -583,12 +584,9 @@ untouched.
        a walk that finishes then, so a one-read walk answers a cycle over
        its 3-cycle budget.
      - medium
-     - The acknowledge limit holds whatever walks are in flight, so marked
-       RETRYs keep going first from P+6. The late walk answer is a known
-       issue, and the microarchitecture no longer says that a first waiter
-       is always answered in its check cycle.
-     - none. ``walk_overhead_stream_fence`` passes with a least
-       margin of 0
+     - Walk answers go ahead of the marks once for each ID of the port,
+       which keeps the acknowledge within 15 cycles (rows 56 to 69).
+     - ``fence_mark_walk_answer`` and ``fence_mark_stream``
    * - 46
      - The worst case of an address fence still read 14 cycles with nothing
        longer possible.
@@ -651,6 +649,130 @@ untouched.
      - The node's ``rst_n`` must be low at two rising edges at least, stated
        for the TLB and for the agent.
      - specification only
+
+
+Review of walk answers beside a fence's marked RETRYs
+-----------------------------------------------------
+
+A fence's marked requests no longer take their port's walk lane from P+6
+on. Walk answers go ahead of the marks once for each ID of the port, the
+waiters that a mark passes over go right after the walk that finishes once
+the marks are done, and a walk's waiters on a port answer oldest first. The
+specification of the change was reviewed twice before its RTL, the second
+time with the fixes of the first. The reviewers worked both ports, every
+source of marks, IDs answered and reused after P+6, several waiters of one
+walk, cancelled and killed walks, the cycle the last mark is answered, a
+fence right after an acknowledge and the ``HYP=0`` and ``DEDUP=0`` builds,
+and recomputed the acknowledge bound and the walker figure. The bound was
+found to hold at P+15.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 28 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - 56
+     - A request whose ID was spent after P+6 is due in a+4 while the last
+       mark is answered. Once the marks are done, the usual order lets a
+       later walk that reads nothing, or another waiter of a finished walk,
+       go first, so the request is seen in a+7 or later.
+     - medium
+     - A waiter passed over for a mark is held back and is answered right
+       after the walk that finishes, ahead of other waiters of finished
+       walks. Runs of walks that read nothing are a known issue.
+     - ``fence_held_back`` (held-back rounds), and the front-end checker's
+       ``a_held_first``
+   * - 57
+     - The walker figure did not say which reads count for a request that
+       merges onto a walk, nor whether a request answered in the acceptance
+       cycle is outstanding.
+     - medium
+     - The interface timing section defines both. A merged request counts
+       its walk's reads with their whole round trips.
+     - ``walk_first_request`` (merged requests against that figure)
+   * - 58
+     - A design that still answered the marks first passed the stated
+       checker assertion.
+     - medium
+     - The checker asserts the order itself from a shadow of the flags, and
+       three cover points count the cases.
+     - ``fence_mark_walk_answer``, and the checker's ``a_mark_fin``,
+       ``a_mark_done`` and ``a_mark_retry``
+   * - 59
+     - The argument assumed that a miss is never answered before the cycle
+       after its L3, which nothing stated.
+     - low
+     - Stated in the fences section and asserted.
+     - the checker's ``a_answer_after_write``
+   * - 60
+     - The worked example gave RETRY cycles that the window order does not
+       give.
+     - low
+     - The example follows the order, with X's read still outstanding in
+       P+2.
+     - ``fence_mark_walk_answer`` builds the example
+   * - 61
+     - The last two items of the order list could never be taken while a
+       mark is left.
+     - low
+     - The list has three items, and the text says who waits.
+     - specification only
+   * - 62
+     - "None is left eight cycles after the window" was off by one cycle.
+     - low
+     - No entry is marked from P+14.
+     - the checker's ``a_mark_drained``
+   * - 63
+     - With ``ID_W`` 4 a port has 16 IDs, and the acknowledge comes in P+23.
+     - low
+     - ``ID_W`` is at most 3.
+     - specification only
+   * - 64
+     - A held-back waiter that went ahead of the walk that finishes now made
+       that walk's own request late, seen in P+15 against P+14.
+     - medium
+     - Held-back waiters come after the waiter of the walk that finishes.
+     - ``fence_held_back`` (rounds with the walk right after the last mark)
+   * - 65
+     - With no fence, a later request with a lower ID merges onto a one-read
+       walk and takes its check-cycle answer, so the request that started
+       the walk is a cycle late. Three waiters in falling ID order make the
+       second a cycle late as well.
+     - medium
+     - A walk's waiters on a port answer oldest first, by an age order of
+       the port's IDs.
+     - ``walk_first_request``
+   * - 66
+     - A walk that reads nothing has no figure that any answer can meet, and
+       the argument assumed a read.
+     - low
+     - The interface counts such a walk as one read with no round trip, and
+       the argument names the case.
+     - specification only
+   * - 67
+     - The figure of a merged request credits reads made before it was
+       accepted, so a long wait after a finished walk can pass.
+     - low
+     - None. A merged request adds no read of its own, so its walk's round
+       trips are its own, and the wait of waiters of finished walks behind
+       other walks is a known issue.
+     - none
+   * - 68
+     - The example mixed the cycle of an answer with the cycle the port
+       sees it, and a markup slip.
+     - low
+     - Corrected.
+     - specification only
+   * - 69
+     - No cover point or directed test named the new order.
+     - low
+     - Cover points in the front-end checker, and directed tests.
+     - ``fence_mark_walk_answer``, ``fence_held_back``,
+       ``fence_ack_busy_lane`` and ``fence_mark_stream``
 
 
 Shootdown agent plan

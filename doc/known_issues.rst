@@ -147,21 +147,25 @@ A hit still in the pipeline counts as an outstanding request in the
 figure's condition, so the condition is looser than it must be (design
 review row 39).
 
-Walker overhead while a fence's RETRYs go first
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Waiters of finished walks
+~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A walk that finishes while requests marked stale by a fence still wait in
-P+6 or later can answer up to eight cycles late on its port, beyond the
-walker figure. From P+6 the marked requests go first on their walk lane,
-because every RETRY of a fence must come before its acknowledge and the
-acknowledge limit of 16 cycles holds whatever walks are in flight (design
-review row 45).
+A request that waits on a finished walk, because it merged onto the walk or
+is not the walk's first waiter on its port, is answered after every walk
+that finishes on its port in the meantime. The usual walk-lane order puts
+the waiter of the walk that finishes now first, and waiters of finished
+walks do not age. A walk that reads a PTE keeps its request's ID busy for
+eight cycles at least, from acceptance to the answer seen at the port, so
+the port's seven other IDs leave the waiter a cycle at least every eight. A
+walk that reads nothing (a V=1 context whose guest root is out of range)
+finishes in the cycle after its start and keeps its ID busy for six cycles,
+so a run of such requests on one port can pass the waiter in every cycle
+for as long as it lasts. The same holds for a request held back behind a
+fence's last marked RETRY (``doc/microarchitecture.rst``, fences).
 
-Marked requests are left in P+6 only when the lane of their port was busy
-from P+2 on, so a one-read walk of a request accepted with few others
-outstanding can miss its 3 cycles by the number of marked requests ahead of
-it. No test has shown it: ``walk_overhead_stream_fence``, which presents
-fences 1 to 3 cycles after a walk's finish, passes with a least margin of 0.
+The walker figure counts a merged request's walk reads with their whole
+round trips (``doc/interface.rst``, timing), which covers a wait of a few
+answers but not such a run. No test builds the run.
 
 Fence acknowledge at its design worst case
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

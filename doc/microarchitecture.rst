@@ -296,7 +296,8 @@ The front end is built from three modules, with ``vt_fe`` as its top.
    * - ``vt_fe_pend``
      - The pending table, the miss queue with its age order, the choice in L3
        between a merge, a walk start and the queue, the walk start fields and
-       the walk-lane answers.
+       the walk-lane answers with the age order of each port's IDs and the
+       fence marks, spent flags and held-back flags.
    * - ``vt_fe_walk``
      - The walk entries (each walk's page, slot, epoch and state from its
        start to its free), the merge compare of the miss in L3, the pick of

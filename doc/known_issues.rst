@@ -167,17 +167,6 @@ The walker figure counts a merged request's walk reads with their whole
 round trips (``doc/interface.rst``, timing), which covers a wait of a few
 answers but not such a run. No test builds the run.
 
-Fence acknowledge at its design worst case
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The fence acknowledge's worst case of 15 cycles, eight requests of one port
-marked stale by the fence and all still waiting in P+6, is not reached by a
-test. It needs a retirement by the slot table that turns eight requests of
-one port stale in the fence's fifth cycle, which the tests with at most 14
-contexts never make. The fence checker asserts the 16-cycle limit in every
-top-level test, the fence proof passes at 15 cycles, and the largest figure
-measured is 14 cycles, in ``fence_ack_worst``.
-
 Dropped walks on their entries
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -185,10 +185,11 @@ the notes below the table say otherwise.
 | reads outstanding on AXI | at most 6, one per ID | 6 reached (`hit_latency`, and `random_fastmem` with 0 to 3 cycles of latency and short slow stretches), at most 6 and one per ID checked by the AXI checker, one per ID proven at 3 walks | `make test-top` (every test, `random_fastmem`), `make formal` |
 | walks saved by deduplication, 8 contexts of 400 pages, 300 of them identical | at least 40% fewer | 52% fewer (3,371 walks against 7,041 with `DEDUP=0`) | `make dedup-compare` |
 | nested walks under address fences of their own context, outside their regions | every walk ends and fills, with no RETRY | every walk ended and filled with no RETRY, in 16 waves (Sv39 over Sv39x4) and 10 waves (Sv48 over Sv48x4) of six walks under fences 20 to 200 cycles apart for over 20,000 cycles, longest 1,488 cycles from acceptance to answer for 15 reads and 2,304 for 24 | `make test-top` (`fence_storm_sv39`, `fence_storm_sv48`) |
-| fence acknowledge | at most 16 cycles after presentation, whatever walks are in flight | at most 16, checked on all 31,349 fences of 334 runs on the four builds, largest 13 (14 in `fence_ack_worst`, which is not in that count), 10 or 11 cycles for the fences of `fence_retry_ack`, which cancel six walks with fourteen waiters, and 5 to 7 cycles for the 60 fences of `fence_walks_random`, 57 of them with five or six reads outstanding | `make test-top` (every test, `fence_retry_ack`, `fence_walks_random`) |
+| walk answers beside a fence's marked RETRYs | at most 3 cycles a read beyond the round trips (`doc/interface.rst`, timing), with every RETRY of the fence before its `fence_ack` | within the figure in every round of `fence_mark_walk_answer` (a one-read walk whose beat comes 3 to 9 cycles after a fence that marks seven requests of its port, every fence form, overhead 3), for all 132,751 misses under the figure's condition in each build's two `fence_mark_stream` runs (memory latency 1 to 3 cycles, a fence every 20 to 80 cycles), and for the walks' own and merged requests of `walk_first_request` and `fence_held_back`, on all four builds | `make test-top` (`fence_mark_walk_answer`, `fence_mark_stream`, `walk_first_request`, `fence_held_back`) |
+| fence acknowledge | at most 16 cycles after presentation, whatever walks are in flight | at most 16, checked on all 84,752 fences of the 362 top-level runs on the four builds, largest 15 (in `fence_ack_busy_lane` and `fence_held_back`), 14 in `fence_ack_worst` and `fence_mark_stream` and at most 13 in every other test, 10 or 11 cycles for the fences of `fence_retry_ack`, which cancel six walks with fourteen waiters, and 5 to 12 cycles for the 60 fences of `fence_walks_random` in each of three builds, 59 or 60 of them with five or six reads outstanding | `make test-top` (every test, `fence_retry_ack`, `fence_walks_random`, `fence_ack_busy_lane`) |
 | fence acknowledge, proof | at most 16 cycles after presentation | proven at 4 sets, 4 ways and 4 slots | `make formal` |
-| fence acknowledge, design worst case | 15 cycles (eight requests of one port marked stale by the fence), 14 for an address fence behind two array operations (`doc/microarchitecture.rst`) | 14 cycles reached and never passed. Of the 52 address fences of `fence_ack_worst`, presented during a sweep pass and around a walk's fill, with the ports busy from the fence on, 13 took 14 cycles, 26 took 11 and 13 took 8 (default, `DEDUP=0` and `HYP=0` builds). The 15-cycle case is not reached by a test (known issues) | `make test-top` (`fence_ack_worst`) |
-| RETRY after a fence | only to requests accepted by P+2 and not answered before P, and before the fence's `fence_ack` | none outside the rules: 98,447 RETRY answers allowed by a fence over 334 runs, none of them in the cycle of the fence's acknowledge or later, and 8,832 in `fence_retry_ack` alone. A RETRY from slot pressure is accepted only where the slot table may retire the context (see Known issues) | `make test-top` (every test, `fence_retry_ack`) |
+| fence acknowledge, design worst case | 15 cycles (eight answers due on one port from the fence's sixth cycle, marked RETRYs among them), 14 for an address fence behind two array operations (`doc/microarchitecture.rst`) | 15 cycles reached and never passed, in `fence_held_back` and `fence_ack_busy_lane` on all four builds. Of the 52 address fences of `fence_ack_worst`, presented during a sweep pass and around a walk's fill, with the ports busy from the fence on, 13 took 14 cycles, 26 took 11 and 13 took 8 (default, `DEDUP=0` and `HYP=0` builds) | `make test-top` (`fence_held_back`, `fence_ack_busy_lane`, `fence_ack_worst`) |
+| RETRY after a fence | only to requests accepted by P+2 and not answered before P, and before the fence's `fence_ack` | none outside the rules: 218,447 RETRY answers allowed by a fence over 362 runs, none of them in the cycle of the fence's acknowledge or later, and 8,832 in `fence_retry_ack` alone. A RETRY from slot pressure is accepted only where the slot table may retire the context (see Known issues) | `make test-top` (every test, `fence_retry_ack`) |
 | contexts of one ASID with different roots or modes, `DEDUP=0` | each context gets its own translation | every answer of 400 loads by six contexts (ten in the `HYP=1` builds) in pairs that share an ASID, and in the `HYP=1` builds a VMID, but differ in root or mode was the context's own, on all four builds | `make test-top` (`tag_ctx_isolation`) |
 | first request after reset | accepted when the 256-cycle init pass ends | accepted 258 cycles after `rst_n` rose (2 cycles of release and the 256-cycle init pass), and within 256 to 272 cycles of the rise, checked after resets in mid-traffic | `make test-top` (`reset_traffic`, `reset_zero_traffic`) |
 | context slots | 16 | after 16 contexts took slots, 16 more reserved all of them, and a 33rd context was answered RETRY on the hit lane | `make test-top` (`mc_no_slot`) |
@@ -261,7 +262,6 @@ The whole case behind each line is in [doc/known_issues.rst](doc/known_issues.rs
 - The Spike cross-check runs no misaligned access and of the AMOs only `amoswap.d`, because neither the interface specification nor the model defines a misaligned access.
 - A miss that reaches L3 in the cycle a queued miss takes the walk start at a sweep-pass end starts one cycle late (4 cycles of overhead for one read in `walk_wait_sweep_end`, a known failure), because the front end has one walk start a cycle and gives it to the older miss.
 - A request waiting on a finished walk is answered after every walk that finishes on its port in the meantime, because waiters of finished walks do not age, so a run of walks that read nothing (a guest root out of range) can hold it back for as long as the run lasts. No test builds the run.
-- The fence acknowledge's 15-cycle design case, eight marked requests on one port, is not reached by a test, because it needs a slot-table retirement of eight requests of one port in the fence's fifth cycle.
 - A walk whose read a cancel drops keeps its walk entry until a cycle without a check-cycle finish, so with a memory that answers within a few cycles a new walk can wait for an entry.
 - A queued miss walks from the tables cached at its lookup, not from tables cached while it waited, because it keeps the walk start descriptor of its own lookup.
 - A page whose fill the front end drops early (while six or more finished walks hold entries) is walked again, up to 32 of 160 pages behind back-to-back address fences in `walk_again_early_free`, because a walk entry is kept free for every free walker context.

@@ -882,8 +882,7 @@ finished walk.
 Every answer from P+6 on of a port with a marked entry sets one clear flag,
 and the port has eight IDs, so its marked entries are answered within eight
 cycles, by P+13, and no entry is marked from P+14. The last RETRY reaches
-the port in P+14, and the acknowledge comes in P+15 at the latest, as when
-the marks went first.
+the port in P+14, and the acknowledge comes in P+15 at the latest.
 
 For example, take a load of page Y on the instruction port whose walk reads
 one PTE, and seven loads of page X on the same port that share one walk,

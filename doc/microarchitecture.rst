@@ -1144,8 +1144,7 @@ cycles (one answer a cycle for each ID of a port). The front-end proof shows
 that side at its size of two IDs a port, where it is two cycles, together
 with the order after the window and the oldest-first order of a walk's
 waiters. No waiter
-can be held back at that size, and no top-level test holds one back, so the
-held-back order is asserted by the checker alone and exercised by no test
-(see the cover points of ``doc/test_plan.rst``). Run by hand with the limit
-lowered, the fence proof passes at 15 cycles and fails at 14. With ``fe_fence_stale`` held low it
+can be held back at that size, so the held-back order is asserted by the
+checker alone, which ``fence_held_back`` brings to the case. Run by hand with
+the limit lowered, the fence proof passes at 15 cycles and fails at 14. With ``fe_fence_stale`` held low it
 passes at 14 and fails at 13, the set operation's case above.

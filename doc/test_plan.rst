@@ -1007,12 +1007,6 @@ its last column, and it counts as seen when every run of those tests has
 passed. The middle column names the log lines that show the case, and the
 report does not read them.
 
-No test of the list holds a waiter back behind a fence's marks, so ``make
-coverage`` reports that point as missed. It takes a new request with a
-spent ID, accepted after the ID's answer in P+6 or later, that waits on a
-finished walk while its port still answers marks five cycles later, so the
-port needs six IDs in play around the fence.
-
 .. list-table::
    :header-rows: 1
    :widths: 40 30 30
@@ -1079,7 +1073,7 @@ port needs six IDs in play around the fence.
      - ``random``, ``random_fastmem``, ``mc_fence_storm``, ``ar_backpressure``, ``reset_zero_traffic``, ``super_slot_mix``
    * - held-back waiter answered once the marks are done
      - ``fe checker:`` held-back answers after the marks
-     - none of the list
+     - ``fence_held_back``
    * - one hit a cycle while six walks stay in flight
      - ``window cycles`` and ``reads outstanding in the window`` lines
      - ``hit_latency``

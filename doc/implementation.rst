@@ -4,15 +4,15 @@ Veldt-TLB implementation
 We implement the block for ASAP7 at 320 MHz (3,125 ps) with Yosys and the
 stock OpenROAD flow scripts. ``make synth`` synthesizes the full-size default
 build and times it at the slow corner (SS, 0.63 V, 100 C) before placement,
-with wire loads ignored. It gives +695.5 ps of slack, where the worst path
-ends at an output port and the worst inside a unit is +775.1 ps in vt_ctx,
-and 191,390 cells (37,137 um2). That is over the 40,000-cell limit of the
+with wire loads ignored. It gives +769.1 ps of slack, on a path inside
+vt_ctx, where the worst path that ends at an output port has +993.9 ps, and
+194,334 cells (37,374 um2). That is over the 40,000-cell limit of the
 layout flow, so the layout is unit by unit.
 
 Layout
 ------
 
-The full design is 4.8 times the 40,000-cell budget of the layout flow on our
+The full design is 4.9 times the 40,000-cell budget of the layout flow on our
 machines, so ``make pnr`` lays it out unit by unit with the stock OpenROAD flow
 scripts for ASAP7. Every run reads the same ``syn/config.mk`` and
 ``syn/vt_tlb.sdc``. ``VT_UNIT`` selects the top, and the size table in
@@ -56,7 +56,7 @@ a negative slack.
      - full
      -
    * - vt_fe
-     - 24,759
+     - 28,635
      - full
      -
    * - vt_ctx
@@ -192,15 +192,15 @@ is on their worst hold path.
      - ``make pnr PNR_UNITS=vt_ctx``
    * - vt_fe
      - full
-     - 25,997
-     - 3,330
-     - 41.6%
-     - +471.8 ps
-     - +17.9 ps
-     - +1,182.0 ps
-     - +6.9 ps
+     - 29,965
+     - 3,789
+     - 41.4%
+     - +474.4 ps
+     - +18.0 ps
+     - +1,206.0 ps
+     - +7.2 ps
      - 0
-     - 46 min, 8.6 GB
+     - 59 min, 9.7 GB
      - ``make pnr PNR_UNITS=vt_fe``
    * - vt_arr
      - full
@@ -292,8 +292,8 @@ violations after its first pass to none after its seventh.
 Gate-level runs
 ---------------
 
-The gate-level runs use the full-size netlist of ``make synth``, 191,382
-standard cells and 8 ``fakeram_256x128`` macros (191,390 cells). The platform
+The gate-level runs use the full-size netlist of ``make synth``, 194,326
+standard cells and 8 ``fakeram_256x128`` macros (194,334 cells). The platform
 has no simulation model of the fakeram macros, so ``dv/gl/vt_fakeram.v``
 models them with the behavior of ``rtl/vt_ram_1rw.v``. The bound checkers are
 left out because the internals they bind to are gone, and the testbench's
@@ -307,13 +307,13 @@ scoreboard checks every answer.
      - result
      - wall time
    * - ``make gl-test``
-     - ``random``, seed 21, 1,046,052 cycles: 21,304 requests, 72,972 page-table reads (399 answered with an error), 2,471 fences and 128 resets
-     - passed, 19,287 answers checked, no error, with the same counts as the run on the RTL
-     - 427 s build, 102 s run (shared machine)
+     - ``random``, seed 21, 1,088,865 cycles: 21,807 requests, 75,817 page-table reads (391 answered with an error), 2,573 fences and 135 resets
+     - passed, 19,704 answers checked, no error, with the same counts as the run on the RTL
+     - 573 s build, 124 s run (shared machine)
    * - ``make gl-reset``
      - 2 cycles with ``rst_n`` and every input unknown, 8 in reset, 1,000 idle
      - every control output known from the first reset cycle on
-     - 13 s build, 59 s run
+     - 18 s build, 71 s run
 
 The other tests were not run on this netlist.
 

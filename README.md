@@ -200,12 +200,12 @@ the notes below the table say otherwise.
 | planted RTL faults | 30, at most two waived | 70 rows (21 of them on the shootdown agent): 63 killed by their tests in the `.ci/run` of this release, and 7 that no port can show proved equivalent by eqy (m11 and m15 at reduced sizes), 0 waived | `make mutants`, `make mutants-eqy` |
 | CI run time | about 10 minutes for lint, test and elab, 30 for all six targets, and well inside two hours on two cores | 2,698 s (45 minutes) for this release pinned to two cores (`taskset -c 0,1`), beside layout runs on the other six: lint 24 s, elab 12 s, formal 47 s, build 789 s, test 448 s (1,076 runs), coverage 5 s, and the mutants step 1,862 s as the critical path. No run on all eight cores was made for this release | `.ci/run` |
 | Murphi model run | at most 5 minutes each | 115 s for the longest TLB message-model run (`protocol`) on a host running a layout job. The six runs of the pipeline model with its second walk entry took up to 211 s each, run one at a time by hand. Shootdown agent: 54 s for the longest (`sda_reset`) at a load average of 15 to 24, 19 minutes for its 19 runs, most of it compiling | `make model`, `make model-sda` |
-| slow-corner slack at 320 MHz, before placement | 0 ps or more | +695.5 ps (the worst path ends at an output port; the worst inside a unit is +775.1 ps in vt_ctx) | `make synth` |
-| cells, full size | layout limit 40,000 | 191,390 (37,137 um2), over the limit, so the layout is unit by unit | `make synth` |
+| slow-corner slack at 320 MHz, before placement | 0 ps or more | +769.1 ps (the worst path is inside vt_ctx, and the worst ending at an output port has +993.9 ps) | `make synth` |
+| cells, full size | layout limit 40,000 | 194,334 (37,374 um2), over the limit, so the layout is unit by unit | `make synth` |
 | layout, every unit | every net routed, no router DRC violation | met by all 11 units on the present RTL and SDC (see doc/implementation.rst) | `make pnr` |
 | layout slack at 3,125 ps, slow and fast corners | 0 ps or more, setup and hold | met by all 11 units, worst +295.5 ps setup (the walker, slow corner) and +3.2 ps hold (vt_gtlb, fast corner), with outputs held 20 ps beyond what the next unit's inputs assume (see doc/implementation.rst) | `make pnr` |
 | block past 40,000 cells | laid out at reduced sizes or unit by unit | unit by unit, every unit at full size except vt_gtlb (32 of 64 entries) and the walker with its caches (4 entries in each walk cache, 40,156 cells after layout), which are configured at reduced sizes | `make synth-units`, `make pnr` |
-| synthesized netlist, one top-level test | passes | `random` seed 21 passed, 1,046,052 cycles and 19,287 answers checked on the full-size netlist, with the same counts as on the RTL (see doc/implementation.rst) | `make gl-test` |
+| synthesized netlist, one top-level test | passes | `random` seed 21 passed, 1,088,865 cycles and 19,704 answers checked on the full-size netlist, with the same counts as on the RTL (see doc/implementation.rst) | `make gl-test` |
 | synthesized netlist from unknown state in Icarus | every control output known after reset | known from the first reset cycle on, ready 258 cycles after the release (see doc/implementation.rst) | `make gl-reset` |
 
 Every figure is of the default build (`DEDUP=1`, `HYP=1`) unless its row
@@ -253,7 +253,7 @@ figures of the `NODES` 64 build.
 
 The whole case behind each line is in [doc/known_issues.rst](doc/known_issues.rst).
 
-- No layout of the whole block has been run, because the full-size design is 4.8 times the 40,000-cell layout limit, so it is laid out unit by unit, and vt_gtlb and the walker only at reduced sizes.
+- No layout of the whole block has been run, because the full-size design is 4.9 times the 40,000-cell layout limit, so it is laid out unit by unit, and vt_gtlb and the walker only at reduced sizes.
 - The formal proofs are bounded or at small sizes, because larger runs did not finish within their time-outs, and the front end's 17-cycle answer bound is checked only to depth 24.
 - A new context's first request accepted in the cycle an address fence is accepted is not tested, because the fence's set operation takes that SRAM cycle and the ports cannot reach the case.
 - With 15 or more contexts on slots, the scoreboard accepts a slot-pressure RETRY where the context may have been retired, because the ports do not show when a context waiting on a reserved slot is used.

@@ -690,7 +690,9 @@ address bit 3 is clear and in RDATA[127:64] when it is set.
      - 3'b001 (privileged data)
    * - ``m_axi_rready``
      - 1
-     - always 1
+     - high, except in a cycle in which a walk that reads nothing (a guest
+       root out of range) takes the walker's check stage ahead of a beat that
+       came after it; from flops
    * - ``m_axi_rdata``
      - 128
      - read data
@@ -777,6 +779,20 @@ Timing
        and its answer is seen at the port in a later cycle. Two waits before the walk's first
        read also count as round trip, because the requirements force them
        (see below the table).
+   * - walk answers due together
+     - A port gives one walk-lane answer a cycle and the walker checks one R
+       beat or one walk that reads nothing a cycle, so answers due in the
+       same cycles cannot all keep the walk answer figure. An answer of a
+       request under that figure's condition is then later than the figure
+       by at most 1 + n cycles if its walk reads a PTE, and by at most
+       2 + 2n cycles if it reads none, where n is the number of other
+       requests outstanding at its acceptance: at most 6 and 12 cycles.
+   * - walk answer after its result, any request
+     - at most c + 8 cycles from the cycle its result is there (its walk's
+       check cycle, or the cycle after its merge in L3 if that is later),
+       where c is its slack count there (0 to 15, see the microarchitecture
+       specification, walk answers), and at most c + 15 cycles while a
+       fence's marks hold its ID back
    * - hit throughput with six walks in flight
      - one accepted request a cycle
 
@@ -804,6 +820,21 @@ and the next one end (see `Ordering between requests`_). Its cycles from
 acceptance to its walk's first read, or to the second end of a sweep pass
 after acceptance (performance event 7) if that comes first, count as round
 trip.
+
+Answers due together cannot all keep the walk answer figure. For example, a
+load of page Z on the instruction port in cycle A walks one leaf PTE with a
+2-cycle round trip and is due in A+8, a second load of Z merges onto its
+walk in A+1 and is due in A+9, and loads of a V=1 context whose guest root
+is out of range follow on the same port from A+2, one a cycle, each due 6
+cycles after its acceptance. The load of A+2 is due in A+8 with the first
+load of Z, and from there on two answers are due in some cycles and the
+port gives one. The loads of the run then come up to 2 cycles after their
+figure, within the bound of the table, and none after a load of the run
+accepted after it. The bound counts every request outstanding at the
+acceptance once in the walk lane's order, once more in the walker's check
+stage for a walk that reads nothing, and adds the answer or beat of a
+later request that came first: a request whose result is due in a cycle in
+which a later request is already late.
 
 Shootdown agent
 ===============

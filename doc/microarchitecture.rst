@@ -204,7 +204,12 @@ Misses and walks
    * - ``axi_rsp_*``
      - Combinational from the R channel: the beat's walker context
        (``axi_rsp_id``), the PTE lane picked by address bit 3 of its read,
-       and an error flag for SLVERR or DECERR.
+       and an error flag for SLVERR or DECERR. ``axi_rsp_vld`` is the R
+       handshake, RVALID with RREADY.
+   * - ``ptw_r_hold``
+     - From the walker's flops: a walk that reads nothing and came before
+       the beat now on R takes the check stage, so ``vt_axi`` drives RREADY
+       low in this cycle (see the walker below).
    * - ``ptw_fin_vld``, ``ptw_fin_walk``, ``ptw_fin_res``
      - Combinational: the walk in entry ``ptw_fin_walk`` has finished with
        result ``ptw_fin_res`` (``RS_*`` format). A walk finishes in its check
@@ -271,16 +276,62 @@ Walk answers
      - Registered in ``vt_fe_pend``: some pending entry is marked. ``vt_fnc``
        acknowledges only while it is low.
 
-A walk's first waiter on each port is answered in the walk's check cycle,
-which puts the walk-lane response two cycles after the last R beat. The
-first waiter is the oldest request of the port that waits on the walk, and
-the walk's other waiters on the port follow from ``ptw_res_all`` in the
-order of their acceptance. The request that started the walk is the oldest,
-and a request that merges a cycle later is due a cycle later, so a walk
-whose answers meet no other walk's keeps the figure for every waiter. When
-the port has marked entries of a fence, the first waiter is the oldest
-among the IDs whose spent flag is clear (see `Fences`_), and a waiter whose
-flag is set is answered once the marks are done.
+Each port gives one walk-lane answer a cycle. A request that waits on a
+walk whose result is there is a ready waiter: its walk has finished, or it
+merged onto the walk in the walk's check cycle or later. Every ready waiter
+has a slack count, the cycles it can still wait and keep the walker figure,
+and it is due when the count is zero. A port answers, in this order:
+
+1. its oldest due waiter,
+2. the first waiter of the walk that finishes now, which is the oldest
+   request of the port that waits on it,
+3. its oldest other ready waiter,
+4. a stale entry, marked entries first, lowest ID first.
+
+Oldest means first accepted, from the age order of the port's IDs. The
+first three come from flops, so the late ``ptw_fin_walk`` only selects the
+finishing walk's first waiter among the walks, as it did before, and then
+chooses between it and the two picks.
+
+The slack count is an estimate of the figure from the walk's own progress.
+``vt_fe_pend`` counts for every busy walk entry the cycles since its start,
+up to 15, and stops the count at the finish (``fe_walk_age``, four flops an
+entry). A request that starts a walk, from L3 or with its leader from the
+miss queue, gets a count of 0. A request that merges in L3 onto a walk that
+is still running gets the walk's count in that cycle. One that merges onto a
+walk that finishes in that cycle or has finished gets the walk's count less
+one. The count of a waiter goes down by one in every cycle in which its walk
+finishes or has finished, down to zero (``fe_pend_slack``, four flops an
+entry). By the timing figure a request that merges m cycles after the walk's
+start is due m cycles after the request that started it, since the figure
+counts the same reads for both, and the starter is due in the walk's check
+cycle at the latest when the walk keeps its figure. So the count is never
+more than the waiter's real slack, and the cap at 15 only makes it smaller.
+A request whose walk started from the miss queue is counted as due at once.
+
+A walk's first waiter is therefore answered in the walk's check cycle
+unless a due waiter of the port goes first, which puts the walk-lane
+response two cycles after the last R beat. A waiter that misses that cycle
+waits only as long as its count lets walks that finish later go ahead, and
+once it is due, only older due waiters go ahead of it. The walk's other
+waiters on the port follow in the order of their acceptance, since a later
+merge never has a smaller count. When the port has marked entries of a
+fence, the three picks take only IDs whose spent flag is clear (see
+`Fences`_), and a waiter whose flag is set is answered once the marks are
+done.
+
+For example, a load of page Z on the instruction port is accepted in cycle
+A and walks one leaf PTE from the non-leaf cache, and a second load of Z
+merges in A+1 (L3 in A+4, count 1). Loads of pages of a V=1 context whose
+guest root is out of range are accepted on the same port from A+2, one a
+cycle, and each walk reads nothing. Z's R beat comes in A+6, and Z's walk
+finishes in A+7, where the first load is answered. The second load is due
+in A+8 and goes ahead of the walk that finishes then, and every later walk
+answer of the run waits behind at most the one before it. Each load of the
+run is at most 2 cycles beyond the figure (see the timing section of the interface
+specification for the bound), and none is passed by a load accepted after
+it. With the order before this one, the second load of Z waited until the
+run ended.
 
 The front end is built from three modules, with ``vt_fe`` as its top.
 
@@ -296,8 +347,8 @@ The front end is built from three modules, with ``vt_fe`` as its top.
    * - ``vt_fe_pend``
      - The pending table, the miss queue with its age order, the choice in L3
        between a merge, a walk start and the queue, the walk start fields and
-       the walk-lane answers with the age order of each port's IDs and the
-       fence marks, spent flags and held-back flags.
+       the walk-lane answers with the age order of each port's IDs, the walk
+       age and slack counts, the fence marks and the spent flags.
    * - ``vt_fe_walk``
      - The walk entries (each walk's page, slot, epoch and state from its
        start to its free), the merge compare of the miss in L3, the pick of
@@ -611,7 +662,29 @@ reads. The AXI master takes one read a cycle. When a start and a check-cycle
 read meet, the start goes first and the other read waits in its context's
 register for a cycle. A first-stage root whose guest-physical address is out
 of range needs no read, and the walk finishes with an implicit guest-page
-fault in the next cycle that has no R beat.
+fault when it takes the check stage without an R beat.
+
+Such walks and R beats share the check stage, one a cycle, in the order in
+which they came. A walk that reads nothing is ready for the check stage
+from the cycle after its start, and walks that read nothing take it oldest
+first (an age order over the contexts, set at the start, 15 flops). An R
+beat has come when RVALID is high. The walker keeps a flag for every context
+that is set while its walk that reads nothing waits and no R beat is
+waiting, and that keeps its value while the same beat waits: the walk came
+before the beat now on R. In a cycle in which the oldest waiting walk has
+the flag, the walker holds RREADY low through ``ptw_r_hold`` and that walk
+takes the check stage. Otherwise a beat with RVALID is taken, and the
+oldest waiting walk takes the check stage only in a cycle without one. A
+beat and a walk that come in the same cycle go beat first. So a walk that
+reads nothing waits for the older such walks and for at most one beat that
+came before it, and a beat waits for at most the five walks that came
+before it. ``ptw_r_hold`` is decoded from flops (the contexts' flags
+and age order), so RREADY is low only while such a walk waits. If that walk
+is killed or cancelled in the same cycle, it is dropped and the check stage
+stays empty for the cycle.
+
+A beat held by RREADY counts into its read's round trip, as every cycle to
+the R handshake does, and the walk behind it finishes that much later.
 
 The AR queue of ``vt_axi`` has one entry per walker context, a valid bit
 (``axi_rd_queued``), and an age order over the entries kept like that of the
@@ -852,9 +925,8 @@ with ``fe_fence_stale`` low, so the last RETRY reaches its port at least one
 cycle before ``fence_ack``, and a fence with targets is acknowledged in P+7
 at the earliest.
 
-In the window the walk lanes keep their usual order (a waiter of the walk
-that finishes now, then a waiter of a finished walk, then a stale entry),
-except that marked entries go ahead of other stale ones. A miss gets its
+In the window the walk lanes keep their usual order (see `Walk answers`_),
+in which marked entries go ahead of other stale ones. A miss gets its
 pending entry at the end of L3, so its first walk-lane answer comes in the
 next cycle at the earliest, four cycles after its acceptance, also when it
 joins a walk in that walk's check cycle.
@@ -867,17 +939,17 @@ with that ID inherits it, and every flag of a port is cleared once the port
 has no marked entry. While a port has a marked entry it answers, in this
 order:
 
-1. a waiter of the walk that finishes now, with its flag clear,
-2. a waiter of a finished walk, with its flag clear,
-3. a marked entry.
+1. its oldest due waiter with a clear flag,
+2. the first waiter with a clear flag of the walk that finishes now (the
+   oldest of the walk's waiters on the port whose flag is clear),
+3. its oldest other ready waiter with a clear flag,
+4. a marked entry, lowest ID first.
 
 Waiters with a spent flag and stale entries that are not marked wait until
-the port has no marked entry. A waiter of a finished walk, or of the walk
-that finishes now, that is passed over in a cycle in which its port answers
-a mark is held back (a second flag, cleared with its answer). Once the port
-has no marked entry, its held-back waiters come right after the waiter of
-the walk that finishes now, lowest ID first, ahead of every other waiter of a
-finished walk.
+the port has no marked entry. A waiter passed over in the meantime keeps
+counting its slack down, and once the marks are done it goes in the usual
+order: first if it is due by then, after the walk that finishes now if it
+is not.
 
 Every answer from P+6 on of a port with a marked entry sets one clear flag,
 and the port has eight IDs, so its marked entries are answered within eight
@@ -907,15 +979,14 @@ mark still left at least six other requests were outstanding at a, so the
 walker figure does not apply. If it could be answered in a+4, the four
 answers of a to a+3 and the marks left in a+4 were all outstanding at a, so
 under the figure's condition exactly one mark is left, and it is answered in
-a+4. The request is then the port's only held-back waiter, since any other
-would be a sixth outstanding request. A walk with a read that finishes in
-a+5 started by a+2, from a request accepted by a-1 and still waiting, which
-would be a sixth as well. So the request is answered in a+5 and its answer
-is seen in a+6, 3 cycles after the figure's count starts, so it is within
-the figure before any round trip of its walk is counted. A
-walk that reads nothing can finish in a+5 and go first, and a run of such
-walks holds the request back as it holds back any waiter of a finished walk
-without a fence.
+a+4. Such a request merged onto a finished walk in L3 in a+3, so its figure
+counts the walk's reads with their whole round trips (a walk that reads
+nothing as one read of round trip zero): it is due in a+5 on the lane at
+the earliest, seen in a+6. Its count is the walk's count less one, at least
+1 since a walk runs at least two cycles, and never more than its slack, so
+from a+5 it goes in the usual order and keeps its figure unless other
+answers of the port are due with it, as for any waiter (see the timing
+section of the interface specification).
 
 Address fences and walks
 ^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1130,21 +1201,16 @@ The array checker asserts the 11 cycles to ``arr_fop_done`` in the
 main-array unit test and every top-level test. In every top-level test the
 fence checker asserts the 16-cycle limit and that no entry is marked when
 ``fence_ack`` rises, and the front-end checker asserts that exactly the
-entries that turned stale in the window are marked, that after the window
-a port with a marked entry answers a waiter with a clear spent flag of the
-walk that finishes now, else one of a finished walk, else a marked entry,
-that once the marks are done its held-back waiters come right after the
-walk that finishes now, lowest ID first, that the usual order holds
-otherwise, that a walk's waiters on a port are answered oldest first, and
-that no entry is marked from P+14. The checker keeps the spent and
-held-back flags itself, from the answers it sees. ``make formal`` proves the
+entries that turned stale in the window are marked, that every walk-lane
+answer is the one that the order of `Walk answers`_ gives, with the spent
+flags after the window, that a walk's waiters on a port are answered oldest
+first, and that no entry is marked from P+14. The checker keeps the walk
+ages, slack counts and spent flags itself, from the starts, merges,
+finishes and answers it sees. ``make formal`` proves the
 16-cycle limit at 4 sets, 4 ways and 4 slots, assuming the front end's side:
 ``fe_fence_stale`` is low once ``fnc_stale_mark`` has been low for eight
 cycles (one answer a cycle for each ID of a port). The front-end proof shows
 that side at its size of two IDs a port, where it is two cycles, together
-with the order after the window and the oldest-first order of a walk's
-waiters. No waiter
-can be held back at that size, so the held-back order is asserted by the
-checker alone, which ``fence_held_back`` brings to the case. Run by hand with
+with the answer order and the oldest-first order of a walk's waiters. Run by hand with
 the limit lowered, the fence proof passes at 15 cycles and fails at 14. With ``fe_fence_stale`` held low it
 passes at 14 and fails at 13, the set operation's case above.

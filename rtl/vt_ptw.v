@@ -34,6 +34,7 @@ module vt_ptw (
     axi_rsp_id,
     axi_rsp_data,
     axi_rsp_err,
+    ptw_r_hold,
     ptw_fin_vld,
     ptw_fin_walk,
     ptw_fin_res,
@@ -104,6 +105,7 @@ module vt_ptw (
   input [AXI_ID_W-1:0] axi_rsp_id;
   input [PTE_W-1:0] axi_rsp_data;
   input axi_rsp_err;
+  output ptw_r_hold;
 
   // walk end
   output ptw_fin_vld;
@@ -259,6 +261,8 @@ module vt_ptw (
   // A walk whose VS root address is out of the guest-physical range needs no
   // read. It takes the check stage in a cycle without an R beat.
   wire self_take = !axi_rsp_vld && (|self_ready);
+
+  assign ptw_r_hold = 1'b0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -351,6 +351,7 @@ module vt_tlb (
   wire [AXI_ID_W-1:0] axi_rsp_id;
   wire [PTE_W-1:0] axi_rsp_data;
   wire axi_rsp_err;
+  wire ptw_r_hold;
   wire axi_ev_read;
   wire rsp_miss_l3;
   wire rsp_ev_hit;
@@ -699,6 +700,7 @@ module vt_tlb (
       .axi_rsp_id(axi_rsp_id),
       .axi_rsp_data(axi_rsp_data),
       .axi_rsp_err(axi_rsp_err),
+      .ptw_r_hold(ptw_r_hold),
       .ptw_fin_vld(ptw_fin_vld),
       .ptw_fin_walk(ptw_fin_walk),
       .ptw_fin_res(ptw_fin_res),
@@ -758,6 +760,7 @@ module vt_tlb (
       .axi_rsp_id(axi_rsp_id),
       .axi_rsp_data(axi_rsp_data),
       .axi_rsp_err(axi_rsp_err),
+      .ptw_r_hold(ptw_r_hold),
       .m_axi_arvalid(m_axi_arvalid),
       .m_axi_arready(m_axi_arready),
       .m_axi_arid(m_axi_arid),

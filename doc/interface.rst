@@ -690,9 +690,7 @@ address bit 3 is clear and in RDATA[127:64] when it is set.
      - 3'b001 (privileged data)
    * - ``m_axi_rready``
      - 1
-     - high, except in a cycle in which a walk that reads nothing (a guest
-       root out of range) takes the walker's check stage ahead of a beat that
-       came after it; from flops
+     - always 1
    * - ``m_axi_rdata``
      - 128
      - read data
@@ -780,19 +778,23 @@ Timing
        read also count as round trip, because the requirements force them
        (see below the table).
    * - walk answers due together
-     - A port gives one walk-lane answer a cycle and the walker checks one R
-       beat or one walk that reads nothing a cycle, so answers due in the
-       same cycles cannot all keep the walk answer figure. An answer of a
-       request under that figure's condition is then later than the figure
-       by at most 1 + n cycles if its walk reads a PTE, and by at most
-       2 + 2n cycles if it reads none, where n is the number of other
-       requests outstanding at its acceptance: at most 6 and 12 cycles.
+     - A port gives one walk-lane answer a cycle, so answers due in the same
+       cycles cannot all keep the walk answer figure. An answer of a request
+       under that figure's condition is then at most n cycles later than the
+       figure, where n is the number of other requests outstanding at its
+       acceptance, so at most 5.
    * - walk answer after its result, any request
-     - at most c + 8 cycles from the cycle its result is there (its walk's
-       check cycle, or the cycle after its merge in L3 if that is later),
-       where c is its slack count there (0 to 15, see the microarchitecture
-       specification, walk answers), and at most c + 15 cycles while a
-       fence's marks hold its ID back
+     - seen at the port at most c + 8 cycles after its result is there, and
+       at most c + 15 while a fence's marked RETRYs hold its ID back (see
+       the microarchitecture specification, fences). The result is there in
+       its walk's check cycle, the cycle after the last R beat, or for a
+       walk that reads nothing two cycles after the walk's start (acceptance
+       + 5 for the request that started it), or in the cycle after the
+       request's merge in L3 (acceptance + 4) if that is later. c is the
+       request's slack count (0 to 15, microarchitecture specification,
+       walk answers): 0 for the request that started the walk, and for a
+       merge m cycles after the start m, or m - 1 from the walk's finish on,
+       at most 15.
    * - hit throughput with six walks in flight
      - one accepted request a cycle
 
@@ -827,14 +829,12 @@ load of page Z on the instruction port in cycle A walks one leaf PTE with a
 walk in A+1 and is due in A+9, and loads of a V=1 context whose guest root
 is out of range follow on the same port from A+2, one a cycle, each due 6
 cycles after its acceptance. The load of A+2 is due in A+8 with the first
-load of Z, and from there on two answers are due in some cycles and the
-port gives one. The loads of the run then come up to 2 cycles after their
-figure, within the bound of the table, and none after a load of the run
-accepted after it. The bound counts every request outstanding at the
-acceptance once in the walk lane's order, once more in the walker's check
-stage for a walk that reads nothing, and adds the answer or beat of a
-later request that came first: a request whose result is due in a cycle in
-which a later request is already late.
+load of Z, and from A+9 two loads are due in every cycle while the port
+gives one answer. The lane answers the oldest due request first, so both
+loads of Z keep their figure and the loads of the run come up to 2 cycles
+after theirs, each behind older requests only. In general a request is
+passed after its figure only by requests that were outstanding at its
+acceptance, and each of them once.
 
 Shootdown agent
 ===============

@@ -147,26 +147,6 @@ A hit still in the pipeline counts as an outstanding request in the
 figure's condition, so the condition is looser than it must be (design
 review row 39).
 
-Waiters of finished walks
-~~~~~~~~~~~~~~~~~~~~~~~~~
-
-A request that waits on a finished walk, because it merged onto the walk or
-is not the walk's first waiter on its port, is answered after every walk
-that finishes on its port in the meantime. The usual walk-lane order puts
-the waiter of the walk that finishes now first, and waiters of finished
-walks do not age. A walk that reads a PTE keeps its request's ID busy for
-eight cycles at least, from acceptance to the answer seen at the port, so
-the port's seven other IDs leave the waiter a cycle at least every eight. A
-walk that reads nothing (a V=1 context whose guest root is out of range)
-finishes in the cycle after its start and keeps its ID busy for six cycles,
-so a run of such requests on one port can pass the waiter in every cycle
-for as long as it lasts. The same holds for a request held back behind a
-fence's last marked RETRY (``doc/microarchitecture.rst``, fences).
-
-The walker figure counts a merged request's walk reads with their whole
-round trips (``doc/interface.rst``, timing), which covers a wait of a few
-answers but not such a run. No test builds the run.
-
 Dropped walks on their entries
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

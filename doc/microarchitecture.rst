@@ -204,17 +204,18 @@ Misses and walks
    * - ``axi_rsp_*``
      - Combinational from the R channel: the beat's walker context
        (``axi_rsp_id``), the PTE lane picked by address bit 3 of its read,
-       and an error flag for SLVERR or DECERR. ``axi_rsp_vld`` is the R
-       handshake, RVALID with RREADY.
-   * - ``ptw_r_hold``
-     - From the walker's flops: a walk that reads nothing and came before
-       the beat now on R takes the check stage, so ``vt_axi`` drives RREADY
-       low in this cycle (see the walker below).
+       and an error flag for SLVERR or DECERR.
+   * - ``ptw_self_vld``, ``ptw_self_walk``
+     - Registered: the walk in entry ``ptw_self_walk``, which read nothing
+       (see the walker below), has finished. Its result is in
+       ``ptw_res_all`` in this cycle. Raised once, in the cycle after the
+       walk's start, and never for an entry that ``ptw_fin_*`` finishes.
    * - ``ptw_fin_vld``, ``ptw_fin_walk``, ``ptw_fin_res``
      - Combinational: the walk in entry ``ptw_fin_walk`` has finished with
        result ``ptw_fin_res`` (``RS_*`` format). A walk finishes in its check
        cycle, the cycle after its last R beat, and its walker context is
-       free from the next cycle. A stale walk finishes at its next R beat
+       free from the next cycle. A walk that reads nothing finishes on
+       ``ptw_self_*`` instead. A stale walk finishes at its next R beat
        with the retry bit set, and a dropped walk (see walk entries below)
        in a later cycle whose check stage finishes no walk, with the retry
        bit set and every other field zero. At most one finish a cycle.
@@ -278,60 +279,66 @@ Walk answers
 
 Each port gives one walk-lane answer a cycle. A request that waits on a
 walk whose result is there is a ready waiter: its walk has finished, or it
-merged onto the walk in the walk's check cycle or later. Every ready waiter
+merged onto the walk in the walk's finish cycle or later. Every ready waiter
 has a slack count, the cycles it can still wait and keep the walker figure,
-and it is due when the count is zero. A port answers, in this order:
+and it is due when the count is zero. The first waiter of the walk that
+finishes now, the oldest request of the port that waits on it, is due in
+that cycle as well. A port answers, in this order:
 
 1. its oldest due waiter,
-2. the first waiter of the walk that finishes now, which is the oldest
-   request of the port that waits on it,
-3. its oldest other ready waiter,
-4. a stale entry, marked entries first, lowest ID first.
+2. its oldest other ready waiter,
+3. a stale entry, marked entries first, lowest ID first.
 
-Oldest means first accepted, from the age order of the port's IDs. The
-first three come from flops, so the late ``ptw_fin_walk`` only selects the
-finishing walk's first waiter among the walks, as it did before, and then
-chooses between it and the two picks.
+Oldest means first accepted, from the age order of the port's IDs. Only the
+finishing walk's first waiter depends on the late ``ptw_fin_walk``. For
+every walk and port, the front end works out from flops whether the walk's
+first waiter is older than every due waiter of the port, so the finish only
+selects that bit, the waiter's ID and attributes, as it selected the ID
+before, and then chooses between the finishing walk's waiter and the two
+picks from flops.
 
-The slack count is an estimate of the figure from the walk's own progress.
-``vt_fe_pend`` counts for every busy walk entry the cycles since its start,
-up to 15, and stops the count at the finish (``fe_walk_age``, four flops an
-entry). A request that starts a walk, from L3 or with its leader from the
-miss queue, gets a count of 0. A request that merges in L3 onto a walk that
-is still running gets the walk's count in that cycle. One that merges onto a
-walk that finishes in that cycle or has finished gets the walk's count less
-one. The count of a waiter goes down by one in every cycle in which its walk
-finishes or has finished, down to zero (``fe_pend_slack``, four flops an
-entry). By the timing figure a request that merges m cycles after the walk's
-start is due m cycles after the request that started it, since the figure
-counts the same reads for both, and the starter is due in the walk's check
-cycle at the latest when the walk keeps its figure. So the count is never
-more than the waiter's real slack, and the cap at 15 only makes it smaller.
-A request whose walk started from the miss queue is counted as due at once.
+The slack count is a lower bound of the figure's slack, taken from the
+walk's own progress. ``vt_fe_pend`` counts for every busy walk entry the
+cycles since its start, up to 15, and stops the count when the walk
+finishes (``fe_walk_age``, four flops an entry). A request that starts a
+walk, from L3 or with its leader from the miss queue, gets a count of 0. A
+request that merges in L3 onto a walk that is still running gets the walk's
+count in that cycle. One that merges onto a walk that finishes in that cycle
+or has finished gets the walk's count less one. The count of a waiter goes
+down by one in every cycle in which its walk has finished, down to zero
+(``fe_pend_slack``, four flops an entry). By the timing figure a request
+that merges m cycles after the walk's start is due m cycles after the
+request that started it, since the figure counts the same reads for both,
+and the starter is due no earlier than the walk's finish, because the
+walker keeps its figure. So the count is never more than the waiter's slack,
+and the cap at 15 only makes it smaller. A walk that reads nothing finishes
+in the cycle after its start (see the walker below), so its waiters are
+ready from the second cycle after the start.
 
-A walk's first waiter is therefore answered in the walk's check cycle
-unless a due waiter of the port goes first, which puts the walk-lane
-response two cycles after the last R beat. A waiter that misses that cycle
-waits only as long as its count lets walks that finish later go ahead, and
-once it is due, only older due waiters go ahead of it. The walk's other
-waiters on the port follow in the order of their acceptance, since a later
-merge never has a smaller count. When the port has marked entries of a
-fence, the three picks take only IDs whose spent flag is clear (see
-`Fences`_), and a waiter whose flag is set is answered once the marks are
-done.
+A walk's first waiter is therefore answered in the walk's finish cycle
+unless an older due waiter of the port goes first, which puts the
+walk-lane response two cycles after the last R beat of a walk that reads.
+A waiter that misses that cycle is due and waits only for older due
+waiters. A merged waiter waits no longer than its count lets younger walks
+go ahead, and once it is due only older due waiters go ahead of it. A
+walk's waiters on a port follow in the order of their acceptance, since a
+later merge never has a smaller count. When the port has marked entries of
+a fence, the picks take only IDs whose spent flag is clear (see `Fences`_),
+and a waiter whose flag is set is answered once the marks are done.
 
 For example, a load of page Z on the instruction port is accepted in cycle
 A and walks one leaf PTE from the non-leaf cache, and a second load of Z
 merges in A+1 (L3 in A+4, count 1). Loads of pages of a V=1 context whose
 guest root is out of range are accepted on the same port from A+2, one a
 cycle, and each walk reads nothing. Z's R beat comes in A+6, and Z's walk
-finishes in A+7, where the first load is answered. The second load is due
-in A+8 and goes ahead of the walk that finishes then, and every later walk
-answer of the run waits behind at most the one before it. Each load of the
-run is at most 2 cycles beyond the figure (see the timing section of the interface
-specification for the bound), and none is passed by a load accepted after
-it. With the order before this one, the second load of Z waited until the
-run ended.
+finishes in A+7. The load of A+2 is due in A+7 too, and the first load of Z
+is older, so it is answered in A+7 and seen in A+8, within its figure. In
+A+8 the second load of Z, the load of A+2 and the load of A+3 are due, and
+the second load of Z is oldest, so it is seen in A+9, within its figure as
+well. From there on one load of the run is due in every cycle and the port
+answers the oldest due load, so each load of the run is seen up to 2
+cycles after its figure, and none is passed by a load accepted after it. With the order before this one, the
+second load of Z waited until the run ended.
 
 The front end is built from three modules, with ``vt_fe`` as its top.
 
@@ -443,7 +450,8 @@ Every walk index on the unit interfaces (``fe_wst_walk``, ``ptw_fin_walk``,
 ``ptw_lvl_all``, ``ptw_s1_all``, ``fe_walk_cancel``) names an entry. Only
 ``ptw_rd_id``, ``axi_rsp_id`` and the AXI IDs name a context.
 
-A walk takes a free entry and a free context at its start. It gives the
+A walk takes a free entry and a free context at its start (a walk that
+reads nothing takes only the entry). It gives the
 context back when it finishes, in its last check cycle (a last PTE, a fault,
 or the first R beat after a cancel or kill), and the context can start another
 walk from the next cycle. The AXI ID is free then too, since a walk finishes
@@ -457,7 +465,7 @@ waiter's answer.
 A walk that is cancelled or killed before its next read is on AR is dropped.
 In the cycle in which ``fe_walk_cancel`` or ``ctx_kill`` first names it, a
 walk whose next read waits in its context register or in the AR queue
-(``axi_rd_queued``), or that needs no read, gives up its context, and the
+(``axi_rd_queued``) gives up its context, and the
 context can start another walk from the next cycle. Several walks can be
 dropped in one cycle. ``vt_axi`` works out the same stale bit from the same
 inputs and the walker's context registers (``ptw_rd_slot_all``,
@@ -520,8 +528,8 @@ entry any more and starts a walk of its own, which answers it from memory.
 The early-freed entry is gone by then, so no two matchable walks exist for
 one (page, slot, epoch). A walk that reads nothing (a first-stage root out of
 the guest-physical range) ends in a fault without a fill, and the early free
-takes its entry as soon as it is needed, so a string of such walks on one
-context cannot hold entries either.
+takes its entry as soon as it is needed, so a string of such walks cannot
+hold entries either.
 
 Say R walks are running on walker contexts, D dropped walks wait for their
 finish (see walk entries above) and H finished walks hold entries. A start can
@@ -661,30 +669,14 @@ walk lane answers 2n+1 cycles after L3 plus the AXI round trips for a walk of n
 reads. The AXI master takes one read a cycle. When a start and a check-cycle
 read meet, the start goes first and the other read waits in its context's
 register for a cycle. A first-stage root whose guest-physical address is out
-of range needs no read, and the walk finishes with an implicit guest-page
-fault when it takes the check stage without an R beat.
-
-Such walks and R beats share the check stage, one a cycle, in the order in
-which they came. A walk that reads nothing is ready for the check stage
-from the cycle after its start, and walks that read nothing take it oldest
-first (an age order over the contexts, set at the start, 15 flops). An R
-beat has come when RVALID is high. The walker keeps a flag for every context
-that is set while its walk that reads nothing waits and no R beat is
-waiting, and that keeps its value while the same beat waits: the walk came
-before the beat now on R. In a cycle in which the oldest waiting walk has
-the flag, the walker holds RREADY low through ``ptw_r_hold`` and that walk
-takes the check stage. Otherwise a beat with RVALID is taken, and the
-oldest waiting walk takes the check stage only in a cycle without one. A
-beat and a walk that come in the same cycle go beat first. So a walk that
-reads nothing waits for the older such walks and for at most one beat that
-came before it, and a beat waits for at most the five walks that came
-before it. ``ptw_r_hold`` is decoded from flops (the contexts' flags
-and age order), so RREADY is low only while such a walk waits. If that walk
-is killed or cancelled in the same cycle, it is dropped and the check stage
-stays empty for the cycle.
-
-A beat held by RREADY counts into its read's round trip, as every cycle to
-the R handshake does, and the walk behind it finishes that much later.
+of range needs no read. Such a walk takes no walker context and never
+enters the check stage. In its start cycle the walker writes its result
+into the walk entry (an implicit guest-page fault at the root's
+guest-physical address, or RETRY if its slot is killed in that cycle) and
+reports the finish on ``ptw_self_*`` in the next cycle, and ``ptw_filled``
+follows a cycle later. So walks that read nothing never wait for one another
+or for R beats, and no R beat waits for them. The front end still starts
+one only while ``ptw_start_rdy`` is high, as every start.
 
 The AR queue of ``vt_axi`` has one entry per walker context, a valid bit
 (``axi_rd_queued``), and an age order over the entries kept like that of the
@@ -939,17 +931,17 @@ with that ID inherits it, and every flag of a port is cleared once the port
 has no marked entry. While a port has a marked entry it answers, in this
 order:
 
-1. its oldest due waiter with a clear flag,
-2. the first waiter with a clear flag of the walk that finishes now (the
-   oldest of the walk's waiters on the port whose flag is clear),
-3. its oldest other ready waiter with a clear flag,
-4. a marked entry, lowest ID first.
+1. its oldest due waiter with a clear flag, where the first waiter of the
+   walk that finishes now is the oldest of the walk's waiters on the port
+   whose flag is clear,
+2. its oldest other ready waiter with a clear flag,
+3. a marked entry, lowest ID first.
 
 Waiters with a spent flag and stale entries that are not marked wait until
 the port has no marked entry. A waiter passed over in the meantime keeps
 counting its slack down, and once the marks are done it goes in the usual
-order: first if it is due by then, after the walk that finishes now if it
-is not.
+order, behind older due waiters if it is due by then and behind every due
+waiter if it is not.
 
 Every answer from P+6 on of a port with a marked entry sets one clear flag,
 and the port has eight IDs, so its marked entries are answered within eight
@@ -982,11 +974,9 @@ under the figure's condition exactly one mark is left, and it is answered in
 a+4. Such a request merged onto a finished walk in L3 in a+3, so its figure
 counts the walk's reads with their whole round trips (a walk that reads
 nothing as one read of round trip zero): it is due in a+5 on the lane at
-the earliest, seen in a+6. Its count is the walk's count less one, at least
-1 since a walk runs at least two cycles, and never more than its slack, so
-from a+5 it goes in the usual order and keeps its figure unless other
-answers of the port are due with it, as for any waiter (see the timing
-section of the interface specification).
+the earliest, seen in a+6. Its count is never more than its slack, so from
+a+5 it goes in the usual order and keeps the bound of the timing section,
+as any waiter does.
 
 Address fences and walks
 ^^^^^^^^^^^^^^^^^^^^^^^^

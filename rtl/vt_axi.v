@@ -19,7 +19,6 @@ module vt_axi (
     axi_rsp_id,
     axi_rsp_data,
     axi_rsp_err,
-    ptw_r_hold,
     ctx_kill,
     fe_walk_cancel,
     m_axi_arvalid,
@@ -61,7 +60,6 @@ module vt_axi (
   output [AXI_ID_W-1:0] axi_rsp_id;
   output [PTE_W-1:0] axi_rsp_data;
   output axi_rsp_err;
-  input ptw_r_hold;
 
   // kill and cancel
   input [SLOTS-1:0] ctx_kill;
@@ -242,10 +240,8 @@ module vt_axi (
   end
 
   // R channel
-  // RREADY is low only while the walker gives the check stage to a walk that
-  // reads nothing and came before the beat on R
-  assign m_axi_rready = ~ptw_r_hold;
-  assign axi_rsp_vld  = m_axi_rvalid & ~ptw_r_hold;
+  assign m_axi_rready = 1'b1;
+  assign axi_rsp_vld  = m_axi_rvalid;
   assign axi_rsp_id   = m_axi_rid;
   assign axi_rsp_data = rsp_high ? m_axi_rdata[2*PTE_W-1:PTE_W] : m_axi_rdata[PTE_W-1:0];
   assign axi_rsp_err  = (m_axi_rresp == RESP_SLVERR) || (m_axi_rresp == RESP_DECERR);

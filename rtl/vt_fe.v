@@ -80,6 +80,8 @@ module vt_fe (
     fe_wst_ws,
     ptw_fin_vld,
     ptw_fin_walk,
+    ptw_self_vld,
+    ptw_self_walk,
     ptw_filled,
     ptw_fill_busy,
     fe_wfree_vld,
@@ -192,6 +194,8 @@ module vt_fe (
   // walk end
   input ptw_fin_vld;
   input [WALK_W-1:0] ptw_fin_walk;
+  input ptw_self_vld;
+  input [WALK_W-1:0] ptw_self_walk;
   input [WALK_ENTRIES-1:0] ptw_filled;
   input [WALK_ENTRIES-1:0] ptw_fill_busy;
   output fe_wfree_vld;
@@ -490,6 +494,8 @@ module vt_fe (
       .fe_start_walk(fe_start_walk),
       .ptw_fin_vld(ptw_fin_vld),
       .ptw_fin_walk(ptw_fin_walk),
+      .ptw_self_vld(ptw_self_vld),
+      .ptw_self_walk(ptw_self_walk),
       .ptw_filled(ptw_filled),
       .fe_walk_waited(fe_walk_waited),
       .ptw_fill_busy(ptw_fill_busy),

@@ -23,6 +23,8 @@ module vt_fe_walk (
     fe_start_walk,
     ptw_fin_vld,
     ptw_fin_walk,
+    ptw_self_vld,
+    ptw_self_walk,
     ptw_filled,
     fe_walk_waited,
     ptw_fill_busy,
@@ -66,6 +68,8 @@ module vt_fe_walk (
   // walk end
   input ptw_fin_vld;
   input [WALK_W-1:0] ptw_fin_walk;
+  input ptw_self_vld;
+  input [WALK_W-1:0] ptw_self_walk;
   input [WALK_ENTRIES-1:0] ptw_filled;
   input [WALK_ENTRIES-1:0] fe_walk_waited;
   input [WALK_ENTRIES-1:0] ptw_fill_busy;
@@ -165,10 +169,13 @@ module vt_fe_walk (
     end
   endgenerate
 
-  // walk finish
+  // walk finish, and the finish of a walk that read nothing
+  wire [WALK_ENTRIES-1:0] fe_self_walk;
+
   generate
     for (gw = 0; gw < WALK_ENTRIES; gw = gw + 1) begin : g_fin
-      assign fe_fin_walk[gw] = ptw_fin_vld & (ptw_fin_walk == gw);
+      assign fe_fin_walk[gw]  = ptw_fin_vld & (ptw_fin_walk == gw);
+      assign fe_self_walk[gw] = ptw_self_vld & (ptw_self_walk == gw);
     end
   endgenerate
 
@@ -220,7 +227,7 @@ module vt_fe_walk (
           if (fe_free_walk[gw]) begin
             fe_walk_busy[gw] <= 1'b0;
           end
-          if (fe_fin_walk[gw]) begin
+          if (fe_fin_walk[gw] | fe_self_walk[gw]) begin
             fe_walk_done[gw] <= 1'b1;
           end
           if (fe_walk_busy[gw] & (fe_walk_kill[gw] | fe_afence_hit[gw])) begin

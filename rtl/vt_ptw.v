@@ -34,9 +34,10 @@ module vt_ptw (
     axi_rsp_id,
     axi_rsp_data,
     axi_rsp_err,
-    ptw_r_hold,
     ptw_fin_vld,
     ptw_fin_walk,
+    ptw_self_vld,
+    ptw_self_walk,
     ptw_fin_res,
     ptw_res_all,
     ptw_filled,
@@ -105,11 +106,12 @@ module vt_ptw (
   input [AXI_ID_W-1:0] axi_rsp_id;
   input [PTE_W-1:0] axi_rsp_data;
   input axi_rsp_err;
-  output ptw_r_hold;
 
   // walk end
   output ptw_fin_vld;
   output [WALK_W-1:0] ptw_fin_walk;
+  output ptw_self_vld;
+  output [WALK_W-1:0] ptw_self_walk;
   output [RS_W-1:0] ptw_fin_res;
   output [RS_W*WALK_ENTRIES-1:0] ptw_res_all;
   output [WALK_ENTRIES-1:0] ptw_filled;
@@ -261,8 +263,6 @@ module vt_ptw (
   // A walk whose VS root address is out of the guest-physical range needs no
   // read. It takes the check stage in a cycle without an R beat.
   wire self_take = !axi_rsp_vld && (|self_ready);
-
-  assign ptw_r_hold = 1'b0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -422,6 +422,8 @@ module vt_ptw (
 
   assign ptw_fin_vld = fin_vld;
   assign ptw_fin_walk = fin_walk;
+  assign ptw_self_vld = 1'b0;
+  assign ptw_self_walk = {WALK_W{1'b0}};
   // A dropped walk finishes with a bare retry bit, because the check stage
   // holds another walk or nothing in that cycle.
   assign ptw_fin_res[RS_RETRY_BIT] = chk_res[RS_RETRY_BIT] || !chk_fin;

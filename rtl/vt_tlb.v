@@ -331,6 +331,8 @@ module vt_tlb (
   wire [WALKS-1:0] ptw_rd_stale;
   wire ptw_fin_vld;
   wire [WALK_W-1:0] ptw_fin_walk;
+  wire ptw_self_vld;
+  wire [WALK_W-1:0] ptw_self_walk;
   wire [RS_W-1:0] ptw_fin_res;
   wire [RS_W*WALK_ENTRIES-1:0] ptw_res_all;
   wire [WALK_ENTRIES-1:0] ptw_filled;
@@ -351,7 +353,6 @@ module vt_tlb (
   wire [AXI_ID_W-1:0] axi_rsp_id;
   wire [PTE_W-1:0] axi_rsp_data;
   wire axi_rsp_err;
-  wire ptw_r_hold;
   wire axi_ev_read;
   wire rsp_miss_l3;
   wire rsp_ev_hit;
@@ -494,6 +495,8 @@ module vt_tlb (
       .fe_wst_ws(fe_wst_ws),
       .ptw_fin_vld(ptw_fin_vld),
       .ptw_fin_walk(ptw_fin_walk),
+      .ptw_self_vld(ptw_self_vld),
+      .ptw_self_walk(ptw_self_walk),
       .ptw_filled(ptw_filled),
       .ptw_fill_busy(ptw_fill_busy),
       .fe_wfree_vld(fe_wfree_vld),
@@ -700,9 +703,10 @@ module vt_tlb (
       .axi_rsp_id(axi_rsp_id),
       .axi_rsp_data(axi_rsp_data),
       .axi_rsp_err(axi_rsp_err),
-      .ptw_r_hold(ptw_r_hold),
       .ptw_fin_vld(ptw_fin_vld),
       .ptw_fin_walk(ptw_fin_walk),
+      .ptw_self_vld(ptw_self_vld),
+      .ptw_self_walk(ptw_self_walk),
       .ptw_fin_res(ptw_fin_res),
       .ptw_res_all(ptw_res_all),
       .ptw_filled(ptw_filled),
@@ -760,7 +764,6 @@ module vt_tlb (
       .axi_rsp_id(axi_rsp_id),
       .axi_rsp_data(axi_rsp_data),
       .axi_rsp_err(axi_rsp_err),
-      .ptw_r_hold(ptw_r_hold),
       .m_axi_arvalid(m_axi_arvalid),
       .m_axi_arready(m_axi_arready),
       .m_axi_arid(m_axi_arid),

@@ -46,7 +46,6 @@ module vt_axi_formal (
   wire [AXI_ID_W-1:0] axi_rsp_id;
   wire [PTE_W-1:0] axi_rsp_data;
   wire axi_rsp_err;
-  wire ptw_r_hold = 1'b0;
   wire m_axi_arvalid;
   wire [AXI_ID_W-1:0] m_axi_arid;
   wire [PA_W-1:0] m_axi_araddr;
@@ -86,7 +85,6 @@ module vt_axi_formal (
       .axi_rsp_id(axi_rsp_id),
       .axi_rsp_data(axi_rsp_data),
       .axi_rsp_err(axi_rsp_err),
-      .ptw_r_hold(ptw_r_hold),
       .ctx_kill(ctx_kill),
       .fe_walk_cancel(fe_walk_cancel),
       .m_axi_arvalid(m_axi_arvalid),

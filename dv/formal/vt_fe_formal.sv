@@ -270,6 +270,8 @@ module vt_fe_formal (
       .fe_wst_ws(fe_wst_ws),
       .ptw_fin_vld(ptw_fin_vld),
       .ptw_fin_walk(ptw_fin_walk),
+      .ptw_self_vld(1'b0),
+      .ptw_self_walk({WALK_W{1'b0}}),
       .ptw_filled(ptw_filled),
       .ptw_fill_busy(ptw_fill_busy),
       .fe_wfree_vld(fe_wfree_vld),

@@ -62,7 +62,6 @@ module tb_ptw;
   logic [AXI_ID_W-1:0] axi_rsp_id;
   logic [63:0] axi_rsp_data;
   logic axi_rsp_err;
-  logic ptw_r_hold;
   logic ptw_fin_vld;
   logic [WALK_W-1:0] ptw_fin_walk;
   logic [RS_W-1:0] ptw_fin_res;
@@ -141,7 +140,6 @@ module tb_ptw;
       .axi_rsp_id(axi_rsp_id),
       .axi_rsp_data(axi_rsp_data),
       .axi_rsp_err(axi_rsp_err),
-      .ptw_r_hold(ptw_r_hold),
       .ptw_fin_vld(ptw_fin_vld),
       .ptw_fin_walk(ptw_fin_walk),
       .ptw_fin_res(ptw_fin_res),
@@ -197,7 +195,6 @@ module tb_ptw;
       .axi_rsp_id(axi_rsp_id),
       .axi_rsp_data(axi_rsp_data),
       .axi_rsp_err(axi_rsp_err),
-      .ptw_r_hold(ptw_r_hold),
       .ctx_kill(ctx_kill),
       .fe_walk_cancel(fe_walk_cancel),
       .m_axi_arvalid(m_axi_arvalid),

@@ -261,7 +261,6 @@ The whole case behind each line is in [doc/known_issues.rst](doc/known_issues.rs
 - The equivalence proofs of mutants m11 and m15 hold only at reduced sizes, because they are run at the small sizes of their units' proofs, where eqy finishes in minutes (`make mutants-eqy`).
 - The Spike cross-check runs no misaligned access and of the AMOs only `amoswap.d`, because neither the interface specification nor the model defines a misaligned access.
 - A miss that reaches L3 in the cycle a queued miss takes the walk start at a sweep-pass end starts one cycle late (4 cycles of overhead for one read in `walk_wait_sweep_end`, a known failure), because the front end has one walk start a cycle and gives it to the older miss.
-- A request waiting on a finished walk is answered after every walk that finishes on its port in the meantime, because waiters of finished walks do not age, so a run of walks that read nothing (a guest root out of range) can hold it back for as long as the run lasts. No test builds the run.
 - A walk whose read a cancel drops keeps its walk entry until a cycle without a check-cycle finish, so with a memory that answers within a few cycles a new walk can wait for an entry.
 - A queued miss walks from the tables cached at its lookup, not from tables cached while it waited, because it keeps the walk start descriptor of its own lookup.
 - A page whose fill the front end drops early (while six or more finished walks hold entries) is walked again, up to 32 of 160 pages behind back-to-back address fences in `walk_again_early_free`, because a walk entry is kept free for every free walker context.

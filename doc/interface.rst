@@ -783,18 +783,21 @@ Timing
        under that figure's condition is then at most n cycles later than the
        figure, where n is the number of other requests outstanding at its
        acceptance, so at most 5.
-   * - walk answer after its result, any request
+   * - walk-lane answer after its result, any request
      - seen at the port at most c + 8 cycles after its result is there, and
-       at most c + 15 while a fence's marked RETRYs hold its ID back (see
-       the microarchitecture specification, fences). The result is there in
-       its walk's check cycle, the cycle after the last R beat, or for a
-       walk that reads nothing two cycles after the walk's start (acceptance
-       + 5 for the request that started it), or in the cycle after the
-       request's merge in L3 (acceptance + 4) if that is later. c is the
-       request's slack count (0 to 15, microarchitecture specification,
-       walk answers): 0 for the request that started the walk, and for a
-       merge m cycles after the start m, or m - 1 from the walk's finish on,
-       at most 15.
+       at most c + 15 while a fence's marked RETRYs hold it back (see the
+       microarchitecture specification, fences). The result of a walk that
+       reads is there in its check cycle, the cycle after the last R beat,
+       and of a walk that reads nothing two cycles after the walk's start
+       (acceptance + 5 for the request that started it from L3). For a
+       request that merges in L3 (acceptance + 3) it is there from the
+       cycle after the merge if that is later, and for a RETRY from the
+       cycle the request turns stale. c is 0 for the request that started
+       the walk, the smaller of m and 15 for a request that merges m cycles
+       after the start while the walk runs, the smaller of f and 15, less
+       one, for one that merges in or after the walk's finish cycle, where f
+       is the walk's finish cycle less its start cycle (2 for a walk that
+       reads nothing), and 7 for a RETRY.
    * - hit throughput with six walks in flight
      - one accepted request a cycle
 

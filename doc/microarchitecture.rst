@@ -209,7 +209,8 @@ Misses and walks
      - Registered: the walk in entry ``ptw_self_walk``, which read nothing
        (see the walker below), has finished. Its result is in
        ``ptw_res_all`` in this cycle. Raised once, in the cycle after the
-       walk's start, and never for an entry that ``ptw_fin_*`` finishes.
+       walk's start, and never for an entry that ``ptw_fin_*`` finishes. It
+       can come in the same cycle as a finish on ``ptw_fin_*``.
    * - ``ptw_fin_vld``, ``ptw_fin_walk``, ``ptw_fin_res``
      - Combinational: the walk in entry ``ptw_fin_walk`` has finished with
        result ``ptw_fin_res`` (``RS_*`` format). A walk finishes in its check
@@ -282,49 +283,60 @@ walk whose result is there is a ready waiter: its walk has finished, or it
 merged onto the walk in the walk's finish cycle or later. Every ready waiter
 has a slack count, the cycles it can still wait and keep the walker figure,
 and it is due when the count is zero. The first waiter of the walk that
-finishes now, the oldest request of the port that waits on it, is due in
-that cycle as well. A port answers, in this order:
+finishes now on ``ptw_fin_*``, the oldest request of the port that waits on
+it, is due in that cycle as well. A stale entry has a count too, set to 7
+when the entry turns stale, and is due when that reaches zero. A port
+answers, in this order:
 
-1. its oldest due waiter,
+1. its oldest due entry, a ready waiter or a stale one,
 2. its oldest other ready waiter,
 3. a stale entry, marked entries first, lowest ID first.
 
 Oldest means first accepted, from the age order of the port's IDs. Only the
 finishing walk's first waiter depends on the late ``ptw_fin_walk``. For
 every walk and port, the front end works out from flops whether the walk's
-first waiter is older than every due waiter of the port, so the finish only
+first waiter is older than every due entry of the port, so the finish only
 selects that bit, the waiter's ID and attributes, as it selected the ID
 before, and then chooses between the finishing walk's waiter and the two
 picks from flops.
 
-The slack count is a lower bound of the figure's slack, taken from the
-walk's own progress. ``vt_fe_pend`` counts for every busy walk entry the
-cycles since its start, up to 15, and stops the count when the walk
-finishes (``fe_walk_age``, four flops an entry). A request that starts a
-walk, from L3 or with its leader from the miss queue, gets a count of 0. A
-request that merges in L3 onto a walk that is still running gets the walk's
-count in that cycle. One that merges onto a walk that finishes in that cycle
-or has finished gets the walk's count less one. The count of a waiter goes
-down by one in every cycle in which its walk has finished, down to zero
-(``fe_pend_slack``, four flops an entry). By the timing figure a request
-that merges m cycles after the walk's start is due m cycles after the
-request that started it, since the figure counts the same reads for both,
-and the starter is due no earlier than the walk's finish, because the
-walker keeps its figure. So the count is never more than the waiter's slack,
-and the cap at 15 only makes it smaller. A walk that reads nothing finishes
-in the cycle after its start (see the walker below), so its waiters are
-ready from the second cycle after the start.
+The slack count of a waiter is a lower bound of its slack under the
+figure, taken from the walk's own progress. ``vt_fe_pend`` keeps the age of
+every busy walk entry, the cycles from its start S to the present cycle, up
+to 15 (``fe_walk_age``, four flops an entry). It stops at F - S for a walk
+that finishes on ``ptw_fin_*`` in cycle F, and at 2 for a walk that reads
+nothing, which the front end counts as finished from S+2. A request that
+starts a walk, from L3 or with its leader from the miss queue, gets a count
+of 0. A request that merges in L3 onto a walk before its finish gets the
+walk's age in that cycle. One that merges in the finish cycle or later (F or
+later, S+2 or later for a walk that reads nothing) gets the walk's age less
+one.
+The count goes down by one in every cycle in which the entry's walk has
+finished or the entry is stale, down to zero (``fe_pend_slack``, four flops
+an entry).
+
+By the timing figure a request that merges m cycles after the walk's start
+is due m cycles after the request that started it, since the figure counts
+the same reads for both, and the starter is due no earlier than the walk's
+finish, because the walker keeps its figure. A walk that reads nothing is
+due two cycles after its start (5 after acceptance, on the lane), and its
+waiters are ready then. So the count is never more than the waiter's slack,
+and the cap at 15 only makes it smaller.
 
 A walk's first waiter is therefore answered in the walk's finish cycle
-unless an older due waiter of the port goes first, which puts the
-walk-lane response two cycles after the last R beat of a walk that reads.
-A waiter that misses that cycle is due and waits only for older due
-waiters. A merged waiter waits no longer than its count lets younger walks
-go ahead, and once it is due only older due waiters go ahead of it. A
-walk's waiters on a port follow in the order of their acceptance, since a
-later merge never has a smaller count. When the port has marked entries of
-a fence, the picks take only IDs whose spent flag is clear (see `Fences`_),
-and a waiter whose flag is set is answered once the marks are done.
+unless an older due entry of the port goes first, which puts the walk-lane
+response two cycles after the last R beat of a walk that reads. A starter
+that misses that cycle is due and waits only for older due entries. A merged
+waiter waits no longer than its count lets younger walks go ahead, and once
+it is due only older due entries go ahead of it. A walk's waiters on a port
+follow in the order of their acceptance, since a later merge never has a
+smaller count, except where spent flags hold some of them back (see
+`Fences`_). A stale entry, which has no figure, waits at most 7 cycles
+before it is due, so walk answers that come later never hold its RETRY back
+for long, and the RETRYs of a fence's window are not due before the window
+ends. When the port has marked entries of a fence, the picks take only IDs
+whose spent flag is clear, and a waiter whose flag is set is answered once
+the marks are done.
 
 For example, a load of page Z on the instruction port is accepted in cycle
 A and walks one leaf PTE from the non-leaf cache, and a second load of Z
@@ -450,11 +462,11 @@ Every walk index on the unit interfaces (``fe_wst_walk``, ``ptw_fin_walk``,
 ``ptw_lvl_all``, ``ptw_s1_all``, ``fe_walk_cancel``) names an entry. Only
 ``ptw_rd_id``, ``axi_rsp_id`` and the AXI IDs name a context.
 
-A walk takes a free entry and a free context at its start (a walk that
-reads nothing takes only the entry). It gives the
+A walk takes a free entry and a free context at its start. It gives the
 context back when it finishes, in its last check cycle (a last PTE, a fault,
-or the first R beat after a cancel or kill), and the context can start another
-walk from the next cycle. The AXI ID is free then too, since a walk finishes
+or the first R beat after a cancel or kill) or on ``ptw_self_*`` for a walk
+that reads nothing, and the context can start another walk from the next
+cycle. The AXI ID is free then too, since a walk finishes
 only with no read outstanding. The entry stays busy after the finish for
 everything the finished walk still owes: its result for the waiters and for
 misses that merge before it settles, its fill until the arrays have written
@@ -531,22 +543,24 @@ the guest-physical range) ends in a fault without a fill, and the early free
 takes its entry as soon as it is needed, so a string of such walks cannot
 hold entries either.
 
-Say R walks are running on walker contexts, D dropped walks wait for their
-finish (see walk entries above) and H finished walks hold entries. A start can
-happen when R is below 6, and it finds an entry when R + D + H is below 12.
-Take D as 0 first. At most one walk finishes in a cycle, and one entry is
-freed in every cycle in which H is 6 or more, as long as one of the held walks
-can go. A held walk cannot go only while a request still waits on it, while
-its fill is presented or in the main array (three walks at most, since the
-main array holds two operations), or while the miss in L3 matches it (one at
-most). So H rises above 6 only when a walk finishes while at least two held
-walks have requests waiting on them, and then by one for each such finish.
-Every running walk that was not cancelled also has a request waiting on it,
-and these are all different requests. When at most five other requests are
-outstanding as a miss is accepted, R plus the held walks with waiters is at
-most five, H can exceed 6 only when R is 3 or less, and R + H stays below 12
-when the miss reaches L3. The interface specification gives the overhead
-figure for such requests.
+Say R walks hold walker contexts, D dropped walks wait for their finish (see
+walk entries above) and H finished walks hold entries. A start can happen
+when R is below 6, and it finds an entry when R + D + H is below 12. Take D
+as 0 first. A finish moves a walk from R to H and leaves R + H as it is,
+also when a walk that reads nothing and a walk on ``ptw_fin_*`` finish in
+the same cycle. Only a start raises R + H, by one, and only a free lowers
+it. In a cycle in which H is below 6, a start finds R + H at 10 or less. In
+a cycle in which H is 6 or more, an entry is freed as long as one held walk
+can go, so R + H does not rise. A held walk cannot go only while a request
+still waits on it, while its fill is presented or in the main array (three
+walks at most, since the main array holds two operations), or while the
+miss in L3 matches it (one at most). Every running walk that was not
+cancelled also has a request waiting on it, and these are all different
+requests. When at most five other requests are outstanding as a miss is
+accepted, R plus the held walks with waiters is at most five, so if no held
+walk can go, R + H is at most 9. R + H therefore stays below 12 when the
+miss reaches L3. The interface specification gives the overhead figure for
+such requests.
 
 A dropped walk has no waiter and no context, and the front end does not count
 it for the early free, because it sees the walk as running. It finishes in the
@@ -669,14 +683,18 @@ walk lane answers 2n+1 cycles after L3 plus the AXI round trips for a walk of n
 reads. The AXI master takes one read a cycle. When a start and a check-cycle
 read meet, the start goes first and the other read waits in its context's
 register for a cycle. A first-stage root whose guest-physical address is out
-of range needs no read. Such a walk takes no walker context and never
-enters the check stage. In its start cycle the walker writes its result
-into the walk entry (an implicit guest-page fault at the root's
-guest-physical address, or RETRY if its slot is killed in that cycle) and
-reports the finish on ``ptw_self_*`` in the next cycle, and ``ptw_filled``
-follows a cycle later. So walks that read nothing never wait for one another
-or for R beats, and no R beat waits for them. The front end still starts
-one only while ``ptw_start_rdy`` is high, as every start.
+of range needs no read. Such a walk never enters the check stage. It takes
+a walk entry and the lowest free walker context at its start, as every walk
+does, and the entry's first-stage level and first-stage bit are written as
+for every start. In the start cycle the walker writes its result into the
+walk entry (an implicit guest-page fault at the root's guest-physical
+address, or RETRY if its slot is killed in that cycle), reports the finish
+on ``ptw_self_*`` in the next cycle and frees the context from the cycle
+after that. ``ptw_filled`` follows the finish by a cycle, as for every walk
+without a fill. The context issues no read, so the AXI ID is never used. So
+walks that read nothing never wait for one another or for R beats, and no R
+beat waits for them. The front end counts such a walk as finished from the
+cycle after ``ptw_self_vld``, two cycles after its start.
 
 The AR queue of ``vt_axi`` has one entry per walker context, a valid bit
 (``axi_rd_queued``), and an age order over the entries kept like that of the
@@ -974,9 +992,9 @@ under the figure's condition exactly one mark is left, and it is answered in
 a+4. Such a request merged onto a finished walk in L3 in a+3, so its figure
 counts the walk's reads with their whole round trips (a walk that reads
 nothing as one read of round trip zero): it is due in a+5 on the lane at
-the earliest, seen in a+6. Its count is never more than its slack, so from
-a+5 it goes in the usual order and keeps the bound of the timing section,
-as any waiter does.
+the earliest, seen in a+6. Its count is never more than its slack, and may
+make it due in a+4 already, so from a+5 it goes in the usual order and
+keeps the bound of the timing section, as any waiter does.
 
 Address fences and walks
 ^^^^^^^^^^^^^^^^^^^^^^^^

@@ -681,11 +681,11 @@ found to hold at P+15.
        later walk that reads nothing, or another waiter of a finished walk,
        go first, so the request is seen in a+7 or later.
      - medium
-     - A waiter passed over for a mark is held back and is answered right
-       after the walk that finishes, ahead of other waiters of finished
-       walks. Runs of walks that read nothing are a known issue.
+     - A waiter passed over for a mark keeps counting its slack down and,
+       once the marks are done, goes by the walk lane's order of due entries
+       (rows 70 to 83 replaced the held-back flag of the first fix with it).
      - ``fence_held_back`` (held-back rounds), and the front-end checker's
-       ``a_held_first``
+       answer-order assertion
    * - 57
      - The walker figure did not say which reads count for a request that
        merges onto a walk, nor whether a request answered in the acceptance
@@ -757,10 +757,10 @@ found to hold at P+15.
      - The figure of a merged request credits reads made before it was
        accepted, so a long wait after a finished walk can pass.
      - low
-     - None. A merged request adds no read of its own, so its walk's round
-       trips are its own, and the wait of waiters of finished walks behind
-       other walks is a known issue.
-     - none
+     - A merged request adds no read of its own, so its walk's round trips
+       are its own. Its wait after a finished walk is bounded by its slack
+       count and the due order (rows 70 to 83).
+     - ``walk_answer_run``, ``walk_answer_mix``
    * - 68
      - The example mixed the cycle of an answer with the cycle the port
        sees it, and a markup slip.
@@ -774,6 +774,141 @@ found to hold at P+15.
      - ``fence_mark_walk_answer``, ``fence_held_back``,
        ``fence_ack_busy_lane`` and ``fence_mark_stream``
 
+
+Review of the walk-lane order by urgency and age
+-----------------------------------------------
+
+A waiter that missed its walk's check cycle used to be passed by every walk
+that finished later on its port, and walks that read nothing took the check
+stage lowest context first and only in cycles without an R beat. The lane
+now answers its oldest due entry first, with slack counts taken from the
+walk's age, and a walk that reads nothing finishes two cycles after its
+start without the check stage. The specification was reviewed twice before
+its RTL, the second time with the fixes of the first. The reviewers worked
+the fault's example, merges before, at and after a finish, queued walks,
+both ports, fences with marks and spent flags, slot retirements, entries
+reused after an early free, and recomputed the figures, the early-free
+argument and the acknowledge bound, which holds at P+15.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 28 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - 70
+     - In the first plan a walk that reads nothing shared the check stage
+       with R beats by arrival. Five Sv48 walks with 3-cycle round trips
+       kept a beat on R in every cycle, and a walk that reads nothing,
+       ready in the cycle of a beat, was never ahead of one and waited 18
+       cycles beyond its figure.
+     - high
+     - A walk that reads nothing never enters the check stage. It finishes
+       on ``ptw_self_*`` in the cycle after its start.
+     - walker unit test (walks that read nothing under a beat in every
+       cycle), ``walk_answer_run``
+   * - 71
+     - In the same plan such a walk finished in the cycle it took the check
+       stage, in the cycle of another walk's check-cycle finish.
+     - medium
+     - The separate finish above. ``ptw_fin_*`` keeps one finish a cycle,
+       and the early-free argument no longer needs it (row 78).
+     - the walker checker's assertions on ``ptw_self_*`` and ``ptw_fin_*``
+   * - 72
+     - A request merged onto a walk that reads nothing, which then waited
+       for the check stage, had a count one above its slack, and a later
+       load went ahead of it after its figure.
+     - medium
+     - Such walks no longer wait, and their age stops at 2, which makes the
+       count of every merge onto them exact.
+     - the front-end checker's slack model, ``walk_answer_mix``
+   * - 73
+     - The checker rule that a walk's waiters on a port answer oldest first
+       fails where a spent flag holds an older waiter behind a fence's
+       marks and a younger one with a clear flag goes first.
+     - medium
+     - The rule is asserted only in cycles in which the port has no marked
+       entry.
+     - the front-end checker in every top-level test, ``fence_held_back``
+   * - 74
+     - The wait from a request's result to its answer was stated in terms
+       that the ports do not show.
+     - medium
+     - The interface gives the result cycle and the count from port
+       events: the last R beat, the acceptance, the merge in L3.
+     - ``walk_answer_run``, ``walk_answer_block``, ``walk_answer_mix``
+   * - 75
+     - In the first plan RREADY was held low for walks that read nothing,
+       and the held cycles counted as round trip although the block caused
+       them.
+     - medium
+     - Dropped with the plan. RREADY stays high.
+     - the AXI checker's RREADY assertion in every test
+   * - 76
+     - Wording: the interface credited a later request's beat, and the
+       fence text put a due waiter first without older due waiters.
+     - low
+     - Corrected.
+     - specification only
+   * - 77
+     - Working the fault's example through the fixed plan: with every due
+       entry ahead of the finishing walk's first waiter, the load of A+2,
+       due in A+7, took the first load of Z's check cycle, and the second
+       load of Z missed its figure. The bound needed one more cycle for a
+       younger due entry.
+     - medium
+     - The first waiter of the walk that finishes now is due and goes by
+       age with the other due entries. The bound is n cycles.
+     - ``walk_answer_run`` (both loads of Z within their figure)
+   * - 78
+     - With a walk that reads nothing finishing on ``ptw_self_*`` in the
+       cycle of a ``ptw_fin_*`` finish, and holding an entry but no
+       context, five cancelled walks, five held walks and two such walks
+       filled all twelve entries, and a one-read miss started a cycle late.
+     - high
+     - A walk that reads nothing holds a context from its start to its
+       finish. The early-free argument counts a finish as moving a walk from
+       running to held, which leaves their sum alone.
+     - the walker checker's context assertion for such walks,
+       ``walk_answer_mix``
+   * - 79
+     - A stale entry that no fence marks went after every ready waiter, so a
+       run of merges onto a finished walk held its RETRY back for as long
+       as the run lasted.
+     - high
+     - A stale entry falls due 7 cycles after it turns stale and then goes
+       by age. The interface bounds its RETRY.
+     - ``walk_answer_retry``
+   * - 80
+     - The plan let a walk that reads nothing be finished in the cycle after
+       its start in one place and the cycle after that in another.
+     - medium
+     - The front end counts it as finished from two cycles after its start.
+     - the front-end checker, ``walk_answer_run``
+   * - 81
+     - The interface's count for a merge after the finish differed from the
+       front end's.
+     - medium
+     - One definition in both documents, with the age stopped at the finish.
+     - ``walk_answer_run``, ``walk_answer_mix``
+   * - 82
+     - A walk that reads nothing had no context copy of its first-stage
+       level, so the address-fence compare could read the level of the
+       entry's last walk, and an address fence in another 1 GiB block gave a
+       RETRY that the interface forbids.
+     - medium
+     - Every start writes the entry's level and first-stage bit.
+     - ``fence_self_level``
+   * - 83
+     - Wording: a merged first waiter is due only in its walk's finish cycle
+       and again at count zero, and a merge onto a finished walk that read
+       nothing can be due a cycle earlier than the fence text said.
+     - low
+     - Corrected.
+     - specification only
 
 Shootdown agent plan
 --------------------

@@ -311,9 +311,10 @@ of 0. A request that merges in L3 onto a walk before its finish gets the
 walk's age in that cycle. One that merges in the finish cycle or later (F or
 later, S+2 or later for a walk that reads nothing) gets the walk's age less
 one.
-The count goes down by one in every cycle in which the entry's walk has
-finished or the entry is stale, down to zero (``fe_pend_slack``, four flops
-an entry).
+The count goes down by one in every cycle in which the entry's walk
+finishes on ``ptw_fin_*`` or has finished, or the entry is stale, down to
+zero (``fe_pend_slack``, four flops an entry). A count loaded in a cycle
+starts to go down in the next one.
 
 By the timing figure a request that merges m cycles after the walk's start
 is due m cycles after the request that started it, since the figure counts

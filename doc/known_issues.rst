@@ -101,12 +101,10 @@ in that build, and seeds 9 and 500 to 539 pass.
 Equivalent mutants at reduced sizes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Seven mutant rows are proved equivalent instead of killed, and the proofs of
-m11 and m15 hold only at reduced sizes: m15 on vt_arr at 4 sets, 4 ways and
-4 slots in the tag format, and m11 on vt_ptw at 2 walks, 2 slots and 2
-entries in each walk cache, with ``ptw_rd_addr`` and ``ptw_fin_res`` compared
-only under their valids. The five agent rows are proved at the units'
-default sizes (``dv/formal/README.rst``, equivalent mutants).
+Six mutant rows are proved equivalent instead of killed, and the proof of
+m15 holds only at a reduced size: on vt_arr at 4 sets, 4 ways and 4 slots in
+the tag format. The five agent rows are proved at the units' default sizes
+(``dv/formal/README.rst``, equivalent mutants).
 
 Spike cross-check
 ~~~~~~~~~~~~~~~~~

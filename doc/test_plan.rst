@@ -123,6 +123,24 @@ These checks run all the time, whatever the test does. Each failure prints an
        alignment, one read per ID and at most six reads. RREADY stays high.
    * - assertions
      - The bound checkers in ``rtl/sva`` are compiled in with ``--assert``.
+   * - walks that read nothing
+     - The walker checker (``vt_ptw_chk``) takes a start without a
+       descriptor whose VS root lies beyond the guest-physical range of its G
+       stage as a walk that reads nothing. ``ptw_self_vld`` is high exactly
+       one cycle after every such start, with the start's entry on
+       ``ptw_self_walk``, and in no other cycle (``p_self_finish``). The
+       entry's result then holds an implicit guest-page fault at the root's
+       guest-physical address, with the retry bit set exactly when the slot
+       was killed in the start cycle (``p_self_result``). No read is
+       requested for the walk in its start cycle (``p_self_no_read``). In
+       the finish cycle its context is busy, with no read in flight, queued
+       or requested (``p_self_context``), and one cycle later the context is
+       free and ``ptw_filled`` pulses for the entry (``p_self_free``).
+       ``ptw_fin_vld`` never names such an entry (``p_fin_not_self``), and
+       the context bookkeeping of the other walker assertions counts the
+       walk from its start to its finish. The cover point
+       ``c_self_beside_fin`` is a finish on ``ptw_self_*`` in the cycle of a
+       finish on ``ptw_fin_*``.
    * - hang
      - A test that runs past its cycle limit fails with the number of
        requests still outstanding.
@@ -1291,6 +1309,55 @@ applies, and access faults on PTE reads. Misaligned accesses are not run,
 because the model does not define them. The last run had 272 cases in 390
 runs, and Spike and the model agreed on all of them. The cases are listed in
 ``dv/spike/README.rst``.
+
+Walker unit test
+----------------
+
+The walker has a unit testbench of its own (``dv/unit/ptw/tb_ptw.sv``,
+``make test-ptw``). It runs ``vt_ptw`` with ``vt_axi`` and the walker and
+AXI checkers against a model of the front end, a memory with random delays
+and the reference walk in ``ptw_ref_pkg.sv``, in an ``HYP=1`` and an
+``HYP=0`` build. Its random phases start walks on every slot, among them
+slots 10 and 12, whose vsatp roots lie just beyond the guest-physical range,
+so every walk they start reads nothing. The scoreboard expects such a walk to
+ask for no read and to finish on ``ptw_self_*`` exactly one cycle after its
+start, with the reference result in ``ptw_res_all``, and its context to be
+free from the cycle after. In the ``HYP=1`` build the coverage case fails
+unless the random phases had such a finish, one beside a finish on
+``ptw_fin_*`` and one beside an R beat.
+
+The directed cases below run in the ``HYP=1`` build only, because without a G
+stage no walk reads nothing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - case
+     - stimulus and expected result
+   * - walks that read nothing, one a cycle among R beats
+     - Four nested Sv48 walks of 15 reads or more take contexts 0 to 3, and
+       the memory holds their first R beats and then answers every read
+       after a fixed delay of one cycle, so an R beat arrives in every cycle. Six walks
+       that read nothing start one a cycle from the first released beat on.
+       Each finishes on ``ptw_self_*`` exactly one cycle after its start,
+       with an implicit guest-page fault at its root's guest-physical
+       address, on contexts 4 and 5 in turn. The test fails if any cycle
+       from the first start to the last finish has no R beat.
+   * - walk that reads nothing, killed in its start cycle and in the next
+     - Two walks that read nothing start back to back. The slot of the first
+       is killed in its start cycle, and it finishes with the retry bit. The
+       slot of the second is killed in its finish cycle, and it keeps the
+       fault that its start wrote.
+   * - walks that read nothing use no AXI ID and free their context after
+       two cycles
+     - Five walks wait for their held R beats, so a walk that reads nothing
+       takes context 5. ``ptw_start_rdy`` is low only in the cycle after
+       its start, a second walk that reads nothing takes context 5 two cycles
+       after the first, and a walk that reads takes it two cycles after
+       that, with its first read in its start cycle. While the two walks run,
+       no read is requested on context 5, ID 5 is not on AR and the AR queue
+       holds nothing for it.
 
 Running
 -------

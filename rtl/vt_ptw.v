@@ -152,7 +152,6 @@ module vt_ptw (
   reg [WALKS-1:0] wk_busy;
   reg [WALKS-1:0] wk_stale;
   reg [WALKS-1:0] wk_rd_pend;
-  reg [WALKS-1:0] wk_self;
 
   reg [WALK_W-1:0] wk_walk[0:WALKS-1];
   reg [PAGE_W-1:0] wk_page[0:WALKS-1];
@@ -228,6 +227,24 @@ module vt_ptw (
       start_s2_ppn, start_s2_mode, start_gpa
   ) : start_vs_addr);
 
+  // A walk whose VS root is beyond the guest-physical range reads nothing.
+  // Its fault goes into the walk entry in the start cycle and is reported on
+  // ptw_self_* in the next, so it never waits for the check stage. A kill in
+  // the start cycle sets the retry bit, as it sets the stale bit of a context.
+  wire self_start = fe_wst_vld && start_self;
+  wire [RS_W-1:0] self_res;
+
+  assign self_res[RS_RETRY_BIT] = ctx_kill[fe_wst_slot];
+  assign self_res[RS_S1ST_LSB+:WST_W] = WST_GPF;
+  assign self_res[RS_S2ST_LSB+:WST_W] = WST_OK;
+  assign self_res[RS_IMPL_BIT] = 1'b1;
+  assign self_res[RS_GPA_LSB+:GPA_W] = {{(GPA_W - PA_W) {1'b0}}, start_vs_addr};
+  assign self_res[RS_SIZE_LSB+:SIZE_W] = SIZE_4K;
+  assign self_res[RS_TR_LSB+TR_PPN_LSB+:PPN_W] = {PPN_W{1'b0}};
+  assign self_res[RS_TR_LSB+TR_P1_LSB+:P1_WIDTH] = {P1_WIDTH{1'b0}};
+  assign self_res[RS_TR_LSB+TR_P2_LSB+:P2_WIDTH] = {P2_WIDTH{1'b0}};
+  assign self_res[RS_TR_LSB+TR_SF_LSB+:SF_W] = 2'b11;
+
   // A walk is stale from the cycle of its kill or cancel on.
   reg [WALKS-1:0] stale_now;
 
@@ -240,37 +257,16 @@ module vt_ptw (
 
   // check stage
   reg chk_vld;
-  reg chk_self;
   reg [AXI_ID_W-1:0] chk_id;
   reg [WALK_W-1:0] chk_walk;
   reg [PTE_W-1:0] chk_pte;
   reg chk_err;
 
-  // A stale walk that has not presented its next read is dropped instead
-  // (see read drop below).
-  wire [WALKS-1:0] self_ready = wk_self & ~stale_now;
-  reg [AXI_ID_W-1:0] self_id;
-  always @(*) begin : find_self
-    integer id;
-    self_id = {AXI_ID_W{1'b0}};
-    for (id = WALKS - 1; id >= 0; id = id - 1) begin
-      if (self_ready[id]) begin
-        self_id = id[AXI_ID_W-1:0];
-      end
-    end
-  end
-
-  // A walk whose VS root address is out of the guest-physical range needs no
-  // read. It takes the check stage in a cycle without an R beat.
-  wire self_take = !axi_rsp_vld && (|self_ready);
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      chk_vld  <= 1'b0;
-      chk_self <= 1'b0;
+      chk_vld <= 1'b0;
     end else begin
-      chk_vld  <= axi_rsp_vld || self_take;
-      chk_self <= self_take;
+      chk_vld <= axi_rsp_vld;
     end
   end
 
@@ -280,9 +276,6 @@ module vt_ptw (
       chk_walk <= wk_walk[axi_rsp_id];
       chk_pte  <= axi_rsp_data;
       chk_err  <= axi_rsp_err;
-    end else begin
-      chk_id   <= self_id;
-      chk_walk <= wk_walk[self_id];
     end
   end
 
@@ -345,7 +338,6 @@ module vt_ptw (
       .ID_W(ID_W)
   ) u_step (
       .chk_vld(chk_vld),
-      .chk_self(chk_self),
       .chk_err(chk_err),
       .chk_pte(chk_pte),
       .cur_page_short(cur_page_short),
@@ -391,11 +383,11 @@ module vt_ptw (
   );
 
   // read drop
-  // In the cycle of its kill or cancel, a walk whose next read is held here,
-  // waits in the AR queue of vt_axi or is not needed gives up its context,
-  // and vt_axi drops the queued read in the same cycle. Its entry finishes
-  // later, in the first cycle whose check stage finishes no walk.
-  wire [WALKS-1:0] drop = stale_now & (wk_rd_pend | wk_self | axi_rd_queued);
+  // In the cycle of its kill or cancel, a walk whose next read is held here
+  // or waits in the AR queue of vt_axi gives up its context, and vt_axi drops
+  // the queued read in the same cycle. Its entry finishes later, in the first
+  // cycle whose check stage finishes no walk.
+  wire [WALKS-1:0] drop = stale_now & (wk_rd_pend | axi_rd_queued);
   reg [WALK_ENTRIES-1:0] drop_hot;
   reg [WALK_W-1:0] drop_walk;
 
@@ -422,12 +414,33 @@ module vt_ptw (
 
   assign ptw_fin_vld = fin_vld;
   assign ptw_fin_walk = fin_walk;
-  assign ptw_self_vld = 1'b0;
-  assign ptw_self_walk = {WALK_W{1'b0}};
   // A dropped walk finishes with a bare retry bit, because the check stage
   // holds another walk or nothing in that cycle.
   assign ptw_fin_res[RS_RETRY_BIT] = chk_res[RS_RETRY_BIT] || !chk_fin;
   assign ptw_fin_res[RS_RETRY_BIT-1:0] = chk_fin ? chk_res[RS_RETRY_BIT-1:0] : {RS_RETRY_BIT{1'b0}};
+
+  // finish of a walk that read nothing
+  reg self_fin;
+  reg [AXI_ID_W-1:0] self_id;
+  reg [WALK_W-1:0] self_walk;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      self_fin <= 1'b0;
+    end else begin
+      self_fin <= self_start;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (self_start) begin
+      self_id   <= start_id;
+      self_walk <= fe_wst_walk;
+    end
+  end
+
+  assign ptw_self_vld = self_fin;
+  assign ptw_self_walk = self_walk;
 
   // walk caches
   vt_ptw_cache #(
@@ -604,7 +617,6 @@ module vt_ptw (
       wk_busy <= {WALKS{1'b0}};
       wk_stale <= {WALKS{1'b0}};
       wk_rd_pend <= {WALKS{1'b0}};
-      wk_self <= {WALKS{1'b0}};
     end else begin
       for (id = 0; id < WALKS; id = id + 1) begin
         // kill or cancel
@@ -619,16 +631,13 @@ module vt_ptw (
         if (defer_chk && chk_id == id[AXI_ID_W-1:0]) begin
           wk_rd_pend[id] <= 1'b1;
         end
-        if (self_take && self_id == id[AXI_ID_W-1:0]) begin
-          wk_self[id] <= 1'b0;
-        end
 
         // The context is free from the cycle after the finish or the drop.
-        if ((chk_fin && chk_id == id[AXI_ID_W-1:0]) || drop[id]) begin
+        if ((chk_fin && chk_id == id[AXI_ID_W-1:0]) || (self_fin && self_id == id[AXI_ID_W-1:0]) ||
+            drop[id]) begin
           wk_busy[id] <= 1'b0;
           wk_stale[id] <= 1'b0;
           wk_rd_pend[id] <= 1'b0;
-          wk_self[id] <= 1'b0;
         end
 
         // start
@@ -636,7 +645,6 @@ module vt_ptw (
           wk_busy[id] <= 1'b1;
           wk_stale[id] <= ctx_kill[fe_wst_slot];
           wk_rd_pend[id] <= defer_start;
-          wk_self[id] <= start_self;
         end
       end
     end
@@ -688,6 +696,9 @@ module vt_ptw (
           end else begin
             filled[walk] <= 1'b1;
           end
+        end
+        if (self_fin && self_walk == walk[WALK_W-1:0]) begin
+          filled[walk] <= 1'b1;
         end
 
         // An early free drops a fill that is still held here, with no
@@ -756,6 +767,9 @@ module vt_ptw (
         ent_epoch[walk]  <= fe_wst_epoch;
         ent_s1_lvl[walk] <= start_s1_lvl;
         ent_has_s1[walk] <= start_has_s1;
+        if (start_self) begin
+          ent_res[walk] <= self_res;
+        end
       end
       if (chk_vld && chk_walk == walk[WALK_W-1:0]) begin
         ent_s1_lvl[walk] <= chk_s1_lvl;

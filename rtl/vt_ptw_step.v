@@ -9,7 +9,6 @@
 
 module vt_ptw_step (
     chk_vld,
-    chk_self,
     chk_err,
     chk_pte,
     cur_page_short,
@@ -59,7 +58,6 @@ module vt_ptw_step (
 
   // registered R beat
   input chk_vld;
-  input chk_self;
   input chk_err;
   input [PTE_W-1:0] chk_pte;
 
@@ -171,7 +169,7 @@ module vt_ptw_step (
   // The restart is decoded from the PTE checks alone, without the G-stage TLB
   // lookup, so that the first-stage level register stays off the deepest path.
   wire restart_wide = cur_has_g && gpa_wide(cur_s2_mode, cur_root_addr);
-  wire s1_fault = !cur_stale && !chk_self && !chk_err && !cur_gstep && pte_bad;
+  wire s1_fault = !cur_stale && !chk_err && !cur_gstep && pte_bad;
   wire restart = s1_fault && cur_cached && !restart_wide;
   wire [PA_W-1:0] restart_addr = cur_has_g ? groot_addr(
       cur_s2_ppn, cur_s2_mode, cur_root_addr
@@ -226,10 +224,6 @@ module vt_ptw_step (
     if (cur_stale) begin
       c_fin   = 1'b1;
       c_retry = 1'b1;
-    end else if (chk_self) begin
-      c_fin   = 1'b1;
-      c_s1_st = WST_GPF;
-      c_impl  = 1'b1;
     end else if (chk_err) begin
       c_fin = 1'b1;
       if (cur_gstep && cur_gfinal) begin
@@ -350,7 +344,7 @@ module vt_ptw_step (
   // walk-cache fills
   // A table reached through a non-leaf PTE with G set is not cached, because
   // a walk that starts below it could not learn that its leaf is global.
-  wire step_ok = chk_vld && !cur_stale && !chk_self && !chk_err && !pte_bad;
+  wire step_ok = chk_vld && !cur_stale && !chk_err && !pte_bad;
   wire vs_table_next = !cur_gstep && !pte_leaf && !(cur_gor || chk_pte[PTE_GLOBAL]);
   wire nfill_direct = vs_table_next && !cur_has_g;
   wire nfill_glk = vs_table_next && cur_has_g && !vs_next_wide && gtlb_glk_hit &&

@@ -1,4 +1,4 @@
-# Nested walker at two walker contexts (one for the covers), two slots and two entries in each walk cache
+# Nested walker at two walker contexts, two slots and two entries in each walk cache
 
 [tasks]
 walk
@@ -22,7 +22,7 @@ fill: smtbmc yices
 [script]
 walk: read_slang -G WALKS=2 -G SLOTS=2 -G GTLB_ENTRIES=2 -G NLC_ENTRIES=2 --top vt_ptw_formal vt_ptw_formal.sv vt_ptw.v vt_ptw_step.v vt_ptw_cache.v vt_gtlb.v vt_nlc.v
 time: read_slang -G WALKS=2 -G SLOTS=2 -G GTLB_ENTRIES=2 -G NLC_ENTRIES=2 -G LIVENESS=1 --top vt_ptw_formal vt_ptw_formal.sv vt_ptw.v vt_ptw_step.v vt_ptw_cache.v vt_gtlb.v vt_nlc.v
-fill: read_slang -G WALKS=1 -G SLOTS=2 -G GTLB_ENTRIES=2 -G NLC_ENTRIES=2 --top vt_ptw_formal vt_ptw_formal.sv vt_ptw.v vt_ptw_step.v vt_ptw_cache.v vt_gtlb.v vt_nlc.v
+fill: read_slang -G WALKS=2 -G SLOTS=2 -G GTLB_ENTRIES=2 -G NLC_ENTRIES=2 --top vt_ptw_formal vt_ptw_formal.sv vt_ptw.v vt_ptw_step.v vt_ptw_cache.v vt_gtlb.v vt_nlc.v
 prep -top vt_ptw_formal
 
 # The stale bit of a context reads its walk entry from the same memory as

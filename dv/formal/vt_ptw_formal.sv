@@ -83,6 +83,8 @@ module vt_ptw_formal (
   wire [WALKS-1:0] ptw_rd_stale;
   wire ptw_fin_vld;
   wire [WALK_W-1:0] ptw_fin_walk;
+  wire ptw_self_vld;
+  wire [WALK_W-1:0] ptw_self_walk;
   wire [RS_W-1:0] ptw_fin_res;
   wire [RS_W*WALK_ENTRIES-1:0] ptw_res_all;
   wire [WALK_ENTRIES-1:0] ptw_filled;
@@ -141,6 +143,8 @@ module vt_ptw_formal (
       .axi_rsp_err(axi_rsp_err),
       .ptw_fin_vld(ptw_fin_vld),
       .ptw_fin_walk(ptw_fin_walk),
+      .ptw_self_vld(ptw_self_vld),
+      .ptw_self_walk(ptw_self_walk),
       .ptw_fin_res(ptw_fin_res),
       .ptw_res_all(ptw_res_all),
       .ptw_filled(ptw_filled),
@@ -210,6 +214,25 @@ module vt_ptw_formal (
       (cached_levels * (g_levels + 6'd1) + g_levels) : cached_levels;
   wire [CNT_W-1:0] start_bound = start_cached ? cached_bound + root_bound : root_bound;
 
+  // A start without a descriptor whose VS root lies beyond the range of its
+  // G stage reads nothing. It finishes on ptw_self_* in the next cycle, and
+  // its context is free one cycle later. The _late copies follow the finish
+  // by a cycle.
+  wire [PPN_W-1:0] start_s1_ppn = start_key[KEY_S1PPN_LSB+:PPN_W];
+  wire root_wide = (start_s2_mode == MODE_SV48) ? (start_s1_ppn >> 38) != 0 :
+      (start_s1_ppn >> 29) != 0;
+  wire start_no_read = fe_wst_vld && !start_cached && s1_levels != 0 && g_levels != 0 && root_wide;
+  wire [8:0] root_index = (start_s1_mode == MODE_SV48) ? fe_wst_page[27+:9] : fe_wst_page[18+:9];
+
+  reg self_due_q;
+  reg self_late_q;
+  reg [AXI_ID_W-1:0] self_ctx_q;
+  reg [AXI_ID_W-1:0] self_ctx_late_q;
+  reg [WALK_W-1:0] self_entry_q;
+  reg [WALK_W-1:0] self_entry_late_q;
+  reg [PA_W-1:0] self_gpa_q;
+  reg self_retry_q;
+
   // Walker contexts as the specification gives them: a start takes the
   // lowest free one, and a finish frees it for the next cycle.
   reg [WALKS-1:0] ctx_busy_q;
@@ -248,9 +271,9 @@ module vt_ptw_formal (
   reg [WALKS*CNT_W-1:0] bound_q;
 
   // A running walk is stale from the cycle of its kill or cancel. In that
-  // cycle a walk whose read waits in the AR queue or in its context register,
-  // or that needs no read, is dropped and frees its context. Its entry runs
-  // on until it finishes with the retry bit.
+  // cycle a walk whose read waits in the AR queue or in its context register
+  // is dropped and frees its context. Its entry runs on until it finishes
+  // with the retry bit.
   reg [WALKS-1:0] ctx_stale;
   reg [WALKS-1:0] drop_spec;
   reg [WALK_ENTRIES-1:0] drop_hot;
@@ -262,7 +285,7 @@ module vt_ptw_formal (
       ctx_entry = ctx_walk_q[c*WALK_W+:WALK_W];
       ctx_stale[c] = ctx_busy_q[c] && (killed_q[ctx_entry] || fe_walk_cancel[ctx_entry] ||
           ctx_kill[slot_q[ctx_entry*SLOT_W+:SLOT_W]]);
-      drop_spec[c] = ctx_stale[c] && (axi_rd_queued[c] || u_ptw.wk_rd_pend[c] || u_ptw.wk_self[c]);
+      drop_spec[c] = ctx_stale[c] && (axi_rd_queued[c] || u_ptw.wk_rd_pend[c]);
       if (drop_spec[c]) drop_hot = drop_hot | ({{(WALK_ENTRIES - 1) {1'b0}}, 1'b1} << ctx_entry);
     end
   end
@@ -285,6 +308,11 @@ module vt_ptw_formal (
           dropped_q[w] <= 1'b0;
           wait_filled_q[w] <= 1'b1;
           fill_owed_q[w] <= fin_fill;
+        end
+        if (self_due_q && self_entry_q == w) begin
+          running_q[w] <= 1'b0;
+          wait_filled_q[w] <= 1'b1;
+          fill_owed_q[w] <= 1'b0;
         end
         if (fill_take && ptw_fill_walk == w) begin
           fill_owed_q[w]  <= 1'b0;
@@ -332,6 +360,7 @@ module vt_ptw_formal (
           presented_q[c]   <= 1'b0;
         end
         if (u_ptw.chk_fin && u_ptw.chk_id == c) ctx_busy_q[c] <= 1'b0;
+        if (self_due_q && self_ctx_q == c) ctx_busy_q[c] <= 1'b0;
         if (drop_spec[c]) begin
           ctx_busy_q[c] <= 1'b0;
           outstanding_q[c] <= 1'b0;
@@ -349,6 +378,27 @@ module vt_ptw_formal (
         end
       end
     end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      self_due_q  <= 1'b0;
+      self_late_q <= 1'b0;
+    end else begin
+      self_due_q  <= start_no_read;
+      self_late_q <= self_due_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (start_no_read) begin
+      self_ctx_q   <= start_ctx;
+      self_entry_q <= fe_wst_walk;
+      self_gpa_q   <= {start_s1_ppn, root_index, 3'b000};
+      self_retry_q <= ctx_kill[fe_wst_slot];
+    end
+    self_ctx_late_q   <= self_ctx_q;
+    self_entry_late_q <= self_entry_q;
   end
 
   always @(posedge clk) begin
@@ -485,13 +535,14 @@ module vt_ptw_formal (
   wire [CNT_W-1:0] rd_bound = rd_starting ? start_bound : bound_q[ptw_rd_id*CNT_W+:CNT_W];
 
   // A running walk's context is in exactly one place: its read in flight, a
-  // read waiting for issue, a check without a read, or the check stage.
+  // read waiting for issue, the check stage, or the finish of a walk that
+  // reads nothing.
   reg [WALKS-1:0] placed_once;
   reg [2:0] places;
 
   always @* begin
     for (c = 0; c < WALKS; c = c + 1) begin
-      places = {2'b00, outstanding_q[c]} + u_ptw.wk_rd_pend[c] + u_ptw.wk_self[c] +
+      places = {2'b00, outstanding_q[c]} + u_ptw.wk_rd_pend[c] + (self_due_q && self_ctx_q == c) +
           (u_ptw.chk_vld && u_ptw.chk_id == c);
       placed_once[c] = places == {2'b00, ctx_busy_q[c]};
     end
@@ -514,13 +565,28 @@ module vt_ptw_formal (
     end
   end
 
+  wire [RS_W-1:0] self_res = ptw_res_all[self_entry_q*RS_W+:RS_W];
+
   // properties
   always @(posedge clk) begin
     if (rst_n) begin
       a_end_once :
       assert (!ptw_fin_vld || (u_ptw.chk_fin ? (running_q[ptw_fin_walk] && !dropped_q[ptw_fin_walk] &&
           ctx_busy_q[u_ptw.chk_id] && chk_entry == ptw_fin_walk && !outstanding_q[u_ptw.chk_id]) :
-          (running_q[ptw_fin_walk] && dropped_q[ptw_fin_walk] && ptw_fin_res[RS_RETRY_BIT])));
+          (running_q[ptw_fin_walk] && dropped_q[ptw_fin_walk] && ptw_fin_res[RS_RETRY_BIT])) &&
+          !(self_due_q && ptw_fin_walk == self_entry_q));
+      a_self_end :
+      assert (ptw_self_vld == self_due_q && (!self_due_q || (ptw_self_walk == self_entry_q &&
+          running_q[self_entry_q] && ctx_busy_q[self_ctx_q] &&
+          ctx_walk_q[self_ctx_q*WALK_W+:WALK_W] == self_entry_q)));
+      a_self_result :
+      assert (!self_due_q || (self_res[RS_RETRY_BIT] == self_retry_q &&
+          self_res[RS_S1ST_LSB+:WST_W] == WST_GPF && self_res[RS_S2ST_LSB+:WST_W] == WST_OK &&
+          self_res[RS_IMPL_BIT] &&
+          self_res[RS_GPA_LSB+:GPA_W] == {{(GPA_W - PA_W) {1'b0}}, self_gpa_q}));
+      a_self_no_read : assert (!(start_no_read && ptw_rd_vld && ptw_rd_id == start_ctx));
+      a_self_filled :
+      assert (!self_late_q || (ptw_filled[self_entry_late_q] && !u_ptw.wk_busy[self_ctx_late_q]));
       a_drop_now : assert (u_ptw.drop == drop_spec);
       a_drop_unpresented : assert ((drop_spec & presented_q) == '0);
       a_no_stale_read : assert (!rd_taken || rd_starting || !ctx_stale[ptw_rd_id]);
@@ -586,7 +652,7 @@ module vt_ptw_formal (
           s1_count + g_count;
       if (u_ptw.wk_cached[c]) rest = rest + root_rest;
       spent = reads_q[c*CNT_W+:CNT_W] - ((outstanding_q[c] ||
-          (u_ptw.chk_vld && !u_ptw.chk_self && u_ptw.chk_id == c)) ? 6'd1 : 6'd0);
+          (u_ptw.chk_vld && u_ptw.chk_id == c)) ? 6'd1 : 6'd0);
       g_top = (u_ptw.wk_s2_mode[c] == MODE_SV48) ? 2'd3 : 2'd2;
       well_formed[c] = !ctx_busy_q[c] || (u_ptw.wk_s2_mode[c] != 2'd3 &&
           (!u_ptw.wk_gstep[c] || u_ptw.wk_s2_mode[c] != MODE_BARE) &&
@@ -597,8 +663,7 @@ module vt_ptw_formal (
           running_q[entry] && killed_q[entry] == u_ptw.wk_stale[c] &&
           slot_q[entry*SLOT_W+:SLOT_W] == u_ptw.wk_slot[c] &&
           u_ptw.ent_s1_lvl[entry] == u_ptw.wk_s1_lvl[c] && u_ptw.ent_has_s1[entry] == u_ptw.wk_has_s1[c]);
-      within_budget[c] = !ctx_busy_q[c] || u_ptw.wk_self[c] ||
-          (u_ptw.chk_vld && u_ptw.chk_self && u_ptw.chk_id == c) ||
+      within_budget[c] = !ctx_busy_q[c] ||
           ({1'b0, spent} + {1'b0, rest} <= {1'b0, bound_q[c*CNT_W+:CNT_W]});
     end
     for (w = 0; w < WALK_ENTRIES; w = w + 1) begin
@@ -714,7 +779,7 @@ module vt_ptw_formal (
   end
 
   // The walker's view of a running walk agrees with its start, and a check
-  // cycle with a read follows an R beat of its walk.
+  // cycle follows an R beat of its walk.
   reg [WALKS-1:0] level_books;
 
   always @* begin
@@ -729,14 +794,14 @@ module vt_ptw_formal (
     if (rst_n) begin
       a_level : assert (&level_ok);
       a_level_books : assert (&level_books);
-      a_check_beat : assert (!u_ptw.chk_vld || u_ptw.chk_self || beat_q[u_ptw.chk_walk]);
+      a_check_beat : assert (!u_ptw.chk_vld || beat_q[u_ptw.chk_walk]);
     end
   end
 
   // Walk time. Each read is taken at most STEP cycles after the one before,
   // and the first in the start cycle, so a walk of n reads ends within
-  // n * STEP - 1 cycles of its start. A walk without a read waits at most
-  // one cycle for a check slot, which holds at two walks only.
+  // n * STEP - 1 cycles of its start. A walk without a read ends in the
+  // cycle after its start.
   reg [WALKS-1:0] time_ok;
   reg [AGE_W-1:0] walk_age;
   reg [AGE_W-1:0] read_base;
@@ -751,11 +816,8 @@ module vt_ptw_formal (
             walk_age <= read_base + read_age_q[c*AGE_W+:AGE_W];
       else if (u_ptw.wk_rd_pend[c])
         time_ok[c] = reads_q[c*CNT_W+:CNT_W] != 0 && walk_age <= read_base + R_MAX + 1;
-      else if (u_ptw.wk_self[c])
-        time_ok[c] = reads_q[c*CNT_W+:CNT_W] == 0 &&
-            (walk_age == 0 || (walk_age == 1 && u_ptw.chk_vld));
-      else if (u_ptw.chk_vld && u_ptw.chk_self && u_ptw.chk_id == c)
-        time_ok[c] = reads_q[c*CNT_W+:CNT_W] == 0 && walk_age <= 2;
+      else if (self_due_q && self_ctx_q == c)
+        time_ok[c] = reads_q[c*CNT_W+:CNT_W] == 0 && walk_age == 0;
       else time_ok[c] = reads_q[c*CNT_W+:CNT_W] != 0 && walk_age <= read_base + R_MAX;
     end
   end
@@ -783,8 +845,9 @@ module vt_ptw_formal (
 
   // A walk of three reads or more can end with a fill that the array takes,
   // a cancelled walk can end after two reads, a walk can start on the
-  // context of a walk whose fill is still held, and a walk can start on the
-  // context of a dropped walk whose entry has not yet finished.
+  // context of a walk whose fill is still held, a walk can start on the
+  // context of a dropped walk whose entry has not yet finished, and a walk
+  // that reads nothing can end beside a finish on ptw_fin_*.
   always @(posedge clk) begin
     if (rst_n) begin
       c_drop_queued : cover ((drop_spec & axi_rd_queued) != '0);
@@ -794,6 +857,7 @@ module vt_ptw_formal (
       cover (ptw_fin_vld && fe_walk_cancel[ptw_fin_walk] &&
              reads_q[u_ptw.chk_id*CNT_W+:CNT_W] >= 6'd2);
       c_reuse : cover (fe_wst_vld && (u_ptw.ent_fill_pend != '0) && ctx_busy_q == '0);
+      c_self_beside_fin : cover (ptw_self_vld && ptw_fin_vld);
     end
   end
 

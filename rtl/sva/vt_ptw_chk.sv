@@ -28,6 +28,8 @@ module vt_ptw_chk (
     axi_rsp_err,
     ptw_fin_vld,
     ptw_fin_walk,
+    ptw_self_vld,
+    ptw_self_walk,
     ptw_fin_res,
     ptw_res_all,
     ptw_filled,
@@ -104,6 +106,8 @@ module vt_ptw_chk (
   // walk end
   input ptw_fin_vld;
   input [WALK_W-1:0] ptw_fin_walk;
+  input ptw_self_vld;
+  input [WALK_W-1:0] ptw_self_walk;
   input [RS_W-1:0] ptw_fin_res;
   input [RS_W*WALK_ENTRIES-1:0] ptw_res_all;
   input [WALK_ENTRIES-1:0] ptw_filled;
@@ -196,6 +200,49 @@ module vt_ptw_chk (
       (cached_levels * (g_levels + 6'd1) + g_levels) : cached_levels;
   wire [CNT_W-1:0] start_bound = start_cached ? cached_bound + root_bound : root_bound;
 
+  // A walk reads nothing when it starts without a descriptor and its VS root
+  // lies beyond the guest-physical range of its G stage. It finishes on
+  // ptw_self_* one cycle after its start, and its context is free one cycle
+  // later. The _late copies follow the finish by a cycle.
+  wire [PPN_W-1:0] start_s1_ppn = start_key[KEY_S1PPN_LSB+:PPN_W];
+  wire root_wide = (start_s2_mode == MODE_SV48) ? (start_s1_ppn >> 38) != 0 :
+      (start_s1_ppn >> 29) != 0;
+  wire start_no_read = fe_wst_vld && !start_cached && s1_levels != 0 && g_levels != 0 && root_wide;
+  wire [8:0] root_index = (start_s1_mode == MODE_SV48) ? fe_wst_page[27+:9] : fe_wst_page[18+:9];
+
+  reg self_due;
+  reg self_late;
+  reg [AXI_ID_W-1:0] self_ctx;
+  reg [AXI_ID_W-1:0] self_ctx_late;
+  reg [WALK_W-1:0] self_entry;
+  reg [WALK_W-1:0] self_entry_late;
+  reg [PA_W-1:0] self_gpa;
+  reg self_retry;
+  reg [WALK_ENTRIES-1:0] no_read;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      self_due  <= 1'b0;
+      self_late <= 1'b0;
+      no_read   <= '0;
+    end else begin
+      self_due  <= start_no_read;
+      self_late <= self_due;
+      if (fe_wst_vld) no_read[fe_wst_walk] <= start_no_read;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (start_no_read) begin
+      self_ctx   <= start_id;
+      self_entry <= fe_wst_walk;
+      self_gpa   <= {start_s1_ppn, root_index, 3'b000};
+      self_retry <= ctx_kill[fe_wst_slot];
+    end
+    self_ctx_late   <= self_ctx;
+    self_entry_late <= self_entry;
+  end
+
   // a walk's first read leaves in its start cycle, on the context it takes
   wire rd_starting = fe_wst_vld && start_id == ptw_rd_id;
   wire [CNT_W-1:0] rd_count = rd_starting ? 6'd0 : reads[ptw_rd_id];
@@ -224,6 +271,11 @@ module vt_ptw_chk (
           wait_filled[walk] <= 1'b1;
           fill_owed[walk] <= ptw_fin_res[RS_S1ST_LSB+:WST_W] == WST_OK &&
               ptw_fin_res[RS_S2ST_LSB+:WST_W] == WST_OK && !ptw_fin_res[RS_RETRY_BIT];
+        end
+        if (self_due && self_entry == walk) begin
+          running[walk] <= 1'b0;
+          wait_filled[walk] <= 1'b1;
+          fill_owed[walk] <= 1'b0;
         end
         if (fill_take && ptw_fill_walk == walk) begin
           fill_owed[walk] <= 1'b0;
@@ -270,7 +322,7 @@ module vt_ptw_chk (
         if (axi_rsp_vld && axi_rsp_id == id) begin
           outstanding[id] <= 1'b0;
         end
-        if ((chk_fin && chk_id == id) || drop[id]) begin
+        if ((chk_fin && chk_id == id) || (self_due && self_ctx == id) || drop[id]) begin
           id_busy[id] <= 1'b0;
           outstanding[id] <= 1'b0;
         end
@@ -334,6 +386,32 @@ module vt_ptw_chk (
   p_start_rdy :
   assert property (@(posedge clk) disable iff (!check_on) ptw_start_rdy == (id_busy != '1));
 
+  // walks that read nothing
+  wire [RS_W-1:0] self_res = ptw_res_all[self_entry*RS_W+:RS_W];
+
+  p_self_finish :
+  assert property (@(posedge clk) disable iff (!check_on)
+      ptw_self_vld == self_due && (!self_due || ptw_self_walk == self_entry));
+  p_self_result :
+  assert property (@(posedge clk) disable iff (!check_on)
+      self_due |-> self_res[RS_RETRY_BIT] == self_retry &&
+      self_res[RS_S1ST_LSB+:WST_W] == WST_GPF && self_res[RS_S2ST_LSB+:WST_W] == WST_OK &&
+      self_res[RS_IMPL_BIT] && self_res[RS_GPA_LSB+:GPA_W] == GPA_W'(self_gpa));
+  p_self_no_read :
+  assert property (@(posedge clk) disable iff (!check_on)
+      start_no_read |-> !(ptw_rd_vld && ptw_rd_id == start_id));
+  p_self_context :
+  assert property (@(posedge clk) disable iff (!check_on)
+      self_due |-> vt_ptw.wk_busy[self_ctx] && id_walk[self_ctx] == self_entry &&
+      !outstanding[self_ctx] && !axi_rd_queued[self_ctx] && !(ptw_rd_vld && ptw_rd_id == self_ctx));
+  p_self_free :
+  assert property (@(posedge clk) disable iff (!check_on)
+      self_late |-> !vt_ptw.wk_busy[self_ctx_late] && ptw_filled[self_entry_late]);
+  p_fin_not_self :
+  assert property (@(posedge clk) disable iff (!check_on) ptw_fin_vld |-> !no_read[ptw_fin_walk]);
+  c_self_beside_fin :
+  cover property (@(posedge clk) disable iff (!check_on) ptw_self_vld && ptw_fin_vld);
+
   // A finished walk fills at most once, and the walker knows which fills are
   // in the arrays.
   p_fill_once :
@@ -347,12 +425,14 @@ module vt_ptw_chk (
   assert property (@(posedge clk) disable iff (!check_on) (ptw_filled & ~wait_filled) == '0);
 
   // A running walk's context is in exactly one place: its read in flight, a
-  // read waiting for issue, a check without a read, or the check stage.
+  // read waiting for issue, the check stage, or the finish of a walk that
+  // reads nothing.
   logic [WALKS-1:0] placed_once;
   always_comb begin
     for (int w = 0; w < WALKS; w++) begin
-      placed_once[w] = 3'(outstanding[w]) + 3'(vt_ptw.wk_rd_pend[w]) + 3'(vt_ptw.wk_self[w]) +
-          3'(vt_ptw.chk_vld && vt_ptw.chk_id == w) == 3'(id_busy[w]);
+      placed_once[w] = 3'(outstanding[w]) + 3'(vt_ptw.wk_rd_pend[w]) +
+          3'(self_due && self_ctx == w) + 3'(vt_ptw.chk_vld && vt_ptw.chk_id == w) ==
+          3'(id_busy[w]);
     end
   end
 
@@ -523,8 +603,8 @@ module vt_ptw_chk (
 
   // read drop
   // In the cycle of its kill or cancel, every walk whose read is held here
-  // or queued in vt_axi, or that needs none, gives up its context, and no
-  // read is taken for a stale walk. A dropped walk has no read outstanding.
+  // or queued in vt_axi gives up its context, and no read is taken for a
+  // stale walk. A dropped walk has no read outstanding.
   // From the next cycle the walk's stale bit goes to vt_axi, until the
   // context is free.
   logic [WALKS-1:0] stale_mask;
@@ -533,7 +613,7 @@ module vt_ptw_chk (
     for (int c = 0; c < WALKS; c++) begin
       stale_mask[c] = id_busy[c] && (cancelled[id_walk[c]] || killed[id_walk[c]]);
       drop_due[c] = id_busy[c] && stale_now[id_walk[c]] &&
-          (axi_rd_queued[c] || vt_ptw.wk_rd_pend[c] || vt_ptw.wk_self[c]);
+          (axi_rd_queued[c] || vt_ptw.wk_rd_pend[c]);
     end
   end
 
@@ -656,6 +736,8 @@ bind vt_ptw vt_ptw_chk #(
     .axi_rsp_err(axi_rsp_err),
     .ptw_fin_vld(ptw_fin_vld),
     .ptw_fin_walk(ptw_fin_walk),
+    .ptw_self_vld(ptw_self_vld),
+    .ptw_self_walk(ptw_self_walk),
     .ptw_fin_res(ptw_fin_res),
     .ptw_res_all(ptw_res_all),
     .ptw_filled(ptw_filled),

@@ -64,6 +64,8 @@ module tb_ptw;
   logic axi_rsp_err;
   logic ptw_fin_vld;
   logic [WALK_W-1:0] ptw_fin_walk;
+  logic ptw_self_vld;
+  logic [WALK_W-1:0] ptw_self_walk;
   logic [RS_W-1:0] ptw_fin_res;
   logic [RS_W*WALK_ENTRIES-1:0] ptw_res_all;
   logic [WALK_ENTRIES-1:0] ptw_filled;
@@ -142,6 +144,8 @@ module tb_ptw;
       .axi_rsp_err(axi_rsp_err),
       .ptw_fin_vld(ptw_fin_vld),
       .ptw_fin_walk(ptw_fin_walk),
+      .ptw_self_vld(ptw_self_vld),
+      .ptw_self_walk(ptw_self_walk),
       .ptw_fin_res(ptw_fin_res),
       .ptw_res_all(ptw_res_all),
       .ptw_filled(ptw_filled),
@@ -225,6 +229,7 @@ module tb_ptw;
   int start_pct;
   bit traffic_on;
   int mem_delay;
+  bit r_hold;
 
   pt_memory mem;
   longint cycle;
@@ -379,17 +384,16 @@ module tb_ptw;
   // Walker contexts as the specification gives them: a start takes the
   // lowest free one, and a finish frees it for starts from the next cycle.
   // So does a drop: in the cycle of its kill or cancel, a walk whose read is
-  // queued or not yet requested, or that needs none, gives up its context,
-  // and its entry finishes later with the retry bit. A walk without a read
-  // takes the check stage in the first cycle without an R beat, lowest
-  // context first, unless it is dropped.
+  // queued or not yet requested gives up its context, and its entry finishes
+  // later with the retry bit. A walk that reads nothing finishes on ptw_self
+  // in the cycle after its start, with the result written in its start
+  // cycle, and is never dropped.
   bit id_busy[WALKS];
   int id_walk[WALKS];
   int walk_id[WALK_ENTRIES];
   bit id_inflight[WALKS];
   addr_t id_addr[WALKS];
   bit id_self[WALKS];
-  bit id_self_check[WALKS];
   bit id_presented[WALKS];
   bit walk_dropped[WALK_ENTRIES];
   int drops_seen;
@@ -397,6 +401,14 @@ module tb_ptw;
   function automatic int free_id();
     for (int id = 0; id < WALKS; id++) if (!id_busy[id]) return id;
     return -1;
+  endfunction
+
+  // A walk reads nothing when it starts at the root and its VS root lies
+  // beyond the guest-physical range of the G stage.
+  function automatic bit reads_nothing(int slot, bit cached);
+    if (HYP == 0 || cached || key_s1_mode[slot] == MODE_BARE || key_s2_mode[slot] == MODE_BARE)
+      return 0;
+    return (key_s1_root[slot] >> (key_s2_mode[slot] == MODE_SV48 ? 38 : 29)) != 0;
   endfunction
 
   // the walk of the read on the port, before the start is booked
@@ -681,11 +693,11 @@ module tb_ptw;
       end
       m_axi_arready <= ($urandom_range(99) >= ar_stall_pct);
 
-      // one beat a cycle, a random due read first
+      // one beat a cycle, a random due read first, none while beats are held
       m_axi_rvalid  <= 1'b0;
       pick = -1;
       foreach (inflight[n]) begin
-        if (inflight[n].due <= cycle && (pick < 0 || $urandom_range(1))) pick = n;
+        if (!r_hold && inflight[n].due <= cycle && (pick < 0 || $urandom_range(1))) pick = n;
       end
       if (pick >= 0) begin
         rd = inflight[pick];
@@ -738,6 +750,18 @@ module tb_ptw;
   longint meet_beat;
   longint second_read_at[WALK_ENTRIES];
 
+  // Directed starts one a cycle, in queue order. A walk of -1 leaves its
+  // cycle without a start. The kill field kills the walk's slot in its
+  // start cycle (1) or in the next cycle (2).
+  typedef struct {
+    int walk;
+    int slot;
+    bit [37:0] page;
+    int kill;
+  } burst_t;
+  burst_t burst[$];
+  int kill_later = -1;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fe_wst_vld <= 1'b0;
@@ -757,6 +781,8 @@ module tb_ptw;
       fill_delay_due.delete();
       direct_req = 0;
       meet_walk  = -1;
+      burst.delete();
+      kill_later = -1;
       cancel_held <= '0;
       foreach (phase[w]) begin
         phase[w] = W_IDLE;
@@ -769,7 +795,6 @@ module tb_ptw;
         id_inflight[id] = 0;
         id_presented[id] = 0;
         id_self[id] = 0;
-        id_self_check[id] = 0;
       end
       foreach (walk_dropped[w]) walk_dropped[w] = 0;
     end else begin
@@ -780,7 +805,6 @@ module tb_ptw;
       bit forgetting;
       bit [SLOTS-1:0] kill_next;
       int started_id;
-      int self_pick;
 
       // Every read on AR was requested and not dropped, with its own
       // address, and vt_axi shows as queued exactly the requested reads that
@@ -837,8 +861,12 @@ module tb_ptw;
           id_busy[id] = 1;
           id_walk[id] = w;
           walk_id[w]  = id;
-          id_self[id] = !(ptw_rd_vld && axi_rd_rdy && int'(ptw_rd_id) == id);
+          id_self[id] = reads_nothing(slot, fe_wst_ws[WS_W-1]);
           started_id  = id;
+          if (id_self[id] && ptw_rd_vld && int'(ptw_rd_id) == id)
+            fail($sformatf("walk %0d reads nothing but asked for a read in its start cycle", w));
+          if (!id_self[id] && !(ptw_rd_vld && axi_rd_rdy && int'(ptw_rd_id) == id))
+            fail($sformatf("walk %0d started without its first read", w));
         end
         walk_dropped[w] = 0;
         walk_busy[w] = 1;
@@ -891,6 +919,54 @@ module tb_ptw;
         end
       end
 
+      // The finish of a walk that read nothing comes one cycle after its
+      // start, with the result that the start cycle wrote. Kills from the
+      // finish cycle on are not in it, so it is checked ahead of them.
+      if (ptw_self_vld) begin
+        automatic int w = ptw_self_walk;
+        automatic int id = walk_id[w];
+        automatic walk_result_t e = expect_res[w];
+        automatic bit [RS_W-1:0] res = ptw_res_all[w*RS_W+:RS_W];
+        if (phase[w] != W_RUN || !id_busy[id] || id_walk[id] != w || !id_self[id])
+          fail($sformatf("walk %0d finished on ptw_self but is no running walk without a read", w));
+        else if (start_cycle[w] != cycle - 1)
+          fail($sformatf("walk %0d finished on ptw_self %0d cycles after its start", w,
+                         cycle - start_cycle[w]));
+        id_busy[id] = 0;
+        id_self[id] = 0;
+        if (killed[w]) begin
+          e.retry = 1;
+          walks_killed++;
+        end
+        msg = compare(e, res);
+        if (msg != "")
+          fail($sformatf(
+               "walk %0d slot %0d (%s) page %h without a read: %s",
+               w,
+               walk_slot[w],
+               kind_name(
+                   walk_slot[w]
+               ),
+               walk_page[w],
+               msg
+               ));
+        note_cover(walk_slot[w], e, killed[w]);
+        covered["finish without a read"]++;
+        if (ptw_fin_vld) covered["finish without a read beside a finish"]++;
+        if (axi_rsp_vld) covered["finish without a read beside an R beat"]++;
+        held_res[w] = res;
+        walks_done++;
+        phase[w] = W_DONE;
+        filled_due[w] = cycle + 1;
+      end
+      foreach (id_self[id]) begin
+        if (id_busy[id] && id_self[id] && id != started_id) begin
+          fail($sformatf("walk %0d read nothing and did not finish in the cycle after its start",
+                         id_walk[id]));
+          id_self[id] = 0;
+        end
+      end
+
       // kills and flushes
       foreach (ctx_kill[slot]) if (ctx_kill[slot]) kill_at[slot].push_back(cycle);
       foreach (phase[w]) begin
@@ -906,27 +982,19 @@ module tb_ptw;
         flush_vmid.push_back(int'(fnc_gfl_vmid));
       end
 
-      // drops, and the walk without a read that takes the check stage
+      // drops
       foreach (id_busy[id]) begin
         automatic int w = id_walk[id];
         automatic bit queued = id_inflight[id] && !id_presented[id];
-        automatic bit in_check = (beat_seen && beat_walk == w) || id_self_check[id];
-        if (!id_busy[id] || id == started_id || !killed[w]) continue;
+        automatic bit in_check = beat_seen && beat_walk == w;
+        if (!id_busy[id] || id == started_id || id_self[id] || !killed[w]) continue;
         if (queued || (!id_inflight[id] && !in_check)) begin
-          covered[queued?"drop queued" : (id_self[id]?"drop without a read" : "drop waiting")]++;
+          covered[queued?"drop queued" : "drop waiting"]++;
           id_busy[id] = 0;
           id_inflight[id] = 0;
-          id_self[id] = 0;
           walk_dropped[w] = 1;
           drops_seen++;
         end
-      end
-      self_pick = -1;
-      if (!axi_rsp_vld) begin
-        foreach (id_self[id]) begin
-          if (self_pick < 0 && id_self[id] && id_busy[id] && id != started_id) self_pick = id;
-        end
-        if (self_pick >= 0) id_self[self_pick] = 0;
       end
 
       // check cycle of last cycle's R beat
@@ -945,12 +1013,13 @@ module tb_ptw;
         if (!id_inflight[axi_rsp_id]) fail($sformatf("R beat for ID %0d with no read", axi_rsp_id));
         id_inflight[axi_rsp_id] = 0;
       end
-      foreach (id_self_check[id]) id_self_check[id] = id == self_pick;
 
       // reads issued, checked against the reference order
       if (ptw_rd_vld && axi_rd_rdy) begin
         automatic int w = id_walk[ptw_rd_id];
         if (id_inflight[ptw_rd_id]) fail($sformatf("second read for context %0d", ptw_rd_id));
+        if (id_self[ptw_rd_id] && id_busy[ptw_rd_id])
+          fail($sformatf("read on context %0d of walk %0d, which reads nothing", ptw_rd_id, w));
         id_inflight[ptw_rd_id] = 1;
         id_presented[ptw_rd_id] = 0;
         id_addr[ptw_rd_id] = ptw_rd_addr;
@@ -1170,6 +1239,10 @@ module tb_ptw;
       end else if (kill_rate > 0 && ptw_fill_vld && $urandom_range(99) < 10) begin
         kill_next[ptw_fill_slot] = 1'b1;
       end
+      if (kill_later >= 0) begin
+        kill_next[kill_later] = 1'b1;
+        kill_later = -1;
+      end
 
       // G-stage TLB flushes, of one VMID or of all
       if (!forgetting && gfl_rate > 0 && $urandom_range(999) < gfl_rate) begin
@@ -1240,6 +1313,26 @@ module tb_ptw;
         if (walk_busy[w] && !(fe_wfree_vld && fe_wfree_walk == w)) cancel_held[w] <= 1'b1;
       end else if (cancel_rate > 0 && ptw_fill_vld && $urandom_range(99) < 10) begin
         cancel_held[ptw_fill_walk] <= 1'b1;
+      end
+
+      if (burst.size() > 0 && !start_busy) begin
+        automatic burst_t b = burst.pop_front();
+        start_busy = 1;
+        if (b.walk >= 0) begin
+          expect_res[b.walk] = walk(mem, key_s1_mode[b.slot], key_s1_root[b.slot],
+                                    key_s2_mode[b.slot], key_s2_root[b.slot], b.page);
+          walk_slot[b.walk] = b.slot;
+          walk_page[b.walk] = b.page;
+          walk_epoch[b.walk] = epoch[b.slot];
+          phase[b.walk] = W_RUN;
+          fe_wst_vld   <= 1'b1;
+          fe_wst_walk  <= WALK_W'(b.walk);
+          fe_wst_page  <= b.page;
+          fe_wst_slot  <= 4'(b.slot);
+          fe_wst_epoch <= epoch[b.slot];
+          if (b.kill == 1) kill_next[b.slot] = 1'b1;
+          if (b.kill == 2) kill_later = b.slot;
+        end
       end
 
       if (dir_start && !start_busy) begin
@@ -1371,6 +1464,8 @@ module tb_ptw;
   longint beat_at[WALK_ENTRIES][$];
   longint fin_at[WALK_ENTRIES];
   bit [RS_W-1:0] fin_res[WALK_ENTRIES];
+  longint self_at[WALK_ENTRIES];
+  bit [RS_W-1:0] self_res[WALK_ENTRIES];
   longint fill_shown[WALK_ENTRIES][$];
   int lvl_trace[WALK_ENTRIES][$];
   longint lvl_change_at[WALK_ENTRIES][$];
@@ -1384,6 +1479,7 @@ module tb_ptw;
         ar_at[w].delete();
         beat_at[w].delete();
         fin_at[w] = -1;
+        self_at[w] = -1;
         fill_shown[w].delete();
         lvl_trace[w].delete();
         lvl_change_at[w].delete();
@@ -1394,6 +1490,10 @@ module tb_ptw;
       if (ptw_fin_vld) begin
         fin_at[ptw_fin_walk]  = cycle;
         fin_res[ptw_fin_walk] = ptw_fin_res;
+      end
+      if (ptw_self_vld) begin
+        self_at[ptw_self_walk]  = cycle;
+        self_res[ptw_self_walk] = ptw_res_all[ptw_self_walk*RS_W+:RS_W];
       end
       if (ptw_fill_vld) fill_shown[ptw_fill_walk].push_back(cycle);
       foreach (lvl_last[w]) begin
@@ -1833,6 +1933,185 @@ module tb_ptw;
     finish_test("first held read after reset on the last context", first_error);
   endtask
 
+  // Walks that read nothing. Slots 10 and 12 have their vsatp roots beyond
+  // the guest-physical range, so every walk they start reads nothing.
+  function automatic bit [37:0] any_page(int slot);
+    return canonical(key_s1_mode[slot], key_s2_mode[slot], {$urandom(), $urandom()});
+  endfunction
+
+  function automatic bit [63:0] root_gpa(int slot, bit [37:0] page);
+    automatic int top = s1_top(slot);
+    return (64'(key_s1_root[slot]) << 12) + 64'((page >> (9 * top)) & 38'h1FF) * 8;
+  endfunction
+
+  function automatic burst_t burst_of(int w, int slot, bit [37:0] page, int kill);
+    burst_t b;
+    b.walk = w;
+    b.slot = slot;
+    b.page = page;
+    b.kill = kill;
+    return b;
+  endfunction
+
+  // a page of the slot whose reference walk reads at least min_reads times
+  task automatic find_long_page(int slot, int min_reads, output bit [37:0] page);
+    for (int n = 0; n < 4000; n++) begin
+      automatic walk_result_t e;
+      page = any_page(slot);
+      e = walk(mem, key_s1_mode[slot], key_s1_root[slot], key_s2_mode[slot], key_s2_root[slot],
+               page);
+      if (e.reads.size() >= min_reads) return;
+    end
+    fail($sformatf("no page with %0d reads for slot %0d", min_reads, slot));
+  endtask
+
+  // the finish on ptw_self one cycle after the start, with the fault at the
+  // root's guest-physical address and the retry bit as given
+  task automatic check_self(int w, string name, bit retry);
+    automatic bit [RS_W-1:0] got = self_res[w];
+    if (self_at[w] != start_at[w] + 1)
+      fail($sformatf("%s: walk %0d started at %0d and finished on ptw_self at %0d", name, w,
+                     start_at[w], self_at[w]));
+    if (fin_at[w] >= 0) fail($sformatf("%s: walk %0d finished on ptw_fin too", name, w));
+    if (got[RS_W-1] != retry)
+      fail($sformatf("%s: walk %0d retry bit %0d, expected %0d", name, w, got[RS_W-1], retry));
+    if (!retry && (int'(got[RS_W-2-:2]) != ST_GPF || !got[RS_W-6] ||
+                   got[RS_W-7-:64] != root_gpa(walk_slot[w], walk_page[w])))
+      fail($sformatf("%s: walk %0d status %0d implicit %0d gpa %h, expected a GPF at %h", name, w,
+                     int'(got[RS_W-2-:2]), got[RS_W-6], got[RS_W-7-:64],
+                     root_gpa(walk_slot[w], walk_page[w])));
+    if (ar_at[w].size() != 0) fail($sformatf("%s: walk %0d asked for a read", name, w));
+  endtask
+
+  // Six walks that read nothing start one a cycle while four nested walks
+  // keep an R beat on the port in every cycle. Each finishes one cycle after
+  // its start, beside the beats, on the two contexts the nested walks leave.
+  task automatic test_self_burst();
+    bit [37:0] page;
+    longint first;
+    longint last;
+    int first_error = errors;
+    int quiet = 0;
+    bit window = 0;
+    bit done = 0;
+    int runs[$] = '{4, 5, 6, 7, 8, 9};
+
+    directed_setup();
+    mem_delay = 1;
+    r_hold = 1;
+    for (int w = 0; w < 4; w++) begin
+      find_long_page(3, 15, page);
+      start_walk(w, 3, page, 0);
+    end
+    while (inflight.size() < 4) @(negedge clk);
+    @(negedge clk);
+    r_hold = 0;
+    foreach (runs[n]) begin
+      automatic int slot = n % 2 ? 12 : 10;
+      burst.push_back(burst_of(runs[n], slot, any_page(slot), 0));
+    end
+    for (int n = 0; n < 40 && !done; n++) begin
+      @(negedge clk);
+      if (fe_wst_vld && fe_wst_walk == runs[0]) window = 1;
+      if (window && !axi_rsp_vld) quiet++;
+      if (ptw_self_vld && ptw_self_walk == runs[$]) done = 1;
+    end
+    @(negedge clk);
+    first = start_at[runs[0]];
+    last  = self_at[runs[$]];
+    if (last < 0 || last != first + runs.size())
+      fail($sformatf("self burst: starts from %0d, last finish at %0d", first, last));
+    if (quiet != 0) fail($sformatf("self burst: %0d cycles without an R beat", quiet));
+    foreach (runs[n]) begin
+      if (start_at[runs[n]] != first + n)
+        fail($sformatf("self burst: walk %0d started at %0d", runs[n], start_at[runs[n]]));
+      if (walk_id[runs[n]] != 4 + n % 2)
+        fail($sformatf("self burst: walk %0d on context %0d", runs[n], walk_id[runs[n]]));
+      check_self(runs[n], "self burst", 0);
+    end
+    for (int w = 0; w < 10; w++) wait_free(w);
+    for (int w = 0; w < 4; w++)
+      if (fin_at[w] < 0 || fin_res[w][RS_W-1])
+        fail($sformatf("self burst: walk %0d did not finish", w));
+    mem_delay = 0;
+    finish_test("walks that read nothing, one a cycle among R beats", first_error);
+  endtask
+
+  // One walk that reads nothing starts in the cycle its slot is killed and
+  // finishes with the retry bit. The next one has its slot killed in its
+  // finish cycle and keeps the fault that its start wrote.
+  task automatic test_self_kill();
+    int first_error = errors;
+
+    directed_setup();
+    burst.push_back(burst_of(0, 12, any_page(12), 1));
+    burst.push_back(burst_of(1, 10, any_page(10), 2));
+    repeat (4) @(negedge clk);
+    wait_free(0);
+    wait_free(1);
+    check_self(0, "kill in the start cycle", 1);
+    check_self(1, "kill in the finish cycle", 0);
+    if (start_at[1] != start_at[0] + 1) fail("self kill: the starts were not back to back");
+    finish_test("walk that reads nothing, killed in its start cycle and in the next", first_error);
+  endtask
+
+  // Five walks wait for their R beats, so a walk that reads nothing takes the
+  // last context. It asks for no read and leaves no AR with its ID, and the
+  // context takes the next start two cycles after its own: another walk
+  // that reads nothing, and then a walk whose first read has that ID.
+  task automatic test_self_context();
+    bit [37:0] page;
+    int first_error = errors;
+    int last_id = WALKS - 1;
+    longint rdy_low[$];
+    bit window = 0;
+    bit done = 0;
+
+    directed_setup();
+    r_hold = 1;
+    for (int w = 0; w < WALKS - 1; w++) begin
+      find_page(0, 0, '0, 0, page);
+      start_walk(w, 0, page, 0);
+    end
+    find_page(0, 0, '0, 0, page);
+    while (inflight.size() < WALKS - 1) @(negedge clk);
+    burst.push_back(burst_of(5, 10, any_page(10), 0));
+    burst.push_back(burst_of(-1, 0, '0, 0));
+    burst.push_back(burst_of(6, 12, any_page(12), 0));
+    burst.push_back(burst_of(-1, 0, '0, 0));
+    burst.push_back(burst_of(7, 0, page, 0));
+    for (int n = 0; n < 20 && !done; n++) begin
+      @(negedge clk);
+      if (fe_wst_vld && fe_wst_walk == 5) window = 1;
+      if (window && !ptw_start_rdy) rdy_low.push_back(cycle);
+      if (window) begin
+        if (ptw_rd_vld && int'(ptw_rd_id) == last_id)
+          fail("self context: read requested on its context");
+        if (m_axi_arvalid && int'(m_axi_arid) == last_id) fail("self context: its ID on AR");
+        if (axi_rd_queued[last_id]) fail("self context: a read queued on its context");
+      end
+      if (ptw_self_vld && ptw_self_walk == 6) window = 0;
+      if (fe_wst_vld && fe_wst_walk == 7) done = 1;
+    end
+    @(negedge clk);
+    if (start_at[6] != start_at[5] + 2 || start_at[7] != start_at[6] + 2)
+      fail($sformatf(
+           "self context: starts at %0d, %0d and %0d", start_at[5], start_at[6], start_at[7]));
+    if (rdy_low.size() != 2 || rdy_low[0] != start_at[5] + 1 || rdy_low[1] != start_at[6] + 1)
+      fail($sformatf("self context: ptw_start_rdy low in %0d cycles", rdy_low.size()));
+    foreach (walk_id[w])
+      if (w >= 5 && w <= 7 && walk_id[w] != last_id)
+        fail($sformatf("self context: walk %0d on context %0d", w, walk_id[w]));
+    if (ar_at[7].size() == 0 || ar_at[7][0] != start_at[7])
+      fail("self context: the walk after them did not read in its start cycle");
+    r_hold = 0;
+    for (int w = 0; w < 8; w++) wait_free(w);
+    check_self(5, "self context", 0);
+    check_self(6, "self context", 0);
+    finish_test("walks that read nothing use no AXI ID and free their context after two cycles",
+                first_error);
+  endtask
+
   string need_cancel[$] = '{
       "cancel running",
       "cancel finished",
@@ -2027,6 +2306,9 @@ module tb_ptw;
               "gpf implicit",
               "gpf final",
               "gpf vsatp root",
+              "finish without a read",
+              "finish without a read beside a finish",
+              "finish without a read beside an R beat",
               "af s2",
               "g leaf level 0",
               "g leaf level 1",
@@ -2073,6 +2355,11 @@ module tb_ptw;
     test_cancels();
     test_drops();
     test_first_held();
+    if (HYP != 0) begin
+      test_self_burst();
+      test_self_kill();
+      test_self_context();
+    end
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "walker unit test failed");

@@ -258,7 +258,7 @@ The whole case behind each line is in [doc/known_issues.rst](doc/known_issues.rs
 - A new context's first request accepted in the cycle an address fence is accepted is not tested, because the fence's set operation takes that SRAM cycle and the ports cannot reach the case.
 - With 15 or more contexts on slots, the scoreboard accepts a slot-pressure RETRY where the context may have been retired, because the ports do not show when a context waiting on a reserved slot is used.
 - The seed sweeps of this release are not part of `make test`, and none ran on the released RTL, because they came before walker contexts were freed at the finish.
-- The equivalence proofs of mutants m11 and m15 hold only at reduced sizes, because they are run at the small sizes of their units' proofs, where eqy finishes in minutes (`make mutants-eqy`).
+- The equivalence proof of mutant m15 holds only at a reduced size, because it is run at the small size of its unit's proof, where eqy finishes in minutes (`make mutants-eqy`).
 - The Spike cross-check runs no misaligned access and of the AMOs only `amoswap.d`, because neither the interface specification nor the model defines a misaligned access.
 - A miss that reaches L3 in the cycle a queued miss takes the walk start at a sweep-pass end starts one cycle late (4 cycles of overhead for one read in `walk_wait_sweep_end`, a known failure), because the front end has one walk start a cycle and gives it to the older miss.
 - A walk whose read a cancel drops keeps its walk entry until a cycle without a check-cycle finish, so with a memory that answers within a few cycles a new walk can wait for an entry.

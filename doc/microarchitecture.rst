@@ -1211,6 +1211,12 @@ finishes and answers it sees. ``make formal`` proves the
 ``fe_fence_stale`` is low once ``fnc_stale_mark`` has been low for eight
 cycles (one answer a cycle for each ID of a port). The front-end proof shows
 that side at its size of two IDs a port, where it is two cycles, together
-with the answer order and the oldest-first order of a walk's waiters. Run by hand with
+with the answer order, against walk ages, slack counts and spent flags that
+its top keeps itself, and that the design's ages and its waiters' counts
+equal them. Of the oldest-first order of a walk's waiters it shows the part
+that the picks give, the check-cycle answer and the oldest ready waiter. That
+a due waiter is never younger than a waiter of its walk that is not due
+needs that a miss merges with at most one walk, which the proof does not
+show in time, so that part is asserted by the checker alone. Run by hand with
 the limit lowered, the fence proof passes at 15 cycles and fails at 14. With ``fe_fence_stale`` held low it
 passes at 14 and fails at 13, the set operation's case above.

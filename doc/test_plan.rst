@@ -862,17 +862,19 @@ the block still shows.
        that a request after it takes the ID whose answer was just seen. A
        load r, accepted with nothing else outstanding, has its walk finish
        right after the port's last marked RETRY while a request with a spent
-       ID is held back, with r's beat from P+11 to P+14. The marks come from
+       ID waits behind that mark, with r's beat from P+11 to P+14. The marks come from
        a miss accepted in P+1 that meets the new epoch in L3 (sfence.vma
        without an address of a second ASID, and in the ``HYP`` builds
        hfence.vvma and hfence.gvma of a V=1 context), or from seven loads on
-       a walk that an address fence cancels in P+2. In the held-back rounds
-       a load whose ID was answered in P+6 merges onto a walk in its check
-       cycle and is due while exactly one mark is left, with five others
-       outstanding. The layouts with the late miss also run once without a
-       fence. r, and the walks whose answers time the case, must be answered
-       within 3 cycles beyond their round trip, the held-back load at most
-       6 cycles after its acceptance (microarchitecture document, fences),
+       a walk that an address fence cancels in P+2. In the rounds of the
+       waiter with a spent ID (``held-back waiter`` in the log, a name from
+       the order before slack counts) a load whose ID was answered in P+6
+       merges onto a walk in its check cycle and is due while exactly one
+       mark is left, with five others outstanding. The layouts with the late
+       miss also run once without a fence. r, and the walks whose answers
+       time the case, must be answered within 3 cycles beyond their round
+       trip, that load at most 6 cycles after its acceptance
+       (microarchitecture document, worst case of an address fence),
        the last marked RETRY must come where the specification's order puts
        it, every RETRY before ``fence_ack`` and the acknowledge at most 16
        cycles after presentation. Acceptances, IDs, beats, the fence and the
@@ -1100,7 +1102,7 @@ every frame at one size, and now does both.
 Cover points
 ------------
 
-``make coverage`` reads this table. Thirteen of the cover points are
+``make coverage`` reads this table. Fifteen of the cover points are
 figures printed at the end of each run. The end-of-test summary prints the
 performance-event counts, the hit-latency histogram, the largest fence
 acknowledge latency, the most AXI reads outstanding, the reset count and the
@@ -1180,9 +1182,15 @@ report does not read them.
    * - mark answered after a walk answer from P+6
      - ``fe checker:`` marks after a walk answer
      - ``random``, ``random_fastmem``, ``mc_fence_storm``, ``ar_backpressure``, ``reset_zero_traffic``, ``super_slot_mix``
-   * - held-back waiter answered once the marks are done
-     - ``fe checker:`` held-back answers after the marks
-     - ``fence_held_back``
+   * - due waiter answered ahead of the first waiter of a walk that finishes
+     - ``fe checker:`` due answers ahead of a finishing walk
+     - ``fence_ack_busy_lane``, ``fence_mark_stream``, ``random``, ``random_fastmem``
+   * - ready waiter that is not due passed by a walk that finishes
+     - ``fe checker:`` ready waiters passed by a finishing walk
+     - ``fence_ack_busy_lane``, ``fence_mark_stream``, ``fence_held_back``, ``walk_again_early_free``, ``random_fastmem``
+   * - due waiter with a clear spent flag answered while a mark is left
+     - ``fe checker:`` due answers beside marks
+     - ``fence_ack_busy_lane``, ``fence_mark_stream``, ``random``
    * - one hit a cycle while six walks stay in flight
      - ``window cycles`` and ``reads outstanding in the window`` lines
      - ``hit_latency``

@@ -5,11 +5,14 @@
 // a follower of a queued leader with its page, starts a walk or queues as a
 // leader itself, and the oldest leader that can start takes a free walk ahead
 // of the miss, from the walk start descriptor it was given in L3. Every port
-// gets one answer a cycle: a waiter on the walk that finishes now, then one on
-// a finished walk, then a stale entry. Entries that turn stale while a fence
-// has its marking window open are marked and hold the fence's acknowledge.
-// After the window a walk answer can still go ahead of a port's marks, but
-// only once for each ID, so the marks are gone within one answer per ID.
+// gets one answer a cycle: its oldest due waiter, then the first waiter of
+// the walk that finishes now, then its oldest other waiter of a finished
+// walk, then a stale entry. A waiter is due when its slack count, set from
+// its walk's age at its merge, has counted down to zero. Entries that turn
+// stale while a fence has its marking window open are marked and hold the
+// fence's acknowledge. After the window a walk answer can still go ahead of a
+// port's marks, but only once for each ID, so the marks are gone within one
+// answer per ID.
 
 module vt_fe_pend (
     clk,
@@ -112,6 +115,8 @@ module vt_fe_pend (
   localparam IDS = 1 << ID_W;
   localparam AGE_PAIRS = (PEND * (PEND - 1)) >> 1;
   localparam ID_PAIRS = (IDS * (IDS - 1)) >> 1;
+  localparam COUNT_W = 4;
+  localparam [COUNT_W-1:0] COUNT_MAX = {COUNT_W{1'b1}};
 
   genvar gi;
   genvar gj;
@@ -172,7 +177,6 @@ module vt_fe_pend (
   reg [PEND-1:0] fe_pend_stale;
   reg [PEND-1:0] fe_pend_mark;
   reg [PEND-1:0] fe_pend_spent;
-  reg [PEND-1:0] fe_pend_held_back;
   reg [PEND*WALK_ENTRIES-1:0] fe_pend_wait;
   reg [PEND*PAGE_W-1:0] fe_pend_page;
   reg [PEND*SLOT_W-1:0] fe_pend_slot;
@@ -186,6 +190,11 @@ module vt_fe_pend (
 
   // Bit (i, j) of a port with i < j is set when ID i was written before ID j
   reg [PORTS*ID_PAIRS-1:0] fe_id_age;
+
+  // Cycles since each busy walk's start, up to 15 and stopped at its finish,
+  // and each waiter's slack count, which is zero when the waiter is due
+  reg [WALK_ENTRIES*COUNT_W-1:0] fe_walk_age;
+  reg [PEND*COUNT_W-1:0] fe_pend_slack;
 
   // per-entry slot view
   wire [PEND-1:0] fe_pend_queued;
@@ -377,17 +386,92 @@ module vt_fe_pend (
     end
   endgenerate
 
-  // Walk-lane answers. The first waiter of each walk and port comes from
-  // flops only, so the late ptw_fin_walk just selects among the walks. It is
-  // the oldest waiter, taken among the IDs with a clear spent flag when there
-  // are any.
+  // Walk age and slack counts. A request that starts a walk, from L3 or from
+  // the queue, gets a count of 0, one that merges onto a running walk the
+  // walk's age, and one that merges onto a walk that finishes now or has
+  // finished the age less one. A waiter's count goes down in every cycle in
+  // which its walk finishes or has finished. The late fe_fin_walk only
+  // selects: the age or the age less one for a merge, and whether an age
+  // stops or a count goes down.
+  reg [COUNT_W-1:0] fe_hit_age;
+  wire fe_hit_done;
+  wire fe_hit_fin;
+  wire [COUNT_W-1:0] fe_new_slack;
+
+  always @(*) begin : p_hit_age
+    integer w;
+    fe_hit_age = {COUNT_W{1'b0}};
+    for (w = 0; w < WALK_ENTRIES; w = w + 1) begin
+      fe_hit_age = fe_hit_age | ({COUNT_W{fe_walk_hit_l3[w]}} & fe_walk_age[w*COUNT_W+:COUNT_W]);
+    end
+  end
+
+  // A busy walk's age is at least 1, and without a merge the count is 0.
+  assign fe_hit_done  = |(fe_walk_hit_l3 & fe_walk_done);
+  assign fe_hit_fin   = |(fe_walk_hit_l3 & fe_fin_walk);
+  assign fe_new_slack = (fe_hit_fin | fe_hit_done) ? fe_hit_age - 1'b1 : fe_hit_age;
+
+  generate
+    for (gw = 0; gw < WALK_ENTRIES; gw = gw + 1) begin : g_walk_age
+      wire [COUNT_W-1:0] age = fe_walk_age[gw*COUNT_W+:COUNT_W];
+      wire running = fe_walk_busy[gw] & ~fe_walk_done[gw] & (age != COUNT_MAX);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          fe_walk_age[gw*COUNT_W+:COUNT_W] <= {COUNT_W{1'b0}};
+        end else if (fe_start_walk[gw]) begin
+          fe_walk_age[gw*COUNT_W+:COUNT_W] <= {{(COUNT_W - 1) {1'b0}}, 1'b1};
+        end else if (running & ~fe_fin_walk[gw]) begin
+          fe_walk_age[gw*COUNT_W+:COUNT_W] <= age + 1'b1;
+        end
+      end
+    end
+
+    for (gi = 0; gi < PEND; gi = gi + 1) begin : g_slack
+      wire [WALK_ENTRIES-1:0] wait_on = fe_pend_wait[gi*WALK_ENTRIES+:WALK_ENTRIES];
+      wire [COUNT_W-1:0] slack = fe_pend_slack[gi*COUNT_W+:COUNT_W];
+      wire counting = (slack != {COUNT_W{1'b0}});
+      wire down = counting & (|(wait_on & fe_walk_done) | |(wait_on & fe_fin_walk));
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          fe_pend_slack[gi*COUNT_W+:COUNT_W] <= {COUNT_W{1'b0}};
+        end else if (fe_pend_write[gi]) begin
+          fe_pend_slack[gi*COUNT_W+:COUNT_W] <= fe_new_slack;
+        end else if (fe_pend_start[gi]) begin
+          fe_pend_slack[gi*COUNT_W+:COUNT_W] <= {COUNT_W{1'b0}};
+        end else if (down) begin
+          fe_pend_slack[gi*COUNT_W+:COUNT_W] <= slack - 1'b1;
+        end
+      end
+    end
+  endgenerate
+
+  // Walk-lane answers. The first waiter of each walk and port, and each
+  // port's oldest due waiter and oldest waiter of a finished walk, come from
+  // flops only, so the late ptw_fin_walk just selects among the walks and
+  // then between the finishing walk and the picks. The first waiter is the
+  // oldest, taken among the IDs with a clear spent flag when there are any.
   wire [WALK_ENTRIES*PORTS-1:0] fe_first_any;
   wire [WALK_ENTRIES*PORTS-1:0] fe_first_fresh;
   wire [WALK_ENTRIES*PORTS*ID_W-1:0] fe_first_id;
   wire [WALK_ENTRIES*PORTS*ATTR_W-1:0] fe_first_attr;
   wire [PEND-1:0] fe_answer_clear;
   wire [PORTS-1:0] fe_mark_late;
-  wire [PORTS-1:0] fe_mark_taken;
+
+  // each waiter's walk, and whether its answer is RETRY because that walk
+  // is killed or cancelled
+  wire [PEND*WALK_W-1:0] fe_wait_walk;
+  wire [PEND-1:0] fe_wait_retry;
+
+  generate
+    for (gi = 0; gi < PEND; gi = gi + 1) begin : g_wait_walk
+      wire [WALK_ENTRIES-1:0] wait_on = fe_pend_wait[gi*WALK_ENTRIES+:WALK_ENTRIES];
+
+      assign fe_wait_walk[gi*WALK_W+:WALK_W] = lowest_walk(wait_on);
+      assign fe_wait_retry[gi] = |(wait_on & (fe_walk_kill | fe_walk_cancel));
+    end
+  endgenerate
 
   generate
     for (gw = 0; gw < WALK_ENTRIES; gw = gw + 1) begin : g_first_walk
@@ -428,22 +512,24 @@ module vt_fe_pend (
     end
 
     for (gp = 0; gp < PORTS; gp = gp + 1) begin : g_answer
-      wire [WALK_ENTRIES-1:0] fin_hit;
-      wire [WALK_ENTRIES-1:0] held_hit;
-      wire [WALK_ENTRIES-1:0] fin_fresh;
-      wire [WALK_ENTRIES-1:0] held_fresh;
-      wire [WALK_W-1:0] held_walk;
+      wire [WALK_ENTRIES-1:0] fin_open;
+      wire [IDS-1:0] ready;
+      wire [IDS-1:0] due;
+      wire [IDS-1:0] fresh;
+      wire [IDS-1:0] choice;
+      wire [IDS-1:0] oldest;
       wire [IDS-1:0] stale;
       wire [IDS-1:0] mark;
-      wire [IDS-1:0] back;
+      wire [ID_W-1:0] pick_id;
+      reg [ATTR_W-1:0] pick_attr;
+      reg [WALK_W-1:0] pick_walk;
+      reg pick_retry;
       wire [ID_W-1:0] stale_id;
       wire [ID_W-1:0] mark_id;
-      wire [ID_W-1:0] back_id;
-      wire [WALK_W-1:0] back_walk;
       wire mark_late;
-      wire back_first;
+      wire due_go;
+      wire ready_go;
       wire fin_go;
-      wire held_go;
       reg [ID_W-1:0] fin_id;
       reg [ATTR_W-1:0] fin_attr;
       reg fin_kill;
@@ -453,37 +539,67 @@ module vt_fe_pend (
       reg retry;
       reg fin;
       reg valid;
-      reg mark_taken;
-
-      for (gw = 0; gw < WALK_ENTRIES; gw = gw + 1) begin : g_hit
-        assign fin_hit[gw]  = fe_fin_walk[gw] & fe_first_any[gw*PORTS+gp];
-        assign held_hit[gw] = fe_walk_done[gw] & fe_first_any[gw*PORTS+gp];
-      end
-
-      // waiters with a clear spent flag
-      for (gw = 0; gw < WALK_ENTRIES; gw = gw + 1) begin : g_fresh
-        assign fin_fresh[gw]  = fe_fin_walk[gw] & fe_first_fresh[gw*PORTS+gp];
-        assign held_fresh[gw] = fe_walk_done[gw] & fe_first_fresh[gw*PORTS+gp];
-      end
-
-      // held-back waiters of finished walks
-      for (gi = 0; gi < IDS; gi = gi + 1) begin : g_back
-        assign back[gi] = fe_pend_held_back[gp*IDS+gi]
-            & |(fe_pend_wait[(gp*IDS+gi)*WALK_ENTRIES+:WALK_ENTRIES] & fe_walk_done);
-      end
 
       assign stale = fe_pend_stale[gp*IDS+:IDS];
       assign mark = fe_pend_mark[gp*IDS+:IDS];
       assign mark_id = lowest_id(mark);
       assign mark_late = |mark & ~fnc_stale_mark;
-      assign back_id = lowest_id(back);
-      assign back_walk = lowest_walk(fe_pend_wait[(gp*IDS+back_id)*WALK_ENTRIES+:WALK_ENTRIES]);
-      assign back_first = |back & ~|mark;
-      assign held_walk = lowest_walk(mark_late ? held_fresh : held_hit);
 
       // Marked entries go first among stale ones, so an entry answered from
       // the stale branch is the marked one whenever there is one.
       assign stale_id = |mark ? mark_id : lowest_id(stale);
+
+      // Ready waiters (their walk has finished) and the due ones among them.
+      // While the port has a mark after the window, the picks take only IDs
+      // with a clear spent flag, and the stale branch then takes the lowest
+      // mark.
+      for (gi = 0; gi < IDS; gi = gi + 1) begin : g_ready
+        assign ready[gi] = |(fe_pend_wait[(gp*IDS+gi)*WALK_ENTRIES+:WALK_ENTRIES] & fe_walk_done);
+        assign due[gi] = ready[gi] & (fe_pend_slack[(gp*IDS+gi)*COUNT_W+:COUNT_W] == {COUNT_W{1'b0}});
+      end
+
+      assign fresh = mark_late ? ~fe_pend_spent[gp*IDS+:IDS] : {IDS{1'b1}};
+      assign due_go = |(due & fresh);
+      assign ready_go = |(ready & fresh);
+
+      // the oldest due waiter, else the oldest ready one, from flops
+      assign choice = due_go ? due & fresh : ready & fresh;
+
+      for (gi = 0; gi < IDS; gi = gi + 1) begin : g_oldest
+        wire [IDS-1:0] ahead;
+
+        for (gj = 0; gj < IDS; gj = gj + 1) begin : g_ahead
+          assign ahead[gj] = choice[gj] & fe_id_older[(gp*IDS+gj)*IDS+gi];
+        end
+
+        assign oldest[gi] = choice[gi] & ~|ahead;
+      end
+
+      // The order is total, so oldest is one-hot and selects the picked
+      // entry's fields directly.
+      assign pick_id = lowest_id(oldest);
+
+      always @(*) begin : p_pick
+        integer i;
+        pick_attr  = {ATTR_W{1'b0}};
+        pick_walk  = {WALK_W{1'b0}};
+        pick_retry = 1'b0;
+        for (i = 0; i < IDS; i = i + 1) begin
+          pick_attr = pick_attr | ({ATTR_W{oldest[i]}} & fe_pend_attr[(gp*IDS+i)*ATTR_W+:ATTR_W]);
+          pick_walk = pick_walk | ({WALK_W{oldest[i]}} & fe_wait_walk[(gp*IDS+i)*WALK_W+:WALK_W]);
+          pick_retry = pick_retry | (oldest[i] & fe_wait_retry[gp*IDS+i]);
+        end
+      end
+
+      // Walks whose first waiter may take the answer if they finish now: no
+      // due waiter goes first, and after the window the waiter's flag is
+      // clear. From flops, so the late fe_fin_walk only selects.
+      for (gw = 0; gw < WALK_ENTRIES; gw = gw + 1) begin : g_open
+        assign fin_open[gw] = ~due_go
+            & (mark_late ? fe_first_fresh[gw*PORTS+gp] : fe_first_any[gw*PORTS+gp]);
+      end
+
+      assign fin_go = |(fe_fin_walk & fin_open);
 
       always @(*) begin : p_fin
         integer w;
@@ -497,14 +613,8 @@ module vt_fe_pend (
         end
       end
 
-      // While a port has a mark after the window, only waiters with a clear
-      // spent flag go ahead of the marks, and the stale branch then takes the
-      // lowest mark.
-      assign fin_go  = mark_late ? |fin_fresh : |fin_hit;
-      assign held_go = mark_late ? |held_fresh : |held_hit;
-
-      // the walk finishing now, held-back waiters, finished walks, stale
-      // entries
+      // the walk finishing now unless a waiter is due, the picked waiter,
+      // stale entries
       always @(*) begin
         valid = 1'b1;
         id = {ID_W{1'b0}};
@@ -512,28 +622,21 @@ module vt_fe_pend (
         walk = {WALK_W{1'b0}};
         retry = 1'b0;
         fin = 1'b0;
-        mark_taken = 1'b0;
         if (fin_go) begin
           id = fin_id;
           attr = fin_attr;
           walk = ptw_fin_walk;
           retry = fin_kill;
           fin = 1'b1;
-        end else if (back_first) begin
-          id = back_id;
-          attr = fe_pend_attr[(gp*IDS+back_id)*ATTR_W+:ATTR_W];
-          walk = back_walk;
-          retry = fe_walk_kill[back_walk] | fe_walk_cancel[back_walk];
-        end else if (held_go) begin
-          id = fe_first_id[(held_walk*PORTS+gp)*ID_W+:ID_W];
-          attr = fe_first_attr[(held_walk*PORTS+gp)*ATTR_W+:ATTR_W];
-          walk = held_walk;
-          retry = fe_walk_kill[held_walk] | fe_walk_cancel[held_walk];
+        end else if (ready_go) begin
+          id = pick_id;
+          attr = pick_attr;
+          walk = pick_walk;
+          retry = pick_retry;
         end else if (|stale) begin
           id = stale_id;
           attr = fe_pend_attr[(gp*IDS+stale_id)*ATTR_W+:ATTR_W];
           retry = 1'b1;
-          mark_taken = |mark;
         end else begin
           valid = 1'b0;
         end
@@ -546,7 +649,6 @@ module vt_fe_pend (
       assign fe_ans_retry[gp] = retry;
       assign fe_ans_fin[gp] = fin;
       assign fe_mark_late[gp] = mark_late;
-      assign fe_mark_taken[gp] = mark_taken;
 
       for (gi = 0; gi < IDS; gi = gi + 1) begin : g_clear
         assign fe_answer_clear[gp*IDS+gi] = valid & (id == gi);
@@ -581,14 +683,10 @@ module vt_fe_pend (
 
   assign fe_fence_stale = fe_fence_stale_q;
 
-  // Spent and held-back flags. Every answer of a port with a mark after the
-  // window spends its ID until the port's last mark is answered, which bounds
-  // the answers ahead of the marks. A waiter of a finished walk that a mark
-  // passes over is held back, to go right after the walk finishing now once
-  // the marks are gone. It drops the flag if it turns stale, because only
-  // waiters go there.
+  // Spent flags. Every answer of a port with a mark after the window spends
+  // its ID until the port's last mark is answered, which bounds the answers
+  // ahead of the marks.
   wire [PEND-1:0] fe_spent_next;
-  wire [PEND-1:0] fe_held_back_next;
 
   generate
     for (gp = 0; gp < PORTS; gp = gp + 1) begin : g_spent_port
@@ -597,9 +695,6 @@ module vt_fe_pend (
 
         assign fe_spent_next[ENTRY] = |fe_mark_next[gp*IDS+:IDS]
             & (fe_pend_spent[ENTRY] | (fe_answer_clear[ENTRY] & fe_mark_late[gp]));
-        assign fe_held_back_next[ENTRY] = ~fe_answer_clear[ENTRY] & ~fe_pend_to_stale[ENTRY]
-            & (fe_pend_held_back[ENTRY] | (fe_mark_taken[gp]
-            & |(fe_pend_wait[ENTRY*WALK_ENTRIES+:WALK_ENTRIES] & (fe_walk_done | fe_fin_walk))));
       end
     end
   endgenerate
@@ -607,10 +702,8 @@ module vt_fe_pend (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fe_pend_spent <= {PEND{1'b0}};
-      fe_pend_held_back <= {PEND{1'b0}};
     end else begin
       fe_pend_spent <= fe_spent_next;
-      fe_pend_held_back <= fe_held_back_next;
     end
   end
 

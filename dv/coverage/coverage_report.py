@@ -233,7 +233,8 @@ def read_summaries(build, expected):
             "l1": r"max hit latency \d+ \((\d+)/(\d+)/(\d+) at 3/4/5\)",
             "old": r"(\d+) old translations",
             "lanes": r"fe checker: (\d+) check-cycle answers beside marks, (\d+) marks after a walk answer, "
-                     r"(\d+) held-back answers after the marks",
+                     r"(\d+) due answers ahead of a finishing walk, (\d+) ready waiters passed by a finishing walk, "
+                     r"(\d+) due answers beside marks",
         }
         for key, pattern in patterns.items():
             found = re.findall(pattern, body)
@@ -273,8 +274,12 @@ PRINTED = {
     "walk answered in its check cycle beside a fence's marks": [
         ("check-cycle answers beside marks", lambda r: r["lanes"][0])],
     "mark answered after a walk answer from P+6": [("marks after a walk answer", lambda r: r["lanes"][1])],
-    "held-back waiter answered once the marks are done": [
-        ("held-back answers after the marks", lambda r: r["lanes"][2])],
+    "due waiter answered ahead of the first waiter of a walk that finishes": [
+        ("due answers ahead of a finishing walk", lambda r: r["lanes"][2])],
+    "ready waiter that is not due passed by a walk that finishes": [
+        ("ready waiters passed by a finishing walk", lambda r: r["lanes"][3])],
+    "due waiter with a clear spent flag answered while a mark is left": [
+        ("due answers beside marks", lambda r: r["lanes"][4])],
 }
 
 

@@ -647,11 +647,27 @@ module vt_fe_formal (
 
   wire queue_start = fe_wst_vld && !u_fe.u_pend.fe_start_l3;
 
-  // Walk-lane order, against spent and held-back flags kept here from the
-  // answers. An ID answered while its port has a mark after the window is
-  // spent until the port has none, and a waiter passed over for a mark is
-  // held back until its answer. A walk's waiters on a port answer oldest
-  // first, among clear flags while the port has marks.
+  // Walk-lane order, against walk ages, slack counts and spent flags kept
+  // here from the starts, merges, finishes and answers. A port answers its
+  // oldest due waiter, else the first (oldest) waiter of the walk that
+  // finishes now, else its oldest other waiter of a finished walk, else a
+  // stale entry, marks first and lowest ID first. A waiter of a finished
+  // walk is due when its slack count is zero. A walk's age counts the cycles
+  // since its start, up to 15, and stops at its finish. A merge onto a
+  // running walk has the walk's age as its count, a merge onto a walk that
+  // finishes then or has finished the age less one, and any other request
+  // 0 while it does not wait, so also when it starts a walk from L3 or the
+  // queue. A waiter's count goes down in every cycle in which its walk
+  // finishes or has finished. An ID answered while its port has a mark
+  // after the window is spent until the port has none, and the three picks
+  // then take only IDs with a clear flag.
+  //
+  // The merge takes the OR of the ages of the walks that the miss matches,
+  // as the design does. A miss matches at most one walk, but the proof does
+  // not show that, and a count taken from one of the walks would leave it
+  // to find that out.
+  localparam COUNT_W = 4;
+
   function [ID_W-1:0] lowest_id;
     input [IDS-1:0] mask;
     integer i;
@@ -664,26 +680,28 @@ module vt_fe_formal (
   endfunction
 
   reg [PORTS*IDS-1:0] spent_q;
-  reg [PORTS*IDS-1:0] held_back_q;
   reg [WALK_ENTRIES-1:0] fin_now;
   reg [PORTS*IDS-1:0] fin_wait;
   reg [PORTS*IDS-1:0] done_wait;
+  reg [PORTS*IDS-1:0] due_wait;
   reg [PORTS-1:0] any_mark;
   reg [PORTS-1:0] mark_answer;
-  reg [PORTS-1:0] mark_fin_ok;
-  reg [PORTS-1:0] mark_done_ok;
-  reg [PORTS-1:0] mark_retry_ok;
-  reg [PORTS-1:0] held_first_ok;
+  reg [PORTS-1:0] lane_due_ok;
+  reg [PORTS-1:0] lane_fin_ok;
+  reg [PORTS-1:0] lane_ready_ok;
+  reg [PORTS-1:0] lane_stale_ok;
   reg [IDS-1:0] marked;
+  reg [IDS-1:0] clear;
+  reg [IDS-1:0] due_clear;
   reg [IDS-1:0] fin_clear;
-  reg [IDS-1:0] done_clear;
-  reg [IDS-1:0] held_wait;
+  reg [IDS-1:0] ready_clear;
   reg [ID_W-1:0] answer_id;
   reg [WALK_W-1:0] answer_walk;
   reg answer_waits;
-  reg [PORTS-1:0] lane_fin_ok;
+  reg [ID_W-1:0] first_due;
   reg [ID_W-1:0] first_fin;
-  reg answer_oldest;
+  reg [ID_W-1:0] first_ready;
+  reg [ID_W-1:0] first_stale;
   integer i;
 
   // older_q[e*IDS+j] is set when entry j of e's port was written before e
@@ -702,11 +720,55 @@ module vt_fe_formal (
     end
   end
 
+  // walk ages and slack counts
+  reg [WALK_ENTRIES*COUNT_W-1:0] count_q;
+  reg [PORTS*IDS*COUNT_W-1:0] slack_q;
+  reg [COUNT_W-1:0] merge_count;
+  reg merge_less;
+
   always @* begin
     for (w = 0; w < WALK_ENTRIES; w = w + 1) fin_now[w] = ptw_fin_vld && ptw_fin_walk == w;
+    merge_count = {COUNT_W{1'b0}};
+    merge_less = 1'b0;
+    for (w = 0; w < WALK_ENTRIES; w = w + 1) begin
+      if (u_fe.u_walk.fe_walk_hit_l3[w]) begin
+        merge_count = merge_count | count_q[w*COUNT_W+:COUNT_W];
+        merge_less = merge_less | walk_done_q[w] | fin_now[w];
+      end
+    end
+    merge_count = merge_count - {{(COUNT_W - 1) {1'b0}}, merge_less};
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_q <= {(WALK_ENTRIES * COUNT_W) {1'b0}};
+      slack_q <= {(PORTS * IDS * COUNT_W) {1'b0}};
+    end else begin
+      for (w = 0; w < WALK_ENTRIES; w = w + 1) begin
+        if (fe_wst_vld && fe_wst_walk == w) begin
+          count_q[w*COUNT_W+:COUNT_W] <= {{(COUNT_W - 1) {1'b0}}, 1'b1};
+        end else if (walk_busy_q[w] && !walk_done_q[w] && !fin_now[w] &&
+                     count_q[w*COUNT_W+:COUNT_W] != {COUNT_W{1'b1}}) begin
+          count_q[w*COUNT_W+:COUNT_W] <= count_q[w*COUNT_W+:COUNT_W] + 1'b1;
+        end
+      end
+      for (e = 0; e < PORTS * IDS; e = e + 1) begin
+        if (miss_l3 && entry_l3_hot_q[e]) begin
+          slack_q[e*COUNT_W+:COUNT_W] <= merge_count;
+        end else if (u_fe.u_pend.fe_pend_wait[e*WALK_ENTRIES+:WALK_ENTRIES] == {WALK_ENTRIES{1'b0}}) begin
+          slack_q[e*COUNT_W+:COUNT_W] <= {COUNT_W{1'b0}};
+        end else if ((fin_wait[e] || done_wait[e]) && slack_q[e*COUNT_W+:COUNT_W] != {COUNT_W{1'b0}}) begin
+          slack_q[e*COUNT_W+:COUNT_W] <= slack_q[e*COUNT_W+:COUNT_W] - 1'b1;
+        end
+      end
+    end
+  end
+
+  always @* begin
     for (e = 0; e < PORTS * IDS; e = e + 1) begin
       fin_wait[e] = |(u_fe.u_pend.fe_pend_wait[e*WALK_ENTRIES+:WALK_ENTRIES] & fin_now);
       done_wait[e] = |(u_fe.u_pend.fe_pend_wait[e*WALK_ENTRIES+:WALK_ENTRIES] & walk_busy_q & walk_done_q);
+      due_wait[e] = done_wait[e] && slack_q[e*COUNT_W+:COUNT_W] == {COUNT_W{1'b0}};
     end
     for (e = 0; e < PORTS; e = e + 1) begin
       marked = u_fe.u_pend.fe_pend_mark[e*IDS+:IDS];
@@ -715,46 +777,56 @@ module vt_fe_formal (
       answer_walk = fe_ans_walk[e*WALK_W+:WALK_W];
       answer_waits = u_fe.u_pend.fe_pend_wait[(e*IDS+answer_id)*WALK_ENTRIES+answer_walk];
       mark_answer[e] = fe_ans_vld[e] && fe_ans_retry[e] && marked[answer_id];
-      fin_clear = fin_wait[e*IDS+:IDS] & ~(spent_q[e*IDS+:IDS] & {IDS{any_mark[e]}});
-      done_clear = done_wait[e*IDS+:IDS] & ~(spent_q[e*IDS+:IDS] & {IDS{any_mark[e]}});
-      held_wait = held_back_q[e*IDS+:IDS] & (fin_wait[e*IDS+:IDS] | done_wait[e*IDS+:IDS]);
+      clear = (!fnc_stale_mark && any_mark[e]) ? ~spent_q[e*IDS+:IDS] : {IDS{1'b1}};
+      due_clear = due_wait[e*IDS+:IDS] & clear;
+      fin_clear = fin_wait[e*IDS+:IDS] & clear;
+      ready_clear = done_wait[e*IDS+:IDS] & clear;
+      first_due = lowest_id(due_clear);
       first_fin = lowest_id(fin_clear);
+      first_ready = lowest_id(ready_clear);
+      first_stale = lowest_id(any_mark[e] ? marked : u_fe.u_pend.fe_pend_stale[e*IDS+:IDS]);
       for (i = 0; i < IDS; i = i + 1) begin
+        if (due_clear[i] && older_q[(e*IDS+first_due)*IDS+i]) first_due = i[ID_W-1:0];
         if (fin_clear[i] && older_q[(e*IDS+first_fin)*IDS+i]) first_fin = i[ID_W-1:0];
+        if (ready_clear[i] && older_q[(e*IDS+first_ready)*IDS+i]) first_ready = i[ID_W-1:0];
       end
-      answer_oldest = 1'b1;
-      for (i = 0; i < IDS; i = i + 1) begin
-        if (u_fe.u_pend.fe_pend_wait[(e*IDS+i)*WALK_ENTRIES+answer_walk] &&
-            !(spent_q[e*IDS+i] && any_mark[e]) && older_q[(e*IDS+answer_id)*IDS+i])
-          answer_oldest = 1'b0;
-      end
-      mark_fin_ok[e] = fnc_stale_mark || !any_mark[e] || fin_clear == {IDS{1'b0}} ||
+      lane_due_ok[e] = due_clear == {IDS{1'b0}} ||
+          (fe_ans_vld[e] && !fe_ans_fin[e] && answer_id == first_due && answer_waits);
+      lane_fin_ok[e] = due_clear != {IDS{1'b0}} || fin_clear == {IDS{1'b0}} ||
           (fe_ans_vld[e] && fe_ans_fin[e] && answer_id == first_fin);
-      lane_fin_ok[e] = (!fnc_stale_mark && any_mark[e]) || fin_wait[e*IDS+:IDS] == {IDS{1'b0}} ||
-          (fe_ans_vld[e] && fe_ans_fin[e] && answer_id == first_fin);
-      mark_done_ok[e] = fnc_stale_mark || !any_mark[e] || fin_clear != {IDS{1'b0}} ||
-          done_clear == {IDS{1'b0}} ||
-          (fe_ans_vld[e] && !fe_ans_fin[e] && done_clear[answer_id] && answer_waits && answer_oldest);
-      mark_retry_ok[e] = fnc_stale_mark || !any_mark[e] || fin_clear != {IDS{1'b0}} ||
-          done_clear != {IDS{1'b0}} || mark_answer[e];
-      held_first_ok[e] = fnc_stale_mark || any_mark[e] || fin_wait[e*IDS+:IDS] != {IDS{1'b0}} ||
-          held_wait == {IDS{1'b0}} ||
-          (fe_ans_vld[e] && held_back_q[e*IDS+answer_id] &&
-           (answer_id == lowest_id(held_wait) || answer_id == lowest_id(held_back_q[e*IDS+:IDS])));
+      lane_ready_ok[e] = due_clear != {IDS{1'b0}} || fin_clear != {IDS{1'b0}} || ready_clear == {IDS{1'b0}} ||
+          (fe_ans_vld[e] && !fe_ans_fin[e] && answer_id == first_ready && answer_waits);
+      lane_stale_ok[e] = due_clear != {IDS{1'b0}} || fin_clear != {IDS{1'b0}} || ready_clear != {IDS{1'b0}} ||
+          (u_fe.u_pend.fe_pend_stale[e*IDS+:IDS] == {IDS{1'b0}} ? !fe_ans_vld[e] :
+           fe_ans_vld[e] && fe_ans_retry[e] && answer_id == first_stale &&
+           (fnc_stale_mark || !any_mark[e] || mark_answer[e]));
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       spent_q <= {(PORTS * IDS) {1'b0}};
-      held_back_q <= {(PORTS * IDS) {1'b0}};
     end else begin
       for (e = 0; e < PORTS * IDS; e = e + 1) begin
         if (!any_mark[e/IDS]) spent_q[e] <= 1'b0;
         else if (!fnc_stale_mark && answer_hot[e]) spent_q[e] <= 1'b1;
-        if (answer_hot[e]) held_back_q[e] <= 1'b0;
-        else if (mark_answer[e/IDS] && (fin_wait[e] || done_wait[e])) held_back_q[e] <= 1'b1;
       end
+    end
+  end
+
+  // Count lemmas: the design's walk ages and the slack counts of its
+  // waiters are the ones kept here.
+  reg [WALK_ENTRIES-1:0] age_ok;
+  reg [PORTS*IDS-1:0] slack_ok;
+
+  always @* begin
+    for (w = 0; w < WALK_ENTRIES; w = w + 1) begin
+      age_ok[w] = !walk_busy_q[w] ||
+          u_fe.u_pend.fe_walk_age[w*COUNT_W+:COUNT_W] == count_q[w*COUNT_W+:COUNT_W];
+    end
+    for (e = 0; e < PORTS * IDS; e = e + 1) begin
+      slack_ok[e] = u_fe.u_pend.fe_pend_wait[e*WALK_ENTRIES+:WALK_ENTRIES] == {WALK_ENTRIES{1'b0}} ||
+          u_fe.u_pend.fe_pend_slack[e*COUNT_W+:COUNT_W] == slack_q[e*COUNT_W+:COUNT_W];
     end
   end
 
@@ -810,11 +882,12 @@ module vt_fe_formal (
       a_mark_stale :
       assert ((u_fe.u_pend.fe_pend_mark & ~u_fe.u_pend.fe_pend_stale) == {(PORTS * IDS) {1'b0}});
       a_mark_drained : assert (fnc_stale_mark || window_closed_q < IDS || !fe_fence_stale);
-      a_mark_fin : assert (&mark_fin_ok);
-      a_mark_done : assert (&mark_done_ok);
-      a_mark_retry : assert (&mark_retry_ok);
+      a_age : assert (&age_ok);
+      a_slack : assert (&slack_ok);
+      a_lane_due : assert (&lane_due_ok);
       a_lane_fin : assert (&lane_fin_ok);
-      a_held_first : assert (&held_first_ok);
+      a_lane_ready : assert (&lane_ready_ok);
+      a_lane_stale : assert (&lane_stale_ok);
     end
   end
 

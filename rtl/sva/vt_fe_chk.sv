@@ -742,13 +742,25 @@ module vt_fe_chk (
   a_fence_stale :
   assert property (@(posedge clk) disable iff (!check_on) fe_fence_stale == (fe_pend_mark != '0));
 
-  // Walk-lane order. From P+6, while a port has a marked entry, it answers
-  // a waiter of the walk finishing now, then a waiter of a finished walk,
-  // then a mark, taking waiters only with a clear spent flag. The flags are
-  // kept here from the answers seen: an ID answered from P+6 while its port
-  // has a mark is spent until the port has none, and a waiter passed over
-  // for a mark is held back until its answer. Marks are set only while
+  // Walk-lane order. Every port answers its oldest due waiter, else the
+  // first waiter of the walk that finishes now, else its oldest other ready
+  // waiter, else a stale entry, marks first and lowest ID first. A ready
+  // waiter waits on a finished walk, and it is due when its slack count is
+  // zero. From P+6, while a port has a marked entry, the three picks take
+  // only IDs with a clear spent flag. Marks are set only while
   // fnc_stale_mark is high, so a mark with the window closed is after it.
+  //
+  // The walk ages, slack counts and spent flags are kept here from the
+  // starts, merges, finishes and answers seen. A walk's age counts the
+  // cycles since its start, up to 15, and stops at its finish. A request
+  // that starts a walk, from L3 or from the queue, has a count of 0, one
+  // that merges onto a running walk the walk's age, and one that merges onto
+  // a walk that finishes then or has finished the age less one. A waiter's
+  // count goes down in every cycle in which its walk finishes or has
+  // finished, down to 0. An ID answered from P+6 while its port has a mark
+  // is spent until the port has none.
+  localparam [3:0] COUNT_MAX = 4'd15;
+
   function automatic [ID_W-1:0] lowest_id(input [IDS-1:0] mask);
     lowest_id = '0;
     for (int i = IDS - 1; i >= 0; i--) begin
@@ -759,15 +771,50 @@ module vt_fe_chk (
   wire [WALK_ENTRIES-1:0] walk_fin_now = ptw_fin_vld ? WALK_ENTRIES'(1) << ptw_fin_walk : '0;
   wire [WALK_ENTRIES-1:0] walk_finished = walk_busy & walk_done;
 
+  reg [3:0] walk_count[WALK_ENTRIES];
+  reg [3:0] slack[PEND];
+  reg [3:0] merge_count;
+
+  // the count of a miss written in L3: the walk's age for a merge, less one
+  // once the walk finishes, and 0 for a start or a queued miss
+  always @(*) begin
+    merge_count = '0;
+    for (int w = 0; w < WALK_ENTRIES; w++) begin
+      if (fe_walk_hit_l3[w]) merge_count = walk_count[w] - ((walk_done[w] || walk_fin_now[w]) ? 4'd1 : 4'd0);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int w = 0; w < WALK_ENTRIES; w++) walk_count[w] <= '0;
+      for (int e = 0; e < PEND; e++) slack[e] <= '0;
+    end else begin
+      for (int w = 0; w < WALK_ENTRIES; w++) begin
+        if (fe_wst_vld && fe_wst_walk == w) walk_count[w] <= 4'd1;
+        else if (walk_busy[w] && !walk_done[w] && !walk_fin_now[w] && walk_count[w] != COUNT_MAX)
+          walk_count[w] <= walk_count[w] + 4'd1;
+      end
+      for (int e = 0; e < PEND; e++) begin
+        if (fe_pend_write[e]) slack[e] <= merge_count;
+        else if ((fe_pend_wait[e*WALK_ENTRIES+:WALK_ENTRIES] & (walk_finished | walk_fin_now)) != '0 &&
+                 slack[e] != '0)
+          slack[e] <= slack[e] - 4'd1;
+      end
+    end
+  end
+
   wire [PORTS-1:0] cover_fin_marks;
   wire [PORTS-1:0] cover_mark_after_walk;
-  wire [PORTS-1:0] cover_held_first;
+  wire [PORTS-1:0] cover_due_before_fin;
+  wire [PORTS-1:0] cover_ready_passed;
+  wire [PORTS-1:0] cover_due_marks;
 
   for (genvar q = 0; q < PORTS; q = q + 1) begin : g_order
     wire [IDS-1:0] marked = fe_pend_mark[q*IDS+:IDS];
     wire [IDS-1:0] stale = fe_pend_stale[q*IDS+:IDS];
     wire [IDS-1:0] fin_wait;
-    wire [IDS-1:0] done_wait;
+    wire [IDS-1:0] ready;
+    wire [IDS-1:0] due;
     wire [ID_W-1:0] answer_id = fe_ans_id[q*ID_W+:ID_W];
     wire [WALK_W-1:0] answer_walk = fe_ans_walk[q*WALK_W+:WALK_W];
     wire answer = fe_ans_vld[q];
@@ -778,35 +825,43 @@ module vt_fe_chk (
     for (genvar i = 0; i < IDS; i = i + 1) begin : g_wait
       wire [WALK_ENTRIES-1:0] wait_on = fe_pend_wait[(q*IDS+i)*WALK_ENTRIES+:WALK_ENTRIES];
 
-      assign fin_wait[i]  = (wait_on & walk_fin_now) != '0;
-      assign done_wait[i] = (wait_on & walk_finished) != '0;
+      assign fin_wait[i] = (wait_on & walk_fin_now) != '0;
+      assign ready[i] = (wait_on & walk_finished) != '0;
+      assign due[i] = ready[i] && slack[q*IDS+i] == '0;
     end
 
     reg [IDS-1:0] spent_q;
-    reg [IDS-1:0] held_back;
     reg walk_beside_q;
     wire any_mark = marked != '0;
     wire marks_after = !fnc_stale_mark && any_mark;
     wire [IDS-1:0] spent = spent_q & {IDS{any_mark}};
-    wire [IDS-1:0] fin_clear = fin_wait & ~spent;
-    wire [IDS-1:0] done_clear = done_wait & ~spent;
-    wire [IDS-1:0] held_wait = held_back & (fin_wait | done_wait);
+    wire [IDS-1:0] clear = marks_after ? ~spent : '1;
+    wire [IDS-1:0] due_clear = due & clear;
+    wire [IDS-1:0] fin_clear = fin_wait & clear;
+    wire [IDS-1:0] ready_clear = ready & clear;
+    wire [ID_W-1:0] stale_first = lowest_id(any_mark ? marked : stale);
     wire mark_answer = answer && fe_ans_retry[q] && marked[answer_id];
 
-    // A walk's waiters on a port answer oldest first, among clear flags
-    // while the port has marks. Pending entries are written in the order of
-    // acceptance, so arrival orders them.
+    // The oldest of each pick, by arrival: pending entries are written in
+    // the order of acceptance. A walk's waiters on a port answer oldest
+    // first, among clear flags while the port has marks after the window.
+    reg [ID_W-1:0] first_due;
     reg [ID_W-1:0] first_fin;
+    reg [ID_W-1:0] first_ready;
     reg answer_oldest;
 
     always @(*) begin
+      first_due = lowest_id(due_clear);
       first_fin = lowest_id(fin_clear);
+      first_ready = lowest_id(ready_clear);
       for (int i = 0; i < IDS; i++) begin
+        if (due_clear[i] && arrival[q*IDS+i] < arrival[q*IDS+first_due]) first_due = ID_W'(i);
         if (fin_clear[i] && arrival[q*IDS+i] < arrival[q*IDS+first_fin]) first_fin = ID_W'(i);
+        if (ready_clear[i] && arrival[q*IDS+i] < arrival[q*IDS+first_ready]) first_ready = ID_W'(i);
       end
       answer_oldest = answer_walk < WALK_ENTRIES;
       for (int i = 0; i < IDS; i++) begin
-        if (answer_walk < WALK_ENTRIES && fe_pend_wait[(q*IDS+i)*WALK_ENTRIES+answer_walk] && !spent[i] &&
+        if (answer_walk < WALK_ENTRIES && fe_pend_wait[(q*IDS+i)*WALK_ENTRIES+answer_walk] && clear[i] &&
             arrival[q*IDS+i] < arrival[{q[0], answer_id}])
           answer_oldest = 1'b0;
       end
@@ -815,60 +870,54 @@ module vt_fe_chk (
     always @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         spent_q <= '0;
-        held_back <= '0;
         walk_beside_q <= 1'b0;
       end else begin
         for (int i = 0; i < IDS; i++) begin
           if (!any_mark) spent_q[i] <= 1'b0;
           else if (!fnc_stale_mark && answer && answer_id == i) spent_q[i] <= 1'b1;
-          if (answer && answer_id == i) held_back[i] <= 1'b0;
-          else if (mark_answer && (fin_wait[i] || done_wait[i])) held_back[i] <= 1'b1;
         end
         if (!any_mark) walk_beside_q <= 1'b0;
         else if (marks_after && answer && !mark_answer) walk_beside_q <= 1'b1;
       end
     end
 
-    // marks after the window
-    a_mark_fin :
+    // 1: the oldest due waiter
+    a_lane_due :
     assert property (@(posedge clk) disable iff (!check_on)
-        marks_after && fin_clear != '0 |-> answer && answer_fin && answer_id == first_fin);
+        due_clear != '0 |-> answer && !answer_fin && answer_id == first_due && answer_waits);
 
-    a_mark_done :
-    assert property (@(posedge clk) disable iff (!check_on)
-        marks_after && fin_clear == '0 && done_clear != '0 |->
-        answer && !answer_fin && done_clear[answer_id] && answer_waits && answer_oldest);
-
-    a_mark_retry :
-    assert property (@(posedge clk) disable iff (!check_on)
-        marks_after && fin_clear == '0 && done_clear == '0 |-> mark_answer);
-
-    // Usual order, in the window and with no marks: the walk finishing
-    // now, held-back waiters once the marks are done, other waiters of
-    // finished walks, stale entries with marks first.
+    // 2: the first waiter of the walk that finishes now
     a_lane_fin :
     assert property (@(posedge clk) disable iff (!check_on)
-        !marks_after && fin_wait != '0 |-> answer && answer_fin && answer_id == first_fin);
+        due_clear == '0 && fin_clear != '0 |-> answer && answer_fin && answer_id == first_fin);
 
-    a_held_first :
+    // 3: the oldest other ready waiter
+    a_lane_ready :
     assert property (@(posedge clk) disable iff (!check_on)
-        !fnc_stale_mark && !any_mark && fin_wait == '0 && held_wait != '0 |->
-        answer && held_back[answer_id] &&
-        (answer_id == lowest_id(held_wait) || answer_id == lowest_id(held_back)));
+        due_clear == '0 && fin_clear == '0 && ready_clear != '0 |->
+        answer && !answer_fin && answer_id == first_ready && answer_waits);
 
-    // Not checked while the port has a held-back entry: a_held_first
-    // orders those that still wait, and no rule orders one whose walk was
-    // cancelled since, nor one left from an earlier fence in the window.
-    a_lane_usual :
+    // 4: a stale entry, marks first, lowest ID first; after the window the
+    // lowest mark
+    a_lane_stale :
     assert property (@(posedge clk) disable iff (!check_on)
-        !marks_after && fin_wait == '0 && held_back == '0 |->
-        (done_wait != '0 ? answer && !answer_fin && done_wait[answer_id] && answer_waits && answer_oldest
-        : stale != '0 ? answer && fe_ans_retry[q] && stale[answer_id] && (!any_mark || marked[answer_id])
-        : !answer));
+        due_clear == '0 && fin_clear == '0 && ready_clear == '0 && stale != '0 |->
+        answer && fe_ans_retry[q] && answer_id == stale_first && (!marks_after || mark_answer));
+
+    a_lane_idle :
+    assert property (@(posedge clk) disable iff (!check_on)
+        due_clear == '0 && fin_clear == '0 && ready_clear == '0 && stale == '0 |-> !answer);
+
+    // a walk's waiters on the port answer oldest first
+    a_walk_oldest :
+    assert property (@(posedge clk) disable iff (!check_on)
+        answer && answer_waits |-> answer_oldest);
 
     assign cover_fin_marks[q] = marks_after && answer && answer_fin;
     assign cover_mark_after_walk[q] = marks_after && mark_answer && walk_beside_q;
-    assign cover_held_first[q] = !fnc_stale_mark && !any_mark && answer && held_back[answer_id];
+    assign cover_due_before_fin[q] = answer && !answer_fin && due_clear[answer_id] && fin_clear != '0;
+    assign cover_ready_passed[q] = answer && answer_fin && (ready_clear & ~due) != '0;
+    assign cover_due_marks[q] = marks_after && answer && !answer_fin && due_clear[answer_id];
   end
 
   // No entry is marked from P+14. window_closed is 0 in P+6, the first
@@ -889,26 +938,32 @@ module vt_fe_chk (
   // cover points, printed at the end of the run
   int fin_marks_count;
   int mark_after_walk_count;
-  int held_first_count;
+  int due_before_fin_count;
+  int ready_passed_count;
+  int due_marks_count;
 
   always @(posedge clk) begin
     if (check_on) begin
       fin_marks_count <= fin_marks_count + $countones(cover_fin_marks);
       mark_after_walk_count <= mark_after_walk_count + $countones(cover_mark_after_walk);
-      held_first_count <= held_first_count + $countones(cover_held_first);
+      due_before_fin_count <= due_before_fin_count + $countones(cover_due_before_fin);
+      ready_passed_count <= ready_passed_count + $countones(cover_ready_passed);
+      due_marks_count <= due_marks_count + $countones(cover_due_marks);
     end
   end
 
   initial begin
     fin_marks_count = 0;
     mark_after_walk_count = 0;
-    held_first_count = 0;
+    due_before_fin_count = 0;
+    ready_passed_count = 0;
+    due_marks_count = 0;
   end
 
   final
     $display(
-        "  fe checker: %0d check-cycle answers beside marks, %0d marks after a walk answer, %0d held-back answers after the marks",
-        fin_marks_count, mark_after_walk_count, held_first_count);
+        "  fe checker: %0d check-cycle answers beside marks, %0d marks after a walk answer, %0d due answers ahead of a finishing walk, %0d ready waiters passed by a finishing walk, %0d due answers beside marks",
+        fin_marks_count, mark_after_walk_count, due_before_fin_count, ready_passed_count, due_marks_count);
 
   // single-cycle forms for formal
   always @(posedge clk) begin

@@ -948,6 +948,40 @@ the block still shows.
        wrong answer is printed with the context whose frame it carries, and
        at least 20 hit-lane answers must be for pages that another context
        had loaded before.
+   * - ``walk_answer_run``
+     - A V=0 Sv39 context with ASID 40 loads page Z on the instruction port
+       with ID 0 in cycle A, after a walk of Z's neighbour has left both of
+       Z's tables in the non-leaf cache, and loads Z again with ID 5 in A+1,
+       which merges onto the walk. A V=1 context (VMID 5, ASID 7, Sv39 over
+       Sv39x4) whose VS root is guest PPN 0x20000005, beyond the
+       guest-physical range, then loads a new page on the same port whenever
+       an ID is free, so each of its misses is a walk that reads nothing and
+       ends in a guest-page fault. The first round is the example of the
+       interface specification (timing): a 2-cycle round trip, Z's leaf read
+       on AR in A+4 with its beat in A+6, and eight loads of the V=1 context
+       accepted in A+2 to A+7, A+9 and A+10. 24 more rounds take round trips
+       of 2 to 12 cycles and 8 to 80 loads, each from a fresh reset. Every
+       answer of a request accepted with n others outstanding, n at most 5,
+       must come within the walker figure plus 1 + n cycles, or 2 + 2n for
+       a walk that reads nothing, which counts as one read with a round trip
+       of zero. In the example the second load of Z must also keep its
+       figure (A+9), and no load of the V=1 context may be answered after
+       one accepted later. Z's answers must come at most c + 8 cycles after
+       the walk's result, where c is the slack count of the
+       microarchitecture document (0 for the walk's own request, the walk's
+       age at the merge for the other). Each round prints the answers and
+       its largest lateness, and the test prints the totals.
+   * - ``walk_answer_block``
+     - The same V=0 context alone, in all four builds. Only the level-1
+       table of Z's region is cached, so the walk of Z and the walks of five
+       other pages of its 2 MiB block, loaded on the instruction port from
+       A+1+g, read two PTEs each. The five walks finish in the five cycles
+       right after Z's, on their own for round trips of 2 to 4 cycles with
+       g = 1, and with the six leaf beats placed one a cycle by the memory
+       model for round trips of 2 to 12 cycles with g = 1 and, from 3 cycles
+       on, g = 2 (24 rounds in all). The second load of Z is due in the
+       cycle after Z's first answer and must keep its figure. Every answer
+       must keep the bounds of ``walk_answer_run``.
 
 Corner cases at the ports
 -------------------------

@@ -982,6 +982,37 @@ the block still shows.
        on, g = 2 (24 rounds in all). The second load of Z is due in the
        cycle after Z's first answer and must keep its figure. Every answer
        must keep the bounds of ``walk_answer_run``.
+   * - ``walk_answer_mix``
+     - Bursts of two to seven loads on both ports, three in four on one
+       port, over 1 to 12 cycles of memory latency drawn per read. The loads
+       are of a V=1 context whose VS root is beyond the guest range (its
+       walks read nothing), of one-read walks in eight warm 2 MiB blocks of
+       a V=0 Sv39 context, and of a few cold Sv39 and Sv48 walks of 2 to 4
+       reads. Many loads have a second load of the same page on either port
+       1 to 6 cycles later, which merges onto the first one's walk. In three
+       bursts in ten a load of a warm page and its second load 1 to 3 cycles
+       later are followed on the same port by two to six no-read loads, as
+       in the example of the interface specification (answers due
+       together). A burst starts once at most three loads are open, so most
+       loads are accepted with at most five others outstanding. Every
+       walk-lane answer of a load accepted under that condition must come by
+       the walk answer figure plus 1 + n cycles, or 2 + 2n for a walk that
+       reads nothing, where n is the number of others outstanding at
+       acceptance. The figure of a second load that merged counts the
+       walk's reads whole from the first load's L3, and a walk that reads
+       nothing counts as one read of round trip zero. Every walk-lane answer
+       of a walk with a read, under the condition or not, must come at most
+       c + 8 cycles after its result: the cycle after the walk's last R beat,
+       or 4 cycles after its acceptance if later. c is 0 for the load that
+       started the walk, and for a merge the walk's age at the merge counted
+       from the first load's L3 (less one on a finished walk, at most 15),
+       which is never below the slack count of the microarchitecture
+       specification (walk answers). The reads of a walk are the leaf read
+       and the reads of the same AXI ID just before it on the page's path.
+       The run prints, for each kind of load, the answers under the
+       condition, those later than the figure, the largest lateness and
+       those beyond the bound, the largest wait after the result and the
+       RREADY-low cycles. The ``HYP=0`` builds run the V=0 loads only.
 
 Corner cases at the ports
 -------------------------

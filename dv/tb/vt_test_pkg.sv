@@ -65,6 +65,7 @@ package vt_test_pkg;
     `include "vt_tests_lane_stream.svh"
     `include "vt_tests_lane_ack.svh"
     `include "vt_tests_lane_run.svh"
+    `include "vt_tests_lane_mix.svh"
 
   endclass
 

@@ -292,6 +292,7 @@
         "fence_mark_stream": test_fence_mark_stream();
         "walk_answer_run": test_walk_answer_run();
         "walk_answer_block": test_walk_answer_block();
+        "walk_answer_mix": test_walk_answer_mix();
         default: begin
           fail($sformatf("unknown test %s", name));
         end

@@ -962,15 +962,15 @@ the block still shows.
        accepted in A+2 to A+7, A+9 and A+10. 24 more rounds take round trips
        of 2 to 12 cycles and 8 to 80 loads, each from a fresh reset. Every
        answer of a request accepted with n others outstanding, n at most 5,
-       must come within the walker figure plus 1 + n cycles, or 2 + 2n for
-       a walk that reads nothing, which counts as one read with a round trip
-       of zero. In the example the second load of Z must also keep its
-       figure (A+9), and no load of the V=1 context may be answered after
-       one accepted later. Z's answers must come at most c + 8 cycles after
-       the walk's result, where c is the slack count of the
-       microarchitecture document (0 for the walk's own request, the walk's
-       age at the merge for the other). Each round prints the answers and
-       its largest lateness, and the test prints the totals.
+       must come within the walker figure plus n cycles, where a walk that
+       reads nothing counts as one read with a round trip of zero. In the
+       example both loads of Z must also keep their figure (A+8 and A+9),
+       and no load of the V=1 context may be answered after one accepted
+       later. Every answer must be seen at most c + 8 cycles after its
+       result (interface specification, timing), for a walk that reads
+       nothing two cycles after the start of a walk whose first request was
+       accepted with at most four others outstanding. Each round prints the
+       answers and its largest lateness, and the test prints the totals.
    * - ``walk_answer_block``
      - The same V=0 context alone, in all four builds. Only the level-1
        table of Z's region is cached, so the walk of Z and the walks of five
@@ -996,9 +996,8 @@ the block still shows.
        together). A burst starts once at most three loads are open, so most
        loads are accepted with at most five others outstanding. Every
        walk-lane answer of a load accepted under that condition must come by
-       the walk answer figure plus 1 + n cycles, or 2 + 2n for a walk that
-       reads nothing, where n is the number of others outstanding at
-       acceptance. The figure of a second load that merged counts the
+       the walk answer figure plus n cycles, where n is the number of others
+       outstanding at acceptance. The figure of a second load that merged counts the
        walk's reads whole from the first load's L3, and a walk that reads
        nothing counts as one read of round trip zero. Every walk-lane answer
        of a walk with a read, under the condition or not, must come at most
@@ -1011,8 +1010,7 @@ the block still shows.
        and the reads of the same AXI ID just before it on the page's path.
        The run prints, for each kind of load, the answers under the
        condition, those later than the figure, the largest lateness and
-       those beyond the bound, the largest wait after the result and the
-       RREADY-low cycles. The ``HYP=0`` builds run the V=0 loads only.
+       those beyond the bound and the largest wait after the result. The ``HYP=0`` builds run the V=0 loads only.
 
 Corner cases at the ports
 -------------------------

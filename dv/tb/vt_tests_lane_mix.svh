@@ -402,7 +402,7 @@
           late = longint'(at.answered) - longint'(figure);
           if (others <= WALKS - 1) begin
             due_under[kind]++;
-            bound = (kind == DUE_NONE) ? 2 + 2 * others : 1 + others;
+            bound = others;
             if (late > 0) due_late[kind]++;
             if (late > due_most_late[kind]) due_most_late[kind] = late;
             if (late > bound) begin
@@ -457,9 +457,6 @@
       vt_table_t vs;
       vt_l1_answer_t a;
       longint unsigned start;
-      longint unsigned rready_low;
-      longint unsigned held;
-      longint unsigned unexpected;
       string line;
 
       due_warm = new_space(0, AMODE_SV39, 0, 16'd61);
@@ -501,9 +498,6 @@
       due_most_wait = -1000;
       due_most_wait_over_c = -1000;
       start = st.cycle;
-      rready_low = st.rready_low_cycles;
-      held = st.mem_beat_held_cycles;
-      unexpected = st.rready_low_unexpected;
       repeat (DUE_ROUNDS) due_block();
       st.ar_trace = 0;
 
@@ -522,9 +516,7 @@
       line = "";
       foreach (due_offsets[d]) line = {line, $sformatf(" %0d:%0d", d, due_offsets[d])};
       $display("walk_answer_mix: second load's acceptance after the first:walk-lane answers:%s", line);
-      $display("walk_answer_mix: %0d cycles, RREADY low %0d cycles (%0d with a beat held, %0d with no request outstanding whose walk reads nothing)",
-               st.cycle - start, st.rready_low_cycles - rready_low, st.mem_beat_held_cycles - held,
-               st.rready_low_unexpected - unexpected);
+      $display("walk_answer_mix: %0d cycles", st.cycle - start);
 
       // the traffic must be the one described
       check(due_under[DUE_WARM] >= due_measured[DUE_WARM] / 2, $sformatf(

@@ -184,7 +184,7 @@
         // answers due together, under the figure's condition
         if (others <= WALKS - 1) begin
           tally.under++;
-          bound = (reads.size() != 0) ? 1 + others : 2 + 2 * others;
+          bound = others;
           if (lateness > 0) tally.beyond++;
           if (reads.size() == 0 && lateness > tally.most_far) tally.most_far = lateness;
           if (lateness > most) begin
@@ -207,12 +207,15 @@
           second_at = a_offset(longint'(attempts[n].answered - a) - lateness);
         end
 
-        // wait from the result, for a walk that reads a PTE
-        if (reads.size() == 0) continue;
-        finish = reads[reads.size() - 1].r_cycle + 1;
+        // Wait from the result. A walk that reads nothing has its result two
+        // cycles after its start, which we know only for a walk that started
+        // in its first request's L3, so with a context and an entry free.
+        if (reads.size() != 0) finish = reads[reads.size() - 1].r_cycle + 1;
+        else if (others_outstanding(first) <= WALKS - 2) finish = attempts[first].accepted + 5;
+        else continue;
         result = (attempts[n].accepted + 4 > finish) ? attempts[n].accepted + 4 : finish;
         slack = run_slack(n, first, finish);
-        waited = longint'(attempts[n].answered) - 1 - longint'(result);
+        waited = longint'(attempts[n].answered) - longint'(result);
         if (waited - slack > tally.most_wait) tally.most_wait = waited - slack;
         if (waited > slack + 8) begin
           tally.slow++;

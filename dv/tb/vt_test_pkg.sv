@@ -64,6 +64,7 @@ package vt_test_pkg;
     `include "vt_tests_lane_order.svh"
     `include "vt_tests_lane_stream.svh"
     `include "vt_tests_lane_ack.svh"
+    `include "vt_tests_lane_retry.svh"
 
   endclass
 

@@ -290,6 +290,8 @@
         "fence_ack_busy_lane": test_fence_ack_busy_lane();
         "tag_ctx_isolation": test_tag_ctx_isolation();
         "fence_mark_stream": test_fence_mark_stream();
+        "walk_answer_retry": test_walk_answer_retry();
+        "fence_self_level": test_fence_self_level();
         default: begin
           fail($sformatf("unknown test %s", name));
         end

@@ -66,6 +66,7 @@ package vt_test_pkg;
     `include "vt_tests_lane_ack.svh"
     `include "vt_tests_lane_run.svh"
     `include "vt_tests_lane_mix.svh"
+    `include "vt_tests_lane_retry.svh"
 
   endclass
 

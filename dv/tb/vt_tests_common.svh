@@ -293,6 +293,8 @@
         "walk_answer_run": test_walk_answer_run();
         "walk_answer_block": test_walk_answer_block();
         "walk_answer_mix": test_walk_answer_mix();
+        "walk_answer_retry": test_walk_answer_retry();
+        "fence_self_level": test_fence_self_level();
         default: begin
           fail($sformatf("unknown test %s", name));
         end

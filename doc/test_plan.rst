@@ -982,6 +982,30 @@ the block still shows.
        on, g = 2 (24 rounds in all). The second load of Z is due in the
        cycle after Z's first answer and must keep its figure. Every answer
        must keep the bounds of ``walk_answer_run``.
+   * - ``walk_answer_retry``
+     - A load on the instruction port waits on a walk whose root read is
+       held long, and five new contexts then make the slot table retire
+       its context (two retirements ahead of time, two reservations, and an
+       eviction by the fifth context accepted in cycle E), so the load is
+       answered RETRY without a fence. Around the eviction the port's walk
+       lane is kept busy by seven loads of a page whose walk faults at its
+       root and the loads that merge onto it, and in the ``HYP=1`` builds
+       also by loads of a V=1 context whose guest root is out of range. 23
+       alignments of the eviction against the run. The RETRY must be seen
+       from E+2 to E+16 (the kill in E+1 and a count of 7), and every
+       walk-lane answer of the port must be the one the order of the
+       microarchitecture specification (walk answers) gives: the oldest due
+       entry, then the oldest ready waiter, then a stale entry, with no idle
+       lane cycle while an entry is due or ready.
+   * - ``fence_self_level``
+     - Three walks of an Sv48 context end on a 512 GiB leaf in walk entries
+       0 to 2, and three loads of a V=1 Sv39 context whose guest root is out
+       of range then start walks in the same entries. An hfence.vvma with an
+       address, with and without an ASID, is accepted in each cycle from the
+       first start to the cycle after the last. An address in another 1 GiB
+       block of the same 512 GiB region must give no RETRY, and one in the
+       loads' own block may, by the table of RETRY after a fence. The
+       scoreboard's RETRY rules stay on. ``HYP=1`` builds.
    * - ``walk_answer_mix``
      - Bursts of two to seven loads on both ports, three in four on one
        port, over 1 to 12 cycles of memory latency drawn per read. The loads

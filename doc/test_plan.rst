@@ -975,6 +975,93 @@ the block still shows.
        wrong answer is printed with the context whose frame it carries, and
        at least 20 hit-lane answers must be for pages that another context
        had loaded before.
+   * - ``walk_answer_run``
+     - A V=0 Sv39 context with ASID 40 loads page Z on the instruction port
+       with ID 0 in cycle A, after a walk of Z's neighbour has left both of
+       Z's tables in the non-leaf cache, and loads Z again with ID 5 in A+1,
+       which merges onto the walk. A V=1 context (VMID 5, ASID 7, Sv39 over
+       Sv39x4) whose VS root is guest PPN 0x20000005, beyond the
+       guest-physical range, then loads a new page on the same port whenever
+       an ID is free, so each of its misses is a walk that reads nothing and
+       ends in a guest-page fault. The first round is the example of the
+       interface specification (timing): a 2-cycle round trip, Z's leaf read
+       on AR in A+4 with its beat in A+6, and eight loads of the V=1 context
+       accepted in A+2 to A+7, A+9 and A+10. 24 more rounds take round trips
+       of 2 to 12 cycles and 8 to 80 loads, each from a fresh reset. Every
+       answer of a request accepted with n others outstanding, n at most 5,
+       must come within the walker figure plus n cycles, where a walk that
+       reads nothing counts as one read with a round trip of zero. In the
+       example both loads of Z must also keep their figure (A+8 and A+9),
+       and no load of the V=1 context may be answered after one accepted
+       later. Every answer must be seen at most c + 8 cycles after its
+       result (interface specification, timing), for a walk that reads
+       nothing two cycles after the start of a walk whose first request was
+       accepted with at most four others outstanding. Each round prints the
+       answers and its largest lateness, and the test prints the totals.
+   * - ``walk_answer_block``
+     - The same V=0 context alone, in all four builds. Only the level-1
+       table of Z's region is cached, so the walk of Z and the walks of five
+       other pages of its 2 MiB block, loaded on the instruction port from
+       A+1+g, read two PTEs each. The five walks finish in the five cycles
+       right after Z's, on their own for round trips of 2 to 4 cycles with
+       g = 1, and with the six leaf beats placed one a cycle by the memory
+       model for round trips of 2 to 12 cycles with g = 1 and, from 3 cycles
+       on, g = 2 (24 rounds in all). The second load of Z is due in the
+       cycle after Z's first answer and must keep its figure. Every answer
+       must keep the bounds of ``walk_answer_run``.
+   * - ``walk_answer_retry``
+     - A load on the instruction port waits on a walk whose root read is
+       held long, and five new contexts then make the slot table retire
+       its context (two retirements ahead of time, two reservations, and an
+       eviction by the fifth context accepted in cycle E), so the load is
+       answered RETRY without a fence. Around the eviction the port's walk
+       lane is kept busy by seven loads of a page whose walk faults at its
+       root and the loads that merge onto it, and in the ``HYP=1`` builds
+       also by loads of a V=1 context whose guest root is out of range. 23
+       alignments of the eviction against the run. The RETRY must be seen
+       from E+2 to E+16 (the kill in E+1 and a count of 7), and every
+       walk-lane answer of the port must be the one the order of the
+       microarchitecture specification (walk answers) gives: the oldest due
+       entry, then the oldest ready waiter, then a stale entry, with no idle
+       lane cycle while an entry is due or ready.
+   * - ``fence_self_level``
+     - Three walks of an Sv48 context end on a 512 GiB leaf in walk entries
+       0 to 2, and three loads of a V=1 Sv39 context whose guest root is out
+       of range then start walks in the same entries. An hfence.vvma with an
+       address, with and without an ASID, is accepted in each cycle from the
+       first start to the cycle after the last. An address in another 1 GiB
+       block of the same 512 GiB region must give no RETRY, and one in the
+       loads' own block may, by the table of RETRY after a fence. The
+       scoreboard's RETRY rules stay on. ``HYP=1`` builds.
+   * - ``walk_answer_mix``
+     - Bursts of two to seven loads on both ports, three in four on one
+       port, over 1 to 12 cycles of memory latency drawn per read. The loads
+       are of a V=1 context whose VS root is beyond the guest range (its
+       walks read nothing), of one-read walks in eight warm 2 MiB blocks of
+       a V=0 Sv39 context, and of a few cold Sv39 and Sv48 walks of 2 to 4
+       reads. Many loads have a second load of the same page on either port
+       1 to 6 cycles later, which merges onto the first one's walk. In three
+       bursts in ten a load of a warm page and its second load 1 to 3 cycles
+       later are followed on the same port by two to six no-read loads, as
+       in the example of the interface specification (answers due
+       together). A burst starts once at most three loads are open, so most
+       loads are accepted with at most five others outstanding. Every
+       walk-lane answer of a load accepted under that condition must come by
+       the walk answer figure plus n cycles, where n is the number of others
+       outstanding at acceptance. The figure of a second load that merged counts the
+       walk's reads whole from the first load's L3, and a walk that reads
+       nothing counts as one read of round trip zero. Every walk-lane answer
+       of a walk with a read, under the condition or not, must come at most
+       c + 8 cycles after its result: the cycle after the walk's last R beat,
+       or 4 cycles after its acceptance if later. c is 0 for the load that
+       started the walk, and for a merge the walk's age at the merge counted
+       from the first load's L3 (less one on a finished walk, at most 15),
+       which is never below the slack count of the microarchitecture
+       specification (walk answers). The reads of a walk are the leaf read
+       and the reads of the same AXI ID just before it on the page's path.
+       The run prints, for each kind of load, the answers under the
+       condition, those later than the figure, the largest lateness and
+       those beyond the bound and the largest wait after the result. The ``HYP=0`` builds run the V=0 loads only.
 
 Corner cases at the ports
 -------------------------

@@ -922,19 +922,12 @@ the block still shows.
        others outstanding, every cycle before its first read up to 2 cycles
        after the R beat of a read that was outstanding at a fence
        acknowledge or a walk-lane RETRY (interface specification, timing).
-       A miss may come after that figure only while its port's walk lane
-       gives another answer in every cycle from the figure to its own
-       answer, and then by at most 1 + n cycles for n others outstanding
-       (walk answers due together). Seeds 1 and 2 have 14 to 19 such
-       misses a phase on each of the four builds, each one cycle after the
-       figure.
        Every walk-lane RETRY must come between a fence's acceptance and its
        ``fence_ack``. A late miss is printed with its acceptance, the
        requests outstanding, its reads and overhead, the nearest fence and
        the answers on its port's walk lane after its last R beat. Each phase
        prints the misses measured and under the condition, the late ones,
-       those after the figure behind answers due together, the largest
-       overhead for each read count, the fences and their
+       the largest overhead for each read count, the fences and their
        largest acknowledge time.
    * - ``fence_ack_busy_lane``
      - Every fence form with targets meets a port whose eight IDs are all in

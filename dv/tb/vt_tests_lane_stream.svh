@@ -46,7 +46,6 @@
     int mark_late;
     int mark_late_retry;
     int mark_late_first_rule;
-    int mark_together;
     int mark_behind_stale;
     int mark_hits;
     int mark_retries;
@@ -202,7 +201,6 @@
       int reads;
       int nearest;
       bit behind_retry;
-      bit lane_busy;
       longint unsigned earliest;
       longint unsigned start;
       longint unsigned trips;
@@ -324,18 +322,6 @@
         if (overhead + longint'(forced) - longint'(forced_first) > 3 * reads) mark_late_first_rule++;
         if (overhead <= 3 * reads) continue;
 
-        // Answers due together: a miss may come after the figure only while
-        // its port's walk lane gives other answers in every cycle from the
-        // figure to its own, and by at most 1 + n cycles for n others
-        // outstanding (interface specification, timing).
-        lane_busy = 1;
-        for (longint unsigned c = at.answered - longint'(overhead - 3 * reads); c < at.answered; c++)
-          if (!walk_lane[at.port].exists(c)) lane_busy = 0;
-        if (lane_busy && overhead <= 3 * reads + 1 + others) begin
-          mark_together++;
-          continue;
-        end
-
         // the port's walk lane between the last R beat and the answer
         behind_retry = 0;
         line = "";
@@ -356,7 +342,7 @@
         errors++;
         $display("ERROR test cycle %0d: %s: main miss port %0d id %0d vpn %h accepted %0d with %0d others outstanding, %0d reads, answered %0d, overhead %0d cycles over %0d allowed (%0d cycles of forced wait, %0d before the first read's round trip, answer %0d cycles after the last R beat); nearest fence %s",
                  st.cycle, mark_phase_name, at.port, at.id, at.vpn, at.accepted, others, reads,
-                 at.answered, overhead, lane_busy ? 3 * reads + 1 + others : 3 * reads, forced, head, tail,
+                 at.answered, overhead, 3 * reads, forced, head, tail,
                  mark_fence_line(nearest, at.accepted, at.answered));
         $display("  walk lane of port %0d after the last R beat:%s", at.port, line);
       end
@@ -420,7 +406,6 @@
       mark_late = 0;
       mark_late_retry = 0;
       mark_late_first_rule = 0;
-      mark_together = 0;
       mark_behind_stale = 0;
       mark_hits = 0;
       mark_retries = 0;
@@ -443,9 +428,9 @@
       line = "";
       foreach (mark_most[reads])
         line = {line, $sformatf(" %0d:%0d/%0d", reads, mark_reads[reads], mark_most[reads])};
-      $display("fence_mark_stream, %s: %0d misses measured, %0d under the figure's condition (%0d with five others outstanding), %0d late (%0d behind walk-lane RETRYs of their port), %0d after the figure behind answers due together, %0d hits, %0d cycles",
+      $display("fence_mark_stream, %s: %0d misses measured, %0d under the figure's condition (%0d with five others outstanding), %0d late (%0d behind walk-lane RETRYs of their port), %0d hits, %0d cycles",
                mark_phase_name, mark_measured, mark_under, mark_five, mark_late, mark_late_retry,
-               mark_together, mark_hits, st.cycle - start);
+               mark_hits, st.cycle - start);
       $display("fence_mark_stream, %s: reads:misses/largest overhead under the condition:%s",
                mark_phase_name, line);
       line = "";

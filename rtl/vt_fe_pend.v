@@ -1,18 +1,15 @@
 // Front-end pending table and answers
 //
 // Every request that misses has a pending entry, indexed by its port and ID,
-// until it is answered. A miss in L3 waits on a walk that it matches, becomes
-// a follower of a queued leader with its page, starts a walk or queues as a
-// leader itself, and the oldest leader that can start takes a free walk ahead
-// of the miss, from the walk start descriptor it was given in L3. Every port
-// gets one answer a cycle: its oldest due waiter, then the first waiter of
-// the walk that finishes now, then its oldest other waiter of a finished
-// walk, then a stale entry. A waiter is due when its slack count, set from
-// its walk's age at its merge, has counted down to zero. Entries that turn
-// stale while a fence has its marking window open are marked and hold the
-// fence's acknowledge. After the window a walk answer can still go ahead of a
-// port's marks, but only once for each ID, so the marks are gone within one
-// answer per ID.
+// until it is answered. A miss in L3 merges onto a walk, follows a queued
+// leader with its page, starts a walk or queues as a leader, and the oldest
+// leader that can start takes a free walk ahead of the miss. Each port gives
+// one walk-lane answer a cycle: its oldest due entry (a waiter or a stale
+// entry whose slack count is zero, or the first waiter of the walk that
+// finishes now), else its oldest other ready waiter, else a stale entry.
+// Entries that turn stale in a fence's marking window are marked and hold the
+// fence's acknowledge, and after the window each ID of a port may go ahead of
+// the marks once.
 
 module vt_fe_pend (
     clk,
@@ -117,6 +114,7 @@ module vt_fe_pend (
   localparam ID_PAIRS = (IDS * (IDS - 1)) >> 1;
   localparam COUNT_W = 4;
   localparam [COUNT_W-1:0] COUNT_MAX = {COUNT_W{1'b1}};
+  localparam [COUNT_W-1:0] STALE_COUNT = 4'd7;
 
   genvar gi;
   genvar gj;
@@ -389,10 +387,10 @@ module vt_fe_pend (
   // Walk age and slack counts. A request that starts a walk, from L3 or from
   // the queue, gets a count of 0, one that merges onto a running walk the
   // walk's age, and one that merges onto a walk that finishes now or has
-  // finished the age less one. A waiter's count goes down in every cycle in
-  // which its walk finishes or has finished. The late fe_fin_walk only
-  // selects: the age or the age less one for a merge, and whether an age
-  // stops or a count goes down.
+  // finished the age less one. A stale entry gets 7. A count goes down in
+  // every cycle in which the entry's walk finishes or has finished, or the
+  // entry is stale. The late fe_fin_walk only selects: the age or the age
+  // less one for a merge, and whether an age stops or a count goes down.
   reg [COUNT_W-1:0] fe_hit_age;
   wire fe_hit_done;
   wire fe_hit_fin;
@@ -407,9 +405,10 @@ module vt_fe_pend (
   end
 
   // A busy walk's age is at least 1, and without a merge the count is 0.
-  assign fe_hit_done  = |(fe_walk_hit_l3 & fe_walk_done);
-  assign fe_hit_fin   = |(fe_walk_hit_l3 & fe_fin_walk);
-  assign fe_new_slack = (fe_hit_fin | fe_hit_done) ? fe_hit_age - 1'b1 : fe_hit_age;
+  assign fe_hit_done = |(fe_walk_hit_l3 & fe_walk_done);
+  assign fe_hit_fin = |(fe_walk_hit_l3 & fe_fin_walk);
+  assign fe_new_slack = fe_new_stale ? STALE_COUNT
+      : (fe_hit_fin | fe_hit_done) ? fe_hit_age - 1'b1 : fe_hit_age;
 
   generate
     for (gw = 0; gw < WALK_ENTRIES; gw = gw + 1) begin : g_walk_age
@@ -431,13 +430,18 @@ module vt_fe_pend (
       wire [WALK_ENTRIES-1:0] wait_on = fe_pend_wait[gi*WALK_ENTRIES+:WALK_ENTRIES];
       wire [COUNT_W-1:0] slack = fe_pend_slack[gi*COUNT_W+:COUNT_W];
       wire counting = (slack != {COUNT_W{1'b0}});
-      wire down = counting & (|(wait_on & fe_walk_done) | |(wait_on & fe_fin_walk));
+      wire down = counting
+          & (fe_pend_stale[gi] | |(wait_on & fe_walk_done) | |(wait_on & fe_fin_walk));
 
+      // An answered entry keeps its count, which the next write replaces,
+      // so that the late answer select stays off these flops.
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           fe_pend_slack[gi*COUNT_W+:COUNT_W] <= {COUNT_W{1'b0}};
         end else if (fe_pend_write[gi]) begin
           fe_pend_slack[gi*COUNT_W+:COUNT_W] <= fe_new_slack;
+        end else if (fe_pend_to_stale[gi]) begin
+          fe_pend_slack[gi*COUNT_W+:COUNT_W] <= STALE_COUNT;
         end else if (fe_pend_start[gi]) begin
           fe_pend_slack[gi*COUNT_W+:COUNT_W] <= {COUNT_W{1'b0}};
         end else if (down) begin
@@ -447,13 +451,15 @@ module vt_fe_pend (
     end
   endgenerate
 
-  // Walk-lane answers. The first waiter of each walk and port, and each
-  // port's oldest due waiter and oldest waiter of a finished walk, come from
-  // flops only, so the late ptw_fin_walk just selects among the walks and
-  // then between the finishing walk and the picks. The first waiter is the
-  // oldest, taken among the IDs with a clear spent flag when there are any.
+  // Walk-lane answers. The first waiter of each walk and port, whether it is
+  // older than every due entry of the port, and each port's oldest due entry
+  // and oldest ready waiter come from flops only, so the late ptw_fin_walk
+  // just selects among the walks and then between the finishing walk and the
+  // picks. The first waiter is the oldest, taken among the IDs with a clear
+  // spent flag when there are any.
   wire [WALK_ENTRIES*PORTS-1:0] fe_first_any;
   wire [WALK_ENTRIES*PORTS-1:0] fe_first_fresh;
+  wire [WALK_ENTRIES*PORTS*IDS-1:0] fe_first_hot;
   wire [WALK_ENTRIES*PORTS*ID_W-1:0] fe_first_id;
   wire [WALK_ENTRIES*PORTS*ATTR_W-1:0] fe_first_attr;
   wire [PEND-1:0] fe_answer_clear;
@@ -503,6 +509,7 @@ module vt_fe_pend (
         assign first = lowest_id(oldest);
         assign fe_first_any[gw*PORTS+gp] = |mask;
         assign fe_first_fresh[gw*PORTS+gp] = |fresh;
+        assign fe_first_hot[(gw*PORTS+gp)*IDS+:IDS] = oldest;
         assign fe_first_id[(gw*PORTS+gp)*ID_W+:ID_W] = first;
         assign fe_first_attr[(gw*PORTS+gp)*ATTR_W+:ATTR_W] =
             fe_pend_attr[(gp*IDS+first)*ATTR_W+:ATTR_W];
@@ -514,10 +521,12 @@ module vt_fe_pend (
     for (gp = 0; gp < PORTS; gp = gp + 1) begin : g_answer
       wire [WALK_ENTRIES-1:0] fin_open;
       wire [IDS-1:0] ready;
+      wire [IDS-1:0] zero;
       wire [IDS-1:0] due;
       wire [IDS-1:0] fresh;
       wire [IDS-1:0] choice;
       wire [IDS-1:0] oldest;
+      wire [IDS-1:0] before_due;
       wire [IDS-1:0] stale;
       wire [IDS-1:0] mark;
       wire [ID_W-1:0] pick_id;
@@ -549,30 +558,34 @@ module vt_fe_pend (
       // the stale branch is the marked one whenever there is one.
       assign stale_id = |mark ? mark_id : lowest_id(stale);
 
-      // Ready waiters (their walk has finished) and the due ones among them.
-      // While the port has a mark after the window, the picks take only IDs
-      // with a clear spent flag, and the stale branch then takes the lowest
-      // mark.
+      // Ready waiters (their walk has finished), and due entries: ready
+      // waiters and stale entries whose count is zero. While the port has a
+      // mark after the window, the picks take only waiters with a clear
+      // spent flag, and the stale branch then takes the lowest mark.
       for (gi = 0; gi < IDS; gi = gi + 1) begin : g_ready
         assign ready[gi] = |(fe_pend_wait[(gp*IDS+gi)*WALK_ENTRIES+:WALK_ENTRIES] & fe_walk_done);
-        assign due[gi] = ready[gi] & (fe_pend_slack[(gp*IDS+gi)*COUNT_W+:COUNT_W] == {COUNT_W{1'b0}});
+        assign zero[gi] = (fe_pend_slack[(gp*IDS+gi)*COUNT_W+:COUNT_W] == {COUNT_W{1'b0}});
       end
 
       assign fresh = mark_late ? ~fe_pend_spent[gp*IDS+:IDS] : {IDS{1'b1}};
-      assign due_go = |(due & fresh);
+      assign due = mark_late ? ready & zero & fresh : (ready | stale) & zero;
+      assign due_go = |due;
       assign ready_go = |(ready & fresh);
 
-      // the oldest due waiter, else the oldest ready one, from flops
-      assign choice = due_go ? due & fresh : ready & fresh;
+      // the oldest due entry, else the oldest ready waiter, from flops
+      assign choice = due_go ? due : ready & fresh;
 
       for (gi = 0; gi < IDS; gi = gi + 1) begin : g_oldest
         wire [IDS-1:0] ahead;
+        wire [IDS-1:0] due_ahead;
 
         for (gj = 0; gj < IDS; gj = gj + 1) begin : g_ahead
           assign ahead[gj] = choice[gj] & fe_id_older[(gp*IDS+gj)*IDS+gi];
+          assign due_ahead[gj] = due[gj] & fe_id_older[(gp*IDS+gj)*IDS+gi];
         end
 
         assign oldest[gi] = choice[gi] & ~|ahead;
+        assign before_due[gi] = ~|due_ahead;
       end
 
       // The order is total, so oldest is one-hot and selects the picked
@@ -587,15 +600,15 @@ module vt_fe_pend (
         for (i = 0; i < IDS; i = i + 1) begin
           pick_attr = pick_attr | ({ATTR_W{oldest[i]}} & fe_pend_attr[(gp*IDS+i)*ATTR_W+:ATTR_W]);
           pick_walk = pick_walk | ({WALK_W{oldest[i]}} & fe_wait_walk[(gp*IDS+i)*WALK_W+:WALK_W]);
-          pick_retry = pick_retry | (oldest[i] & fe_wait_retry[gp*IDS+i]);
+          pick_retry = pick_retry | (oldest[i] & (fe_wait_retry[gp*IDS+i] | stale[i]));
         end
       end
 
-      // Walks whose first waiter may take the answer if they finish now: no
-      // due waiter goes first, and after the window the waiter's flag is
-      // clear. From flops, so the late fe_fin_walk only selects.
+      // Walks whose first waiter takes the answer if they finish now: it is
+      // older than every due entry, and after the window its flag is clear.
+      // From flops, so the late fe_fin_walk only selects.
       for (gw = 0; gw < WALK_ENTRIES; gw = gw + 1) begin : g_open
-        assign fin_open[gw] = ~due_go
+        assign fin_open[gw] = |(fe_first_hot[(gw*PORTS+gp)*IDS+:IDS] & before_due)
             & (mark_late ? fe_first_fresh[gw*PORTS+gp] : fe_first_any[gw*PORTS+gp]);
       end
 
@@ -613,8 +626,8 @@ module vt_fe_pend (
         end
       end
 
-      // the walk finishing now unless a waiter is due, the picked waiter,
-      // stale entries
+      // the finishing walk's waiter, the oldest due entry, the oldest ready
+      // waiter, a stale entry
       always @(*) begin
         valid = 1'b1;
         id = {ID_W{1'b0}};
@@ -628,7 +641,7 @@ module vt_fe_pend (
           walk = ptw_fin_walk;
           retry = fin_kill;
           fin = 1'b1;
-        end else if (ready_go) begin
+        end else if (due_go | ready_go) begin
           id = pick_id;
           attr = pick_attr;
           walk = pick_walk;

@@ -368,7 +368,8 @@ The front end is built from three modules, with ``vt_fe`` as its top.
      - The pending table, the miss queue with its age order, the choice in L3
        between a merge, a walk start and the queue, the walk start fields and
        the walk-lane answers with the age order of each port's IDs, the walk
-       age and slack counts, the fence marks and the spent flags.
+       ages, the slack counts of waiters and stale entries, the fence marks
+       and the spent flags.
    * - ``vt_fe_walk``
      - The walk entries (each walk's page, slot, epoch and state from its
        start to its free), the merge compare of the miss in L3, the pick of
@@ -1213,19 +1214,26 @@ fence checker asserts the 16-cycle limit and that no entry is marked when
 entries that turned stale in the window are marked, that every walk-lane
 answer is the one that the order of `Walk answers`_ gives, with the spent
 flags after the window, that a walk's waiters on a port are answered oldest
-first, and that no entry is marked from P+14. The checker keeps the walk
-ages, slack counts and spent flags itself, from the starts, merges,
-finishes and answers it sees. ``make formal`` proves the
+first while the port has no marked entry, and that no entry is marked from
+P+14. With marks on the port the oldest-first rule does not hold, since a
+spent flag can keep an older waiter of a walk behind the marks while a
+younger one with a clear flag is answered. The checker keeps the walk ages,
+the counts of waiters and stale entries and the spent flags itself, from
+the starts, merges, finishes on ``ptw_fin_*`` and ``ptw_self_*``, stale
+entries and answers it sees. ``make formal`` proves the
 16-cycle limit at 4 sets, 4 ways and 4 slots, assuming the front end's side:
 ``fe_fence_stale`` is low once ``fnc_stale_mark`` has been low for eight
 cycles (one answer a cycle for each ID of a port). The front-end proof shows
 that side at its size of two IDs a port, where it is two cycles, together
-with the answer order, against walk ages, slack counts and spent flags that
-its top keeps itself, and that the design's ages and its waiters' counts
-equal them. Of the oldest-first order of a walk's waiters it shows the part
-that the picks give, the check-cycle answer and the oldest ready waiter. That
-a due waiter is never younger than a waiter of its walk that is not due
-needs that a miss merges with at most one walk, which the proof does not
-show in time, so that part is asserted by the checker alone. Run by hand with
+with the answer order, against walk ages, counts and spent flags that its
+top keeps itself, and that the design's ages and counts equal them. Its
+walker can finish a walk on ``ptw_self_*`` in the cycle after the start. At
+two IDs a port the lane is never busy long enough for a stale entry's count
+to run out, so a due stale entry is checked in simulation only. Of the
+oldest-first order of a walk's waiters the proof shows the part that the
+picks give, the check-cycle answer and the oldest ready waiter. That a due
+waiter is never younger than a waiter of its walk that is not due needs
+that a miss merges with at most one walk, which the proof does not show in
+time, so that part is asserted by the checker alone. Run by hand with
 the limit lowered, the fence proof passes at 15 cycles and fails at 14. With ``fe_fence_stale`` held low it
 passes at 14 and fails at 13, the set operation's case above.

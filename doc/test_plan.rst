@@ -141,6 +141,22 @@ These checks run all the time, whatever the test does. Each failure prints an
        walk from its start to its finish. The cover point
        ``c_self_beside_fin`` is a finish on ``ptw_self_*`` in the cycle of a
        finish on ``ptw_fin_*``.
+   * - walk-lane order
+     - The front-end checker (``vt_fe_chk``) keeps its own walk ages, counts
+       of waiters and stale entries and spent flags, from the starts,
+       merges, finishes on ``ptw_fin_*`` and ``ptw_self_*``, stale entries
+       and answers. Every walk-lane answer must be the one that the order
+       of the microarchitecture specification (walk answers) gives: the
+       port's oldest due entry, where the first waiter of the walk that
+       finishes now counts as due, then its oldest other ready waiter, then
+       a stale entry, marked ones first and lowest ID first (``a_lane_fin``,
+       ``a_lane_due``, ``a_lane_ready``, ``a_lane_stale``, ``a_lane_idle``).
+       After a fence's marking window, while the port has a mark, only
+       waiters with a clear spent flag are taken, and the stale branch
+       takes the lowest mark. A walk's waiters on a port are answered oldest
+       first in every cycle in which the port has no mark
+       (``a_walk_oldest``), and no entry is marked from P+14
+       (``a_mark_drained``).
    * - hang
      - A test that runs past its cycle limit fails with the number of
        requests still outstanding.
@@ -1207,7 +1223,7 @@ every frame at one size, and now does both.
 Cover points
 ------------
 
-``make coverage`` reads this table. Fifteen of the cover points are
+``make coverage`` reads this table. Seventeen of the cover points are
 figures printed at the end of each run. The end-of-test summary prints the
 performance-event counts, the hit-latency histogram, the largest fence
 acknowledge latency, the most AXI reads outstanding, the reset count and the
@@ -1287,15 +1303,21 @@ report does not read them.
    * - mark answered after a walk answer from P+6
      - ``fe checker:`` marks after a walk answer
      - ``random``, ``random_fastmem``, ``mc_fence_storm``, ``ar_backpressure``, ``reset_zero_traffic``, ``super_slot_mix``
-   * - due waiter answered ahead of the first waiter of a walk that finishes
+   * - older due entry answered ahead of the first waiter of a walk that finishes
      - ``fe checker:`` due answers ahead of a finishing walk
-     - ``fence_ack_busy_lane``, ``fence_mark_stream``, ``random``, ``random_fastmem``
+     - ``walk_answer_block``, ``walk_answer_mix``, ``fence_ack_busy_lane``, ``random``, ``random_fastmem``
+   * - first waiter of a walk that finishes answered ahead of younger due entries
+     - ``fe checker:`` finishing walks ahead of due answers
+     - ``walk_answer_run``, ``walk_answer_mix``, ``fence_ack_busy_lane``, ``random``, ``hit_latency``
    * - ready waiter that is not due passed by a walk that finishes
      - ``fe checker:`` ready waiters passed by a finishing walk
-     - ``fence_ack_busy_lane``, ``fence_mark_stream``, ``fence_held_back``, ``walk_again_early_free``, ``random_fastmem``
+     - ``fence_ack_busy_lane``, ``fence_held_back``, ``walk_again_early_free``, ``walk_answer_mix``, ``random_fastmem``
    * - due waiter with a clear spent flag answered while a mark is left
      - ``fe checker:`` due answers beside marks
-     - ``fence_ack_busy_lane``, ``fence_mark_stream``, ``random``
+     - ``fence_ack_busy_lane``, ``random``
+   * - stale entry whose count ran out answered ahead of a waiter
+     - ``fe checker:`` due stale entries ahead of waiters
+     - ``walk_answer_retry``
    * - one hit a cycle while six walks stay in flight
      - ``window cycles`` and ``reads outstanding in the window`` lines
      - ``hit_latency``

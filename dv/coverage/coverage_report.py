@@ -233,8 +233,9 @@ def read_summaries(build, expected):
             "l1": r"max hit latency \d+ \((\d+)/(\d+)/(\d+) at 3/4/5\)",
             "old": r"(\d+) old translations",
             "lanes": r"fe checker: (\d+) check-cycle answers beside marks, (\d+) marks after a walk answer, "
-                     r"(\d+) due answers ahead of a finishing walk, (\d+) ready waiters passed by a finishing walk, "
-                     r"(\d+) due answers beside marks",
+                     r"(\d+) due answers ahead of a finishing walk, (\d+) finishing walks ahead of due answers, "
+                     r"(\d+) ready waiters passed by a finishing walk, (\d+) due answers beside marks, "
+                     r"(\d+) due stale entries ahead of waiters",
         }
         for key, pattern in patterns.items():
             found = re.findall(pattern, body)
@@ -274,12 +275,16 @@ PRINTED = {
     "walk answered in its check cycle beside a fence's marks": [
         ("check-cycle answers beside marks", lambda r: r["lanes"][0])],
     "mark answered after a walk answer from P+6": [("marks after a walk answer", lambda r: r["lanes"][1])],
-    "due waiter answered ahead of the first waiter of a walk that finishes": [
+    "older due entry answered ahead of the first waiter of a walk that finishes": [
         ("due answers ahead of a finishing walk", lambda r: r["lanes"][2])],
+    "first waiter of a walk that finishes answered ahead of younger due entries": [
+        ("finishing walks ahead of due answers", lambda r: r["lanes"][3])],
     "ready waiter that is not due passed by a walk that finishes": [
-        ("ready waiters passed by a finishing walk", lambda r: r["lanes"][3])],
+        ("ready waiters passed by a finishing walk", lambda r: r["lanes"][4])],
     "due waiter with a clear spent flag answered while a mark is left": [
-        ("due answers beside marks", lambda r: r["lanes"][4])],
+        ("due answers beside marks", lambda r: r["lanes"][5])],
+    "stale entry whose count ran out answered ahead of a waiter": [
+        ("due stale entries ahead of waiters", lambda r: r["lanes"][6])],
 }
 
 

@@ -46,6 +46,8 @@ module vt_fe_formal (
     ptw_ws_l3,
     ptw_fin_vld,
     ptw_fin_walk,
+    ptw_self_vld,
+    ptw_self_walk,
     ptw_filled,
     ptw_start_rdy,
     ptw_fill_busy,
@@ -119,6 +121,8 @@ module vt_fe_formal (
   input [WS_W-1:0] ptw_ws_l3;
   input ptw_fin_vld;
   input [WALK_W-1:0] ptw_fin_walk;
+  input ptw_self_vld;
+  input [WALK_W-1:0] ptw_self_walk;
   input [WALK_ENTRIES-1:0] ptw_filled;
   input ptw_start_rdy;
   input [WALK_ENTRIES-1:0] ptw_fill_busy;
@@ -270,8 +274,8 @@ module vt_fe_formal (
       .fe_wst_ws(fe_wst_ws),
       .ptw_fin_vld(ptw_fin_vld),
       .ptw_fin_walk(ptw_fin_walk),
-      .ptw_self_vld(1'b0),
-      .ptw_self_walk({WALK_W{1'b0}}),
+      .ptw_self_vld(ptw_self_vld),
+      .ptw_self_walk(ptw_self_walk),
       .ptw_filled(ptw_filled),
       .ptw_fill_busy(ptw_fill_busy),
       .fe_wfree_vld(fe_wfree_vld),
@@ -420,11 +424,13 @@ module vt_fe_formal (
     end
   end
 
-  // the walker finishes a started walk within FIN_MAX cycles and reports
-  // its fill within FILL_MAX cycles after that, once
+  // The walker finishes a started walk within FIN_MAX cycles and reports
+  // its fill within FILL_MAX cycles after that, once. A walk that reads
+  // nothing may finish on ptw_self in the cycle after its start instead.
   reg [WALK_ENTRIES-1:0] walk_busy_q;
   reg [WALK_ENTRIES-1:0] walk_done_q;
   reg [WALK_ENTRIES-1:0] walk_filled_q;
+  reg [WALK_ENTRIES-1:0] walk_started_q;
   reg [WALK_ENTRIES*WAIT_W-1:0] walk_age_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -432,9 +438,11 @@ module vt_fe_formal (
       walk_busy_q <= {WALK_ENTRIES{1'b0}};
       walk_done_q <= {WALK_ENTRIES{1'b0}};
       walk_filled_q <= {WALK_ENTRIES{1'b0}};
+      walk_started_q <= {WALK_ENTRIES{1'b0}};
       walk_age_q <= {(WALK_ENTRIES * WAIT_W) {1'b0}};
     end else begin
       for (w = 0; w < WALK_ENTRIES; w = w + 1) begin
+        walk_started_q[w] <= fe_wst_vld && fe_wst_walk == w;
         if (fe_wst_vld && fe_wst_walk == w) begin
           walk_busy_q[w] <= 1'b1;
           walk_done_q[w] <= 1'b0;
@@ -442,7 +450,7 @@ module vt_fe_formal (
           walk_age_q[w*WAIT_W+:WAIT_W] <= {WAIT_W{1'b0}};
         end else begin
           if (fe_wfree_vld && fe_wfree_walk == w) walk_busy_q[w] <= 1'b0;
-          if (ptw_fin_vld && ptw_fin_walk == w) begin
+          if ((ptw_fin_vld && ptw_fin_walk == w) || (ptw_self_vld && ptw_self_walk == w)) begin
             walk_done_q[w] <= 1'b1;
             walk_age_q[w*WAIT_W+:WAIT_W] <= {WAIT_W{1'b0}};
           end else if (walk_age_q[w*WAIT_W+:WAIT_W] != {WAIT_W{1'b1}}) begin
@@ -457,6 +465,10 @@ module vt_fe_formal (
   always @* begin
     if (ptw_fin_vld) begin
       assume (ptw_fin_walk < WALK_ENTRIES && walk_busy_q[ptw_fin_walk] && !walk_done_q[ptw_fin_walk]);
+    end
+    if (ptw_self_vld) begin
+      assume (ptw_self_walk < WALK_ENTRIES && walk_started_q[ptw_self_walk] && walk_busy_q[ptw_self_walk] &&
+              !walk_done_q[ptw_self_walk] && !(ptw_fin_vld && ptw_fin_walk == ptw_self_walk));
     end
     for (w = 0; w < WALK_ENTRIES; w = w + 1) begin
       if (ptw_filled[w]) assume (walk_busy_q[w] && walk_done_q[w] && !walk_filled_q[w]);
@@ -651,18 +663,20 @@ module vt_fe_formal (
 
   // Walk-lane order, against walk ages, slack counts and spent flags kept
   // here from the starts, merges, finishes and answers. A port answers its
-  // oldest due waiter, else the first (oldest) waiter of the walk that
-  // finishes now, else its oldest other waiter of a finished walk, else a
-  // stale entry, marks first and lowest ID first. A waiter of a finished
-  // walk is due when its slack count is zero. A walk's age counts the cycles
-  // since its start, up to 15, and stops at its finish. A merge onto a
-  // running walk has the walk's age as its count, a merge onto a walk that
-  // finishes then or has finished the age less one, and any other request
-  // 0 while it does not wait, so also when it starts a walk from L3 or the
-  // queue. A waiter's count goes down in every cycle in which its walk
-  // finishes or has finished. An ID answered while its port has a mark
-  // after the window is spent until the port has none, and the three picks
-  // then take only IDs with a clear flag.
+  // oldest due entry, else its oldest other waiter of a finished walk, else
+  // a stale entry, marks first and lowest ID first. A waiter of a finished
+  // walk is due when its slack count is zero, a stale entry when its own
+  // count is zero, and the first (oldest) waiter of the walk that finishes
+  // now is due as well. A walk's age counts the cycles since its start, up
+  // to 15, and stops at its finish (on ptw_self, from the cycle after). A
+  // merge onto a running walk has the walk's age as its count, a merge onto
+  // a walk that finishes then or has finished the age less one, and any
+  // other request 0 while it does not wait, so also when it starts a walk
+  // from L3 or the queue. A waiter's count goes down in every cycle in
+  // which its walk finishes or has finished. A stale entry counts 7 in its
+  // first stale cycle and one less in each cycle after. An ID answered
+  // while its port has a mark after the window is spent until the port has
+  // none, and the picks then take only waiters with a clear flag.
   //
   // The merge takes the OR of the ages of the walks that the miss matches,
   // as the design does. A miss matches at most one walk, but the proof does
@@ -686,6 +700,7 @@ module vt_fe_formal (
   reg [PORTS*IDS-1:0] fin_wait;
   reg [PORTS*IDS-1:0] done_wait;
   reg [PORTS*IDS-1:0] due_wait;
+  reg [PORTS*IDS-1:0] due_stale;
   reg [PORTS-1:0] any_mark;
   reg [PORTS-1:0] mark_answer;
   reg [PORTS-1:0] lane_due_ok;
@@ -693,6 +708,7 @@ module vt_fe_formal (
   reg [PORTS-1:0] lane_ready_ok;
   reg [PORTS-1:0] lane_stale_ok;
   reg [IDS-1:0] marked;
+  reg [IDS-1:0] stale;
   reg [IDS-1:0] clear;
   reg [IDS-1:0] due_clear;
   reg [IDS-1:0] fin_clear;
@@ -700,6 +716,7 @@ module vt_fe_formal (
   reg [ID_W-1:0] answer_id;
   reg [WALK_W-1:0] answer_walk;
   reg answer_waits;
+  reg fin_first;
   reg [ID_W-1:0] first_due;
   reg [ID_W-1:0] first_fin;
   reg [ID_W-1:0] first_ready;
@@ -722,9 +739,10 @@ module vt_fe_formal (
     end
   end
 
-  // walk ages and slack counts
+  // walk ages, slack counts and stale counts
   reg [WALK_ENTRIES*COUNT_W-1:0] count_q;
   reg [PORTS*IDS*COUNT_W-1:0] slack_q;
+  reg [PORTS*IDS*3-1:0] stale_count_q;
   reg [COUNT_W-1:0] merge_count;
   reg merge_less;
 
@@ -745,6 +763,7 @@ module vt_fe_formal (
     if (!rst_n) begin
       count_q <= {(WALK_ENTRIES * COUNT_W) {1'b0}};
       slack_q <= {(PORTS * IDS * COUNT_W) {1'b0}};
+      stale_count_q <= {(PORTS * IDS) {3'd7}};
     end else begin
       for (w = 0; w < WALK_ENTRIES; w = w + 1) begin
         if (fe_wst_vld && fe_wst_walk == w) begin
@@ -762,6 +781,8 @@ module vt_fe_formal (
         end else if ((fin_wait[e] || done_wait[e]) && slack_q[e*COUNT_W+:COUNT_W] != {COUNT_W{1'b0}}) begin
           slack_q[e*COUNT_W+:COUNT_W] <= slack_q[e*COUNT_W+:COUNT_W] - 1'b1;
         end
+        if (!u_fe.u_pend.fe_pend_stale[e]) stale_count_q[e*3+:3] <= 3'd7;
+        else if (stale_count_q[e*3+:3] != 3'd0) stale_count_q[e*3+:3] <= stale_count_q[e*3+:3] - 3'd1;
       end
     end
   end
@@ -771,35 +792,40 @@ module vt_fe_formal (
       fin_wait[e] = |(u_fe.u_pend.fe_pend_wait[e*WALK_ENTRIES+:WALK_ENTRIES] & fin_now);
       done_wait[e] = |(u_fe.u_pend.fe_pend_wait[e*WALK_ENTRIES+:WALK_ENTRIES] & walk_busy_q & walk_done_q);
       due_wait[e] = done_wait[e] && slack_q[e*COUNT_W+:COUNT_W] == {COUNT_W{1'b0}};
+      due_stale[e] = u_fe.u_pend.fe_pend_stale[e] && stale_count_q[e*3+:3] == 3'd0;
     end
     for (e = 0; e < PORTS; e = e + 1) begin
       marked = u_fe.u_pend.fe_pend_mark[e*IDS+:IDS];
+      stale = u_fe.u_pend.fe_pend_stale[e*IDS+:IDS];
       any_mark[e] = |marked;
       answer_id = fe_ans_id[e*ID_W+:ID_W];
       answer_walk = fe_ans_walk[e*WALK_W+:WALK_W];
       answer_waits = u_fe.u_pend.fe_pend_wait[(e*IDS+answer_id)*WALK_ENTRIES+answer_walk];
       mark_answer[e] = fe_ans_vld[e] && fe_ans_retry[e] && marked[answer_id];
       clear = (!fnc_stale_mark && any_mark[e]) ? ~spent_q[e*IDS+:IDS] : {IDS{1'b1}};
-      due_clear = due_wait[e*IDS+:IDS] & clear;
+      due_clear = (!fnc_stale_mark && any_mark[e]) ? due_wait[e*IDS+:IDS] & clear
+          : due_wait[e*IDS+:IDS] | due_stale[e*IDS+:IDS];
       fin_clear = fin_wait[e*IDS+:IDS] & clear;
       ready_clear = done_wait[e*IDS+:IDS] & clear;
       first_due = lowest_id(due_clear);
       first_fin = lowest_id(fin_clear);
       first_ready = lowest_id(ready_clear);
-      first_stale = lowest_id(any_mark[e] ? marked : u_fe.u_pend.fe_pend_stale[e*IDS+:IDS]);
+      first_stale = lowest_id(any_mark[e] ? marked : stale);
       for (i = 0; i < IDS; i = i + 1) begin
         if (due_clear[i] && older_q[(e*IDS+first_due)*IDS+i]) first_due = i[ID_W-1:0];
         if (fin_clear[i] && older_q[(e*IDS+first_fin)*IDS+i]) first_fin = i[ID_W-1:0];
         if (ready_clear[i] && older_q[(e*IDS+first_ready)*IDS+i]) first_ready = i[ID_W-1:0];
       end
-      lane_due_ok[e] = due_clear == {IDS{1'b0}} ||
-          (fe_ans_vld[e] && !fe_ans_fin[e] && answer_id == first_due && answer_waits);
-      lane_fin_ok[e] = due_clear != {IDS{1'b0}} || fin_clear == {IDS{1'b0}} ||
-          (fe_ans_vld[e] && fe_ans_fin[e] && answer_id == first_fin);
+      fin_first = fin_clear != {IDS{1'b0}} && (due_clear == {IDS{1'b0}} || first_due == first_fin ||
+          older_q[(e*IDS+first_due)*IDS+first_fin]);
+      lane_fin_ok[e] = !fin_first || (fe_ans_vld[e] && fe_ans_fin[e] && answer_id == first_fin);
+      lane_due_ok[e] = due_clear == {IDS{1'b0}} || fin_first ||
+          (fe_ans_vld[e] && !fe_ans_fin[e] && answer_id == first_due &&
+           (stale[first_due] ? fe_ans_retry[e] : answer_waits));
       lane_ready_ok[e] = due_clear != {IDS{1'b0}} || fin_clear != {IDS{1'b0}} || ready_clear == {IDS{1'b0}} ||
           (fe_ans_vld[e] && !fe_ans_fin[e] && answer_id == first_ready && answer_waits);
       lane_stale_ok[e] = due_clear != {IDS{1'b0}} || fin_clear != {IDS{1'b0}} || ready_clear != {IDS{1'b0}} ||
-          (u_fe.u_pend.fe_pend_stale[e*IDS+:IDS] == {IDS{1'b0}} ? !fe_ans_vld[e] :
+          (stale == {IDS{1'b0}} ? !fe_ans_vld[e] :
            fe_ans_vld[e] && fe_ans_retry[e] && answer_id == first_stale &&
            (fnc_stale_mark || !any_mark[e] || mark_answer[e]));
     end
@@ -816,8 +842,8 @@ module vt_fe_formal (
     end
   end
 
-  // Count lemmas: the design's walk ages and the slack counts of its
-  // waiters are the ones kept here.
+  // Count lemmas: the design's walk ages, and the counts of its waiters and
+  // stale entries, are the ones kept here.
   reg [WALK_ENTRIES-1:0] age_ok;
   reg [PORTS*IDS-1:0] slack_ok;
 
@@ -827,8 +853,10 @@ module vt_fe_formal (
           u_fe.u_pend.fe_walk_age[w*COUNT_W+:COUNT_W] == count_q[w*COUNT_W+:COUNT_W];
     end
     for (e = 0; e < PORTS * IDS; e = e + 1) begin
-      slack_ok[e] = u_fe.u_pend.fe_pend_wait[e*WALK_ENTRIES+:WALK_ENTRIES] == {WALK_ENTRIES{1'b0}} ||
-          u_fe.u_pend.fe_pend_slack[e*COUNT_W+:COUNT_W] == slack_q[e*COUNT_W+:COUNT_W];
+      slack_ok[e] = (u_fe.u_pend.fe_pend_wait[e*WALK_ENTRIES+:WALK_ENTRIES] == {WALK_ENTRIES{1'b0}} ||
+          u_fe.u_pend.fe_pend_slack[e*COUNT_W+:COUNT_W] == slack_q[e*COUNT_W+:COUNT_W]) &&
+          (!u_fe.u_pend.fe_pend_stale[e] ||
+           u_fe.u_pend.fe_pend_slack[e*COUNT_W+:COUNT_W] == {1'b0, stale_count_q[e*3+:3]});
     end
   end
 

@@ -73,6 +73,8 @@ module vt_fe_chk (
     fe_wst_ws,
     ptw_fin_vld,
     ptw_fin_walk,
+    ptw_self_vld,
+    ptw_self_walk,
     ptw_filled,
     ptw_fill_busy,
     fe_wfree_vld,
@@ -196,6 +198,8 @@ module vt_fe_chk (
   // walk end
   input ptw_fin_vld;
   input [WALK_W-1:0] ptw_fin_walk;
+  input ptw_self_vld;
+  input [WALK_W-1:0] ptw_self_walk;
   input [WALK_ENTRIES-1:0] ptw_filled;
   input [WALK_ENTRIES-1:0] ptw_fill_busy;
   input fe_wfree_vld;
@@ -394,7 +398,7 @@ module vt_fe_chk (
         if (walk_busy[w] && (ctx_kill[walk_slot[w]] || afence_hit[w])) begin
           walk_dead[w] <= 1'b1;
         end
-        if (ptw_fin_vld && ptw_fin_walk == w) begin
+        if ((ptw_fin_vld && ptw_fin_walk == w) || (ptw_self_vld && ptw_self_walk == w)) begin
           walk_done[w] <= 1'b1;
         end
         if (fe_wfree_vld && fe_wfree_walk == w) begin
@@ -614,6 +618,21 @@ module vt_fe_chk (
   assert property (@(posedge clk) disable iff (!check_on)
       ptw_fin_vld |-> ptw_fin_walk < WALK_ENTRIES && walk_busy[ptw_fin_walk] && !walk_done[ptw_fin_walk]);
 
+  // A walk that reads nothing finishes on ptw_self in the cycle after its
+  // start, and never also on ptw_fin.
+  reg [WALK_ENTRIES-1:0] walk_started;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) walk_started <= '0;
+    else walk_started <= fe_wst_vld ? WALK_ENTRIES'(1) << fe_wst_walk : '0;
+  end
+
+  assert property (@(posedge clk) disable iff (!check_on)
+      ptw_self_vld |-> ptw_self_walk < WALK_ENTRIES && walk_started[ptw_self_walk]
+      && !walk_done[ptw_self_walk]);
+  assert property (@(posedge clk) disable iff (!check_on)
+      ptw_self_vld && ptw_fin_vld |-> ptw_self_walk != ptw_fin_walk);
+
   // pending-entry states are exclusive, and a follower's leader is queued
   generate
     for (genvar e = 0; e < PEND; e = e + 1) begin : g_entry
@@ -742,23 +761,27 @@ module vt_fe_chk (
   a_fence_stale :
   assert property (@(posedge clk) disable iff (!check_on) fe_fence_stale == (fe_pend_mark != '0));
 
-  // Walk-lane order. Every port answers its oldest due waiter, else the
-  // first waiter of the walk that finishes now, else its oldest other ready
-  // waiter, else a stale entry, marks first and lowest ID first. A ready
-  // waiter waits on a finished walk, and it is due when its slack count is
-  // zero. From P+6, while a port has a marked entry, the three picks take
-  // only IDs with a clear spent flag. Marks are set only while
-  // fnc_stale_mark is high, so a mark with the window closed is after it.
+  // Walk-lane order. Every port answers its oldest due entry, else its
+  // oldest other ready waiter, else a stale entry, marks first and lowest ID
+  // first. A ready waiter waits on a finished walk and is due when its slack
+  // count is zero, a stale entry is due when its own count is zero, and the
+  // first waiter of the walk that finishes now is due as well. From P+6,
+  // while a port has a marked entry, the picks take only waiters with a
+  // clear spent flag, and stale entries that are not marked wait. Marks are
+  // set only while fnc_stale_mark is high, so a mark with the window closed
+  // is after it.
   //
   // The walk ages, slack counts and spent flags are kept here from the
   // starts, merges, finishes and answers seen. A walk's age counts the
-  // cycles since its start, up to 15, and stops at its finish. A request
-  // that starts a walk, from L3 or from the queue, has a count of 0, one
-  // that merges onto a running walk the walk's age, and one that merges onto
-  // a walk that finishes then or has finished the age less one. A waiter's
-  // count goes down in every cycle in which its walk finishes or has
-  // finished, down to 0. An ID answered from P+6 while its port has a mark
-  // is spent until the port has none.
+  // cycles since its start, up to 15, and stops at its finish on ptw_fin, or
+  // at 2 for a walk that finishes on ptw_self. A request that starts a walk,
+  // from L3 or from the queue, has a count of 0, one that merges onto a
+  // running walk the walk's age, and one that merges onto a walk that
+  // finishes then or has finished the age less one. A waiter's count goes
+  // down in every cycle in which its walk finishes or has finished, down to
+  // 0. A stale entry counts 7 in its first stale cycle and one less in each
+  // cycle after. An ID answered from P+6 while its port has a mark is spent
+  // until the port has none.
   localparam [3:0] COUNT_MAX = 4'd15;
 
   function automatic [ID_W-1:0] lowest_id(input [IDS-1:0] mask);
@@ -774,6 +797,7 @@ module vt_fe_chk (
   reg [3:0] walk_count[WALK_ENTRIES];
   reg [3:0] slack[PEND];
   reg [3:0] merge_count;
+  reg [2:0] stale_count[PEND];
 
   // the count of a miss written in L3: the walk's age for a merge, less one
   // once the walk finishes, and 0 for a start or a queued miss
@@ -787,7 +811,10 @@ module vt_fe_chk (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int w = 0; w < WALK_ENTRIES; w++) walk_count[w] <= '0;
-      for (int e = 0; e < PEND; e++) slack[e] <= '0;
+      for (int e = 0; e < PEND; e++) begin
+        slack[e] <= '0;
+        stale_count[e] <= 3'd7;
+      end
     end else begin
       for (int w = 0; w < WALK_ENTRIES; w++) begin
         if (fe_wst_vld && fe_wst_walk == w) walk_count[w] <= 4'd1;
@@ -799,6 +826,8 @@ module vt_fe_chk (
         else if ((fe_pend_wait[e*WALK_ENTRIES+:WALK_ENTRIES] & (walk_finished | walk_fin_now)) != '0 &&
                  slack[e] != '0)
           slack[e] <= slack[e] - 4'd1;
+        if (!fe_pend_stale[e]) stale_count[e] <= 3'd7;
+        else if (stale_count[e] != '0) stale_count[e] <= stale_count[e] - 3'd1;
       end
     end
   end
@@ -806,15 +835,18 @@ module vt_fe_chk (
   wire [PORTS-1:0] cover_fin_marks;
   wire [PORTS-1:0] cover_mark_after_walk;
   wire [PORTS-1:0] cover_due_before_fin;
+  wire [PORTS-1:0] cover_fin_before_due;
   wire [PORTS-1:0] cover_ready_passed;
   wire [PORTS-1:0] cover_due_marks;
+  wire [PORTS-1:0] cover_stale_due;
 
   for (genvar q = 0; q < PORTS; q = q + 1) begin : g_order
     wire [IDS-1:0] marked = fe_pend_mark[q*IDS+:IDS];
     wire [IDS-1:0] stale = fe_pend_stale[q*IDS+:IDS];
     wire [IDS-1:0] fin_wait;
     wire [IDS-1:0] ready;
-    wire [IDS-1:0] due;
+    wire [IDS-1:0] due_wait;
+    wire [IDS-1:0] due_stale;
     wire [ID_W-1:0] answer_id = fe_ans_id[q*ID_W+:ID_W];
     wire [WALK_W-1:0] answer_walk = fe_ans_walk[q*WALK_W+:WALK_W];
     wire answer = fe_ans_vld[q];
@@ -827,7 +859,8 @@ module vt_fe_chk (
 
       assign fin_wait[i] = (wait_on & walk_fin_now) != '0;
       assign ready[i] = (wait_on & walk_finished) != '0;
-      assign due[i] = ready[i] && slack[q*IDS+i] == '0;
+      assign due_wait[i] = ready[i] && slack[q*IDS+i] == '0;
+      assign due_stale[i] = stale[i] && stale_count[q*IDS+i] == '0;
     end
 
     reg [IDS-1:0] spent_q;
@@ -836,18 +869,19 @@ module vt_fe_chk (
     wire marks_after = !fnc_stale_mark && any_mark;
     wire [IDS-1:0] spent = spent_q & {IDS{any_mark}};
     wire [IDS-1:0] clear = marks_after ? ~spent : '1;
-    wire [IDS-1:0] due_clear = due & clear;
+    wire [IDS-1:0] due_clear = marks_after ? due_wait & clear : due_wait | due_stale;
     wire [IDS-1:0] fin_clear = fin_wait & clear;
     wire [IDS-1:0] ready_clear = ready & clear;
     wire [ID_W-1:0] stale_first = lowest_id(any_mark ? marked : stale);
     wire mark_answer = answer && fe_ans_retry[q] && marked[answer_id];
 
     // The oldest of each pick, by arrival: pending entries are written in
-    // the order of acceptance. A walk's waiters on a port answer oldest
-    // first, among clear flags while the port has marks after the window.
+    // the order of acceptance. The first waiter of the finishing walk goes
+    // when it is older than every due entry.
     reg [ID_W-1:0] first_due;
     reg [ID_W-1:0] first_fin;
     reg [ID_W-1:0] first_ready;
+    reg fin_first;
     reg answer_oldest;
 
     always @(*) begin
@@ -859,9 +893,11 @@ module vt_fe_chk (
         if (fin_clear[i] && arrival[q*IDS+i] < arrival[q*IDS+first_fin]) first_fin = ID_W'(i);
         if (ready_clear[i] && arrival[q*IDS+i] < arrival[q*IDS+first_ready]) first_ready = ID_W'(i);
       end
+      fin_first = fin_clear != '0 &&
+          (due_clear == '0 || arrival[q*IDS+first_fin] < arrival[q*IDS+first_due]);
       answer_oldest = answer_walk < WALK_ENTRIES;
       for (int i = 0; i < IDS; i++) begin
-        if (answer_walk < WALK_ENTRIES && fe_pend_wait[(q*IDS+i)*WALK_ENTRIES+answer_walk] && clear[i] &&
+        if (answer_walk < WALK_ENTRIES && fe_pend_wait[(q*IDS+i)*WALK_ENTRIES+answer_walk] &&
             arrival[q*IDS+i] < arrival[{q[0], answer_id}])
           answer_oldest = 1'b0;
       end
@@ -881,23 +917,23 @@ module vt_fe_chk (
       end
     end
 
-    // 1: the oldest due waiter
-    a_lane_due :
-    assert property (@(posedge clk) disable iff (!check_on)
-        due_clear != '0 |-> answer && !answer_fin && answer_id == first_due && answer_waits);
-
-    // 2: the first waiter of the walk that finishes now
+    // 1: the oldest due entry, the first waiter of the finishing walk
     a_lane_fin :
     assert property (@(posedge clk) disable iff (!check_on)
-        due_clear == '0 && fin_clear != '0 |-> answer && answer_fin && answer_id == first_fin);
+        fin_first |-> answer && answer_fin && answer_id == first_fin);
 
-    // 3: the oldest other ready waiter
+    a_lane_due :
+    assert property (@(posedge clk) disable iff (!check_on)
+        due_clear != '0 && !fin_first |-> answer && !answer_fin && answer_id == first_due &&
+        (stale[first_due] ? fe_ans_retry[q] : answer_waits));
+
+    // 2: the oldest other ready waiter
     a_lane_ready :
     assert property (@(posedge clk) disable iff (!check_on)
         due_clear == '0 && fin_clear == '0 && ready_clear != '0 |->
         answer && !answer_fin && answer_id == first_ready && answer_waits);
 
-    // 4: a stale entry, marks first, lowest ID first; after the window the
+    // 3: a stale entry, marks first, lowest ID first; after the window the
     // lowest mark
     a_lane_stale :
     assert property (@(posedge clk) disable iff (!check_on)
@@ -908,16 +944,21 @@ module vt_fe_chk (
     assert property (@(posedge clk) disable iff (!check_on)
         due_clear == '0 && fin_clear == '0 && ready_clear == '0 && stale == '0 |-> !answer);
 
-    // a walk's waiters on the port answer oldest first
+    // A walk's waiters on the port answer oldest first. Spent flags can hold
+    // an older waiter behind the marks while a younger one goes, so this
+    // holds only while the port has no mark.
     a_walk_oldest :
     assert property (@(posedge clk) disable iff (!check_on)
-        answer && answer_waits |-> answer_oldest);
+        answer && answer_waits && !any_mark |-> answer_oldest);
 
     assign cover_fin_marks[q] = marks_after && answer && answer_fin;
     assign cover_mark_after_walk[q] = marks_after && mark_answer && walk_beside_q;
     assign cover_due_before_fin[q] = answer && !answer_fin && due_clear[answer_id] && fin_clear != '0;
-    assign cover_ready_passed[q] = answer && answer_fin && (ready_clear & ~due) != '0;
+    assign cover_fin_before_due[q] = answer && answer_fin && due_clear != '0;
+    assign cover_ready_passed[q] = answer && answer_fin && (ready_clear & ~due_wait) != '0;
     assign cover_due_marks[q] = marks_after && answer && !answer_fin && due_clear[answer_id];
+    assign cover_stale_due[q] = answer && due_stale[answer_id] && due_clear[answer_id] &&
+        (ready_clear | fin_clear) != '0;
   end
 
   // No entry is marked from P+14. window_closed is 0 in P+6, the first
@@ -939,16 +980,20 @@ module vt_fe_chk (
   int fin_marks_count;
   int mark_after_walk_count;
   int due_before_fin_count;
+  int fin_before_due_count;
   int ready_passed_count;
   int due_marks_count;
+  int stale_due_count;
 
   always @(posedge clk) begin
     if (check_on) begin
       fin_marks_count <= fin_marks_count + $countones(cover_fin_marks);
       mark_after_walk_count <= mark_after_walk_count + $countones(cover_mark_after_walk);
       due_before_fin_count <= due_before_fin_count + $countones(cover_due_before_fin);
+      fin_before_due_count <= fin_before_due_count + $countones(cover_fin_before_due);
       ready_passed_count <= ready_passed_count + $countones(cover_ready_passed);
       due_marks_count <= due_marks_count + $countones(cover_due_marks);
+      stale_due_count <= stale_due_count + $countones(cover_stale_due);
     end
   end
 
@@ -956,14 +1001,17 @@ module vt_fe_chk (
     fin_marks_count = 0;
     mark_after_walk_count = 0;
     due_before_fin_count = 0;
+    fin_before_due_count = 0;
     ready_passed_count = 0;
     due_marks_count = 0;
+    stale_due_count = 0;
   end
 
   final
     $display(
-        "  fe checker: %0d check-cycle answers beside marks, %0d marks after a walk answer, %0d due answers ahead of a finishing walk, %0d ready waiters passed by a finishing walk, %0d due answers beside marks",
-        fin_marks_count, mark_after_walk_count, due_before_fin_count, ready_passed_count, due_marks_count);
+        "  fe checker: %0d check-cycle answers beside marks, %0d marks after a walk answer, %0d due answers ahead of a finishing walk, %0d finishing walks ahead of due answers, %0d ready waiters passed by a finishing walk, %0d due answers beside marks, %0d due stale entries ahead of waiters",
+        fin_marks_count, mark_after_walk_count, due_before_fin_count, fin_before_due_count,
+        ready_passed_count, due_marks_count, stale_due_count);
 
   // single-cycle forms for formal
   always @(posedge clk) begin

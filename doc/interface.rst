@@ -792,7 +792,8 @@ Timing
        (acceptance + 5 for the request that started it from L3). For a
        request that merges in L3 (acceptance + 3) it is there from the
        cycle after the merge if that is later, and for a RETRY from the
-       cycle the request turns stale. c is 0 for the request that started
+       first cycle in which the request is stale, the cycle after its kill
+       or cancel. c is 0 for the request that started
        the walk, the smaller of m and 15 for a request that merges m cycles
        after the start while the walk runs, the smaller of f and 15, less
        one, for one that merges in or after the walk's finish cycle, where f

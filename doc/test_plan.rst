@@ -938,6 +938,10 @@ the block still shows.
        others outstanding, every cycle before its first read up to 2 cycles
        after the R beat of a read that was outstanding at a fence
        acknowledge or a walk-lane RETRY (interface specification, timing).
+       A miss may come later only as the timing section allows for answers
+       due together: by at most n cycles for n others outstanding at its
+       acceptance, and with its port's walk lane answering a request
+       accepted before it in every cycle from its figure to its answer.
        Every walk-lane RETRY must come between a fence's acceptance and its
        ``fence_ack``. A late miss is printed with its acceptance, the
        requests outstanding, its reads and overhead, the nearest fence and
@@ -1028,7 +1032,7 @@ the block still shows.
        root and the loads that merge onto it, and in the ``HYP=1`` builds
        also by loads of a V=1 context whose guest root is out of range. 23
        alignments of the eviction against the run. The RETRY must be seen
-       from E+2 to E+16 (the kill in E+1 and a count of 7), and every
+       from E+2 to E+17 (the kill in E+1 and a count of 7), and every
        walk-lane answer of the port must be the one the order of the
        microarchitecture specification (walk answers) gives: the oldest due
        entry, then the oldest ready waiter, then a stale entry, with no idle

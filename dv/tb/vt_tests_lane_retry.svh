@@ -175,9 +175,9 @@
     // instruction port, and more loads follow as their IDs free up. The
     // fifth new context is accepted in E with no slot FREE and none
     // unreserved RETIRED or SWEEPING, so its L0 retires the least recently
-    // used LIVE slot, the victim's. ctx_kill follows in E+1, where the
-    // victim's request turns stale, and a RETRY has c = 7, so it must be
-    // seen from E+2 to E+16. The victim is the oldest request of its port,
+    // used LIVE slot, the victim's. ctx_kill follows in E+1, so the
+    // victim's request is stale from E+2, and a RETRY has c = 7, so it must
+    // be seen from E+2 to E+17. The victim is the oldest request of its port,
     // so it must also go as soon as its count of 7 runs out, in E+8 or E+9,
     // and be seen by E+10.
     //
@@ -419,9 +419,9 @@
                what, f - a0, f_offset(longint'(s) - longint'(f)), e_offset(got), answers, joined[0],
                joined[1], joined[2], busy, e_offset(longint'(busy_to - busy + 1) - longint'(e)),
                e_offset(longint'(busy_to) - longint'(e)), bad);
-      if (got > 16) begin
+      if (got > 17) begin
         tally.late++;
-        fail($sformatf("%s: victim's RETRY seen in %s, expected from E+2 to E+16 (stale in E+1, c + 8 with c = 7)",
+        fail($sformatf("%s: victim's RETRY seen in %s, expected from E+2 to E+17 (stale from E+2, c + 8 with c = 7)",
                        what, e_offset(got)));
       end
     endtask

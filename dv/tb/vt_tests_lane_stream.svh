@@ -46,6 +46,7 @@
     int mark_late;
     int mark_late_retry;
     int mark_late_first_rule;
+    int mark_together;
     int mark_behind_stale;
     int mark_hits;
     int mark_retries;
@@ -201,6 +202,7 @@
       int reads;
       int nearest;
       bit behind_retry;
+      bit behind_older;
       longint unsigned earliest;
       longint unsigned start;
       longint unsigned trips;
@@ -322,6 +324,19 @@
         if (overhead + longint'(forced) - longint'(forced_first) > 3 * reads) mark_late_first_rule++;
         if (overhead <= 3 * reads) continue;
 
+        // Answers due together (interface specification, timing): a miss
+        // may come after its figure only behind answers of requests accepted
+        // before it, in every cycle from its figure on, and by at most n
+        // cycles for n others outstanding at its acceptance.
+        behind_older = overhead - 3 * reads <= others;
+        for (longint unsigned c = at.answered - longint'(overhead - 3 * reads); c < at.answered; c++)
+          if (!walk_lane[at.port].exists(c) || attempts[walk_lane[at.port][c]].accepted >= at.accepted)
+            behind_older = 0;
+        if (behind_older) begin
+          mark_together++;
+          continue;
+        end
+
         // the port's walk lane between the last R beat and the answer
         behind_retry = 0;
         line = "";
@@ -406,6 +421,7 @@
       mark_late = 0;
       mark_late_retry = 0;
       mark_late_first_rule = 0;
+      mark_together = 0;
       mark_behind_stale = 0;
       mark_hits = 0;
       mark_retries = 0;
@@ -428,9 +444,9 @@
       line = "";
       foreach (mark_most[reads])
         line = {line, $sformatf(" %0d:%0d/%0d", reads, mark_reads[reads], mark_most[reads])};
-      $display("fence_mark_stream, %s: %0d misses measured, %0d under the figure's condition (%0d with five others outstanding), %0d late (%0d behind walk-lane RETRYs of their port), %0d hits, %0d cycles",
+      $display("fence_mark_stream, %s: %0d misses measured, %0d under the figure's condition (%0d with five others outstanding), %0d late (%0d behind walk-lane RETRYs of their port), %0d after the figure behind older answers due together, %0d hits, %0d cycles",
                mark_phase_name, mark_measured, mark_under, mark_five, mark_late, mark_late_retry,
-               mark_hits, st.cycle - start);
+               mark_together, mark_hits, st.cycle - start);
       $display("fence_mark_stream, %s: reads:misses/largest overhead under the condition:%s",
                mark_phase_name, line);
       line = "";

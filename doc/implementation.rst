@@ -228,15 +228,15 @@ is on their worst hold path.
      - ``make pnr PNR_UNITS=vt_nlc``
    * - vt_ptw
      - ``GTLB_ENTRIES`` 4, ``NLC_ENTRIES`` 4
-     - 40,156
-     - 4,919
-     - 19.8%
-     - +295.5 ps
-     - +22.3 ps
-     - +1,034.1 ps
-     - +11.2 ps
+     - 41,766
+     - 5,027
+     - 19.9%
+     - +184.8 ps
+     - +20.1 ps
+     - +1,003.2 ps
+     - +8.4 ps
      - 0
-     - 46 min, 17.5 GB
+     - 55 min, 17.5 GB
      - ``make pnr PNR_UNITS=vt_ptw``
    * - vt_gtlb
      - ``GTLB_ENTRIES`` 32
@@ -285,8 +285,9 @@ peaked at 17.5 GB, so it ran alone beside the continuous-integration run.
 The walker at ``GTLB_ENTRIES`` 16 and ``NLC_ENTRIES`` 8 did not finish a
 layout in three runs on earlier RTL. The last was killed by the kernel for
 lack of memory in its second detailed-routing pass at 22.3 GB. At 4 entries
-in each walk cache it needs 17.5 GB, and detailed routing goes from 10,150
-violations after its first pass to none after its seventh.
+in each walk cache it needs 17.5 GB, and detailed routing goes from 10,504
+violations after its first pass to none after its seventh. It ran beside
+test builds.
 
 
 Gate-level runs

@@ -145,6 +145,29 @@ A hit still in the pipeline counts as an outstanding request in the
 figure's condition, so the condition is looser than it must be (design
 review row 39).
 
+Answers due together
+~~~~~~~~~~~~~~~~~~~~
+
+When walk answers of one port are due in the same cycles, the walk lane
+answers the oldest due request first, and a younger one can come up to n
+cycles after its figure, n being the requests outstanding at its acceptance
+(``doc/interface.rst``, timing). Which requests are due comes from slack
+counts, which know a merge's offset from its walk's start but not the
+walker's own spare cycles (one a read after the first, less any cycle a
+start took from a read), and count a walk started from the miss queue as due
+at once. So an older waiter whose count has run out can take a finishing
+walk's check cycle although it could still have waited. In the two runs of
+``fence_mark_stream`` on each build, 35 and 33 main misses come one or two
+cycles after the figure this way, each behind an older request's answer, as
+the timing section allows. A walker figure that told the front end each
+walk's spare cycles would order these by their real due cycle.
+
+The front end's proof shows the answer order at two IDs a port. At that size
+a stale entry's count never runs out, and the proof does not show that a miss
+merges onto at most one walk, which the oldest-first order of a walk's due
+waiters needs, so both are asserted by the front-end checker in simulation
+alone.
+
 Dropped walks on their entries
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -169,7 +169,9 @@ The bare-metal programs are built with Debian's `gcc-riscv64-unknown-elf`.
 ## Measured results
 
 These are the results of release 1.0, measured on its RTL unless a row or
-the notes below the table say otherwise.
+the notes below the table say otherwise. The synthesis and gate-level rows (`make synth`, `make gl-test`,
+`make gl-reset`) are of the RTL before the present walk-lane order, and are
+being run again.
 
 | figure | target | measured | make target |
 |---|---|---|---|
@@ -185,7 +187,9 @@ the notes below the table say otherwise.
 | reads outstanding on AXI | at most 6, one per ID | 6 reached (`hit_latency`, and `random_fastmem` with 0 to 3 cycles of latency and short slow stretches), at most 6 and one per ID checked by the AXI checker, one per ID proven at 3 walks | `make test-top` (every test, `random_fastmem`), `make formal` |
 | walks saved by deduplication, 8 contexts of 400 pages, 300 of them identical | at least 40% fewer | 52% fewer (3,371 walks against 7,041 with `DEDUP=0`) | `make dedup-compare` |
 | nested walks under address fences of their own context, outside their regions | every walk ends and fills, with no RETRY | every walk ended and filled with no RETRY, in 16 waves (Sv39 over Sv39x4) and 10 waves (Sv48 over Sv48x4) of six walks under fences 20 to 200 cycles apart for over 20,000 cycles, longest 1,488 cycles from acceptance to answer for 15 reads and 2,304 for 24 | `make test-top` (`fence_storm_sv39`, `fence_storm_sv48`) |
-| walk answers beside a fence's marked RETRYs | at most 3 cycles a read beyond the round trips (`doc/interface.rst`, timing), with every RETRY of the fence before its `fence_ack` | within the figure in every round of `fence_mark_walk_answer` (a one-read walk whose beat comes 3 to 9 cycles after a fence that marks seven requests of its port, every fence form, overhead 3), for all 132,751 misses under the figure's condition in each build's two `fence_mark_stream` runs (memory latency 1 to 3 cycles, a fence every 20 to 80 cycles), and for the walks' own and merged requests of `walk_first_request` and `fence_held_back`, on all four builds | `make test-top` (`fence_mark_walk_answer`, `fence_mark_stream`, `walk_first_request`, `fence_held_back`) |
+| walk answers beside a fence's marked RETRYs | at most 3 cycles a read beyond the round trips (`doc/interface.rst`, timing), later only as that section allows for answers due together, with every RETRY of the fence before its `fence_ack` | within the figure in every round of `fence_mark_walk_answer` (a one-read walk whose beat comes 3 to 9 cycles after a fence that marks seven requests of its port, every fence form, overhead 3) and for the walks' own and merged requests of `walk_first_request` and `fence_held_back`. Of the 132,319 misses under the figure's condition in each build's two `fence_mark_stream` runs (memory latency 1 to 3 cycles, a fence every 20 to 80 cycles), 68 came one or two cycles after the figure, each behind answers of older requests due in the same cycles, and none later than that allows. All four builds | `make test-top` (`fence_mark_walk_answer`, `fence_mark_stream`, `walk_first_request`, `fence_held_back`) |
+| walk answers due together on a port | at most n cycles after the walk answer figure, for n other requests outstanding at acceptance (`doc/interface.rst`, timing) | in the example of the interface specification both loads of Z keep their figure, every load of the run comes at most 2 cycles after its figure and none after a load accepted later. 0 answers beyond the bound in the 24 further rounds of `walk_answer_run` (largest 2 cycles), in the 24 rounds of `walk_answer_block` (none after the figure) and in `walk_answer_mix` (6,318 and 6,290 answers under the condition for seeds 1 and 2 on the default build, largest 3 cycles for walks that read nothing and 1 for one-read walks), on every build each test runs | `make test-top` (`walk_answer_run`, `walk_answer_block`, `walk_answer_mix`) |
+| walk-lane answer after its result, any request | at most c + 8 cycles, c the request's slack count, at most 15, and 7 for a RETRY (`doc/interface.rst`, timing) | 0 answers beyond it in `walk_answer_run`, `walk_answer_block` and `walk_answer_mix` (7,734 answers of walks with a read checked in the mix on the default build, largest 3 cycles beyond the count). A RETRY of a slot that the slot table retires while the port's walk lane is busy was seen by E+10 against E+17 in every round of `walk_answer_retry` (23 with loads of a faulting page, and in the `HYP=1` builds 23 with loads that read nothing) | `make test-top` (`walk_answer_run`, `walk_answer_block`, `walk_answer_mix`, `walk_answer_retry`) |
 | fence acknowledge | at most 16 cycles after presentation, whatever walks are in flight | at most 16, checked on all 84,752 fences of the 362 top-level runs on the four builds, largest 15 (in `fence_ack_busy_lane` and `fence_held_back`), 14 in `fence_ack_worst` and `fence_mark_stream` and at most 13 in every other test, 10 or 11 cycles for the fences of `fence_retry_ack`, which cancel six walks with fourteen waiters, and 5 to 12 cycles for the 60 fences of `fence_walks_random` in each of three builds, 59 or 60 of them with five or six reads outstanding | `make test-top` (every test, `fence_retry_ack`, `fence_walks_random`, `fence_ack_busy_lane`) |
 | fence acknowledge, proof | at most 16 cycles after presentation | proven at 4 sets, 4 ways and 4 slots | `make formal` |
 | fence acknowledge, design worst case | 15 cycles (eight answers due on one port from the fence's sixth cycle, marked RETRYs among them), 14 for an address fence behind two array operations (`doc/microarchitecture.rst`) | 15 cycles reached and never passed, in `fence_held_back` and `fence_ack_busy_lane` on all four builds. Of the 52 address fences of `fence_ack_worst`, presented during a sweep pass and around a walk's fill, with the ports busy from the fence on, 13 took 14 cycles, 26 took 11 and 13 took 8 (default, `DEDUP=0` and `HYP=0` builds) | `make test-top` (`fence_held_back`, `fence_ack_busy_lane`, `fence_ack_worst`) |
@@ -197,13 +201,13 @@ the notes below the table say otherwise.
 | superpage array | 32 entries | every entry and victim checked against a 32-entry model (8,748 allocations with seed 1). At the top level, every hit and miss of a full array checked against the replacement rule (397 allocations and 243 evictions with seed 1) | `make test-arr`, `make test-top` (`super_array_full`) |
 | G-stage TLB and VS-stage non-leaf cache | 64 and 32 entries | the AXI reads of every walk were those of caches that keep their last 64 and 32 fills (`doc/interface.rst`, walk caches). With seed 1, 454 walks of ten address spaces made 678 non-leaf cache fills, 552 of them tables read again after eviction, and 496 walks of four VMs made 319 G-stage TLB fills, 199 of them translations walked again after eviction, with 201 hits (seeds 1 and 2, default, `DEDUP=0` and `HYP=0` builds, the last without a G-stage TLB) | `make test-top` (`wcache_capacity`) |
 | RTL line and branch coverage, test-plan cover points | 90% each, every cover point | 98.6% of lines (280 of 284) and 99.4% of branches (482 of 485) over the four builds, every cover point seen | `make coverage` |
-| planted RTL faults | 30, at most two waived | 70 rows (21 of them on the shootdown agent): 63 killed by their tests in the `.ci/run` of this release, and 7 that no port can show proved equivalent by eqy (m11 and m15 at reduced sizes), 0 waived | `make mutants`, `make mutants-eqy` |
+| planted RTL faults | 30, at most two waived | 69 rows (21 of them on the shootdown agent): 63 killed by their tests, the front end's and the walker's rows on the present RTL and the others in the last `.ci/run`, and 6 that no port can show proved equivalent by eqy (m15 at reduced sizes), 0 waived. Row m11 left the table with its line | `make mutants`, `make mutants-eqy` |
 | CI run time | about 10 minutes for lint, test and elab, 30 for all six targets, and well inside two hours on two cores | 1,792 s (30 minutes) for this release on all eight cores with nothing else running: lint 30 s, elab 10 s, formal 75 s, build 576 s, test 338 s (1,110 runs), coverage 11 s, and the mutants step 1,141 s as the critical path. Pinned to two cores (`taskset -c 0,1`) with the other six nearly idle, 4,655 s (78 minutes): lint 34 s, elab 20 s, formal 70 s (alone), build 1,303 s, test 1,104 s, coverage 8 s, mutants 3,282 s | `.ci/run` |
 | Murphi model run | at most 5 minutes each | 115 s for the longest TLB message-model run (`protocol`) on a host running a layout job. The six runs of the pipeline model with its second walk entry took up to 211 s each, run one at a time by hand. Shootdown agent: 54 s for the longest (`sda_reset`) at a load average of 15 to 24, 19 minutes for its 19 runs, most of it compiling | `make model`, `make model-sda` |
 | slow-corner slack at 320 MHz, before placement | 0 ps or more | +769.1 ps (the worst path is inside vt_ctx, and the worst ending at an output port has +993.9 ps) | `make synth` |
 | cells, full size | layout limit 40,000 | 194,334 (37,374 um2), over the limit, so the layout is unit by unit | `make synth` |
-| layout, every unit | every net routed, no router DRC violation | met by all 11 units on the present RTL and SDC (see doc/implementation.rst) | `make pnr` |
-| layout slack at 3,125 ps, slow and fast corners | 0 ps or more, setup and hold | met by all 11 units, worst +295.5 ps setup (the walker, slow corner) and +3.2 ps hold (vt_gtlb, fast corner), with outputs held 20 ps beyond what the next unit's inputs assume (see doc/implementation.rst) | `make pnr` |
+| layout, every unit | every net routed, no router DRC violation | met by all 11 units on the present SDC (see doc/implementation.rst). vt_fe's figures are of the RTL before the present walk-lane order, and its layout on the present RTL is being run again | `make pnr` |
+| layout slack at 3,125 ps, slow and fast corners | 0 ps or more, setup and hold | met by all 11 units, worst +184.8 ps setup (the walker, slow corner) and +3.2 ps hold (vt_gtlb, fast corner), vt_fe as in the row above, with outputs held 20 ps beyond what the next unit's inputs assume (see doc/implementation.rst) | `make pnr` |
 | block past 40,000 cells | laid out at reduced sizes or unit by unit | unit by unit, every unit at full size except vt_gtlb (32 of 64 entries) and the walker with its caches (4 entries in each walk cache, 40,156 cells after layout), which are configured at reduced sizes | `make synth-units`, `make pnr` |
 | synthesized netlist, one top-level test | passes | `random` seed 21 passed, 1,088,865 cycles and 19,704 answers checked on the full-size netlist, with the same counts as on the RTL (see doc/implementation.rst) | `make gl-test` |
 | synthesized netlist from unknown state in Icarus | every control output known after reset | known from the first reset cycle on, ready 258 cycles after the release (see doc/implementation.rst) | `make gl-reset` |
@@ -261,6 +265,8 @@ The whole case behind each line is in [doc/known_issues.rst](doc/known_issues.rs
 - The equivalence proof of mutant m15 holds only at a reduced size, because it is run at the small size of its unit's proof, where eqy finishes in minutes (`make mutants-eqy`).
 - The Spike cross-check runs no misaligned access and of the AMOs only `amoswap.d`, because neither the interface specification nor the model defines a misaligned access.
 - A miss that reaches L3 in the cycle a queued miss takes the walk start at a sweep-pass end starts one cycle late (4 cycles of overhead for one read in `walk_wait_sweep_end`, a known failure), because the front end has one walk start a cycle and gives it to the older miss.
+- When walk answers of a port are due in the same cycles, a younger one can come up to n cycles after its figure, and the slack counts that decide which are due do not see the walker's own spare cycles, so an older waiter sometimes goes first although it could have waited (68 misses of `fence_mark_stream`, each one or two cycles late, on every build).
+- The front end's proof does not reach a due RETRY or the oldest-first order of a walk's due waiters, because it runs at two IDs a port, so the front-end checker asserts both in simulation only.
 - A walk whose read a cancel drops keeps its walk entry until a cycle without a check-cycle finish, so with a memory that answers within a few cycles a new walk can wait for an entry.
 - A queued miss walks from the tables cached at its lookup, not from tables cached while it waited, because it keeps the walk start descriptor of its own lookup.
 - A page whose fill the front end drops early (while six or more finished walks hold entries) is walked again, up to 32 of 160 pages behind back-to-back address fences in `walk_again_early_free`, because a walk entry is kept free for every free walker context.

@@ -785,7 +785,7 @@ now answers its oldest due entry first, with slack counts taken from the
 walk's age, and a walk that reads nothing finishes two cycles after its
 start without the check stage. The specification was reviewed twice before
 its RTL, the second time with the fixes of the first. The reviewers worked
-the fault's example, merges before, at and after a finish, queued walks,
+the interface specification's example of answers due together, merges before, at and after a finish, queued walks,
 both ports, fences with marks and spent flags, slot retirements, entries
 reused after an early free, and recomputed the figures, the early-free
 argument and the acknowledge bound, which holds at P+15.
@@ -854,7 +854,7 @@ argument and the acknowledge bound, which holds at P+15.
      - Corrected.
      - specification only
    * - 77
-     - Working the fault's example through the fixed plan: with every due
+     - Working the interface specification's example through the fixed plan: with every due
        entry ahead of the finishing walk's first waiter, the load of A+2,
        due in A+7, took the first load of Z's check cycle, and the second
        load of Z missed its figure. The bound needed one more cycle for a

@@ -192,15 +192,15 @@ is on their worst hold path.
      - ``make pnr PNR_UNITS=vt_ctx``
    * - vt_fe
      - full
-     - 29,965
-     - 3,789
-     - 41.4%
-     - +474.4 ps
-     - +18.0 ps
-     - +1,206.0 ps
-     - +7.2 ps
+     - 29,831
+     - 3,771
+     - 41.5%
+     - +497.1 ps
+     - +29.7 ps
+     - +1,192.9 ps
+     - +12.2 ps
      - 0
-     - 59 min, 9.7 GB
+     - 47 min, 9.9 GB
      - ``make pnr PNR_UNITS=vt_fe``
    * - vt_arr
      - full

@@ -206,8 +206,8 @@ being run again.
 | Murphi model run | at most 5 minutes each | 115 s for the longest TLB message-model run (`protocol`) on a host running a layout job. The six runs of the pipeline model with its second walk entry took up to 211 s each, run one at a time by hand. Shootdown agent: 54 s for the longest (`sda_reset`) at a load average of 15 to 24, 19 minutes for its 19 runs, most of it compiling | `make model`, `make model-sda` |
 | slow-corner slack at 320 MHz, before placement | 0 ps or more | +769.1 ps (the worst path is inside vt_ctx, and the worst ending at an output port has +993.9 ps) | `make synth` |
 | cells, full size | layout limit 40,000 | 194,334 (37,374 um2), over the limit, so the layout is unit by unit | `make synth` |
-| layout, every unit | every net routed, no router DRC violation | met by all 11 units on the present SDC (see doc/implementation.rst). vt_fe's figures are of the RTL before the present walk-lane order, and its layout on the present RTL is being run again | `make pnr` |
-| layout slack at 3,125 ps, slow and fast corners | 0 ps or more, setup and hold | met by all 11 units, worst +184.8 ps setup (the walker, slow corner) and +3.2 ps hold (vt_gtlb, fast corner), vt_fe as in the row above, with outputs held 20 ps beyond what the next unit's inputs assume (see doc/implementation.rst) | `make pnr` |
+| layout, every unit | every net routed, no router DRC violation | met by all 11 units on the present RTL and SDC (see doc/implementation.rst) | `make pnr` |
+| layout slack at 3,125 ps, slow and fast corners | 0 ps or more, setup and hold | met by all 11 units, worst +184.8 ps setup (the walker, slow corner) and +3.2 ps hold (vt_gtlb, fast corner), with outputs held 20 ps beyond what the next unit's inputs assume (see doc/implementation.rst) | `make pnr` |
 | block past 40,000 cells | laid out at reduced sizes or unit by unit | unit by unit, every unit at full size except vt_gtlb (32 of 64 entries) and the walker with its caches (4 entries in each walk cache, 40,156 cells after layout), which are configured at reduced sizes | `make synth-units`, `make pnr` |
 | synthesized netlist, one top-level test | passes | `random` seed 21 passed, 1,088,865 cycles and 19,704 answers checked on the full-size netlist, with the same counts as on the RTL (see doc/implementation.rst) | `make gl-test` |
 | synthesized netlist from unknown state in Icarus | every control output known after reset | known from the first reset cycle on, ready 258 cycles after the release (see doc/implementation.rst) | `make gl-reset` |

@@ -4,9 +4,9 @@ Veldt-TLB implementation
 We implement the block for ASAP7 at 320 MHz (3,125 ps) with Yosys and the
 stock OpenROAD flow scripts. ``make synth`` synthesizes the full-size default
 build and times it at the slow corner (SS, 0.63 V, 100 C) before placement,
-with wire loads ignored. It gives +769.1 ps of slack, on a path inside
-vt_ctx, where the worst path that ends at an output port has +993.9 ps, and
-194,334 cells (37,374 um2). That is over the 40,000-cell limit of the
+with wire loads ignored. It gives +786.9 ps of slack, on a path from the
+walker's fill flops to the performance event output, where the worst path
+inside a unit has +868.8 ps (in vt_ctx), and 194,506 cells (37,529 um2). That is over the 40,000-cell limit of the
 layout flow, so the layout is unit by unit.
 
 Layout
@@ -293,8 +293,8 @@ test builds.
 Gate-level runs
 ---------------
 
-The gate-level runs use the full-size netlist of ``make synth``, 194,326
-standard cells and 8 ``fakeram_256x128`` macros (194,334 cells). The platform
+The gate-level runs use the full-size netlist of ``make synth``, 194,498
+standard cells and 8 ``fakeram_256x128`` macros (194,506 cells). The platform
 has no simulation model of the fakeram macros, so ``dv/gl/vt_fakeram.v``
 models them with the behavior of ``rtl/vt_ram_1rw.v``. The bound checkers are
 left out because the internals they bind to are gone, and the testbench's
@@ -308,13 +308,13 @@ scoreboard checks every answer.
      - result
      - wall time
    * - ``make gl-test``
-     - ``random``, seed 21, 1,088,865 cycles: 21,807 requests, 75,817 page-table reads (391 answered with an error), 2,573 fences and 135 resets
-     - passed, 19,704 answers checked, no error, with the same counts as the run on the RTL
-     - 573 s build, 124 s run (shared machine)
+     - ``random``, seed 21, 1,038,881 cycles: 21,301 requests, 72,422 page-table reads (445 answered with an error), 2,453 fences and 128 resets
+     - passed, 19,284 answers checked, no error, with the same counts as the run on the RTL
+     - 518 s build, 105 s run (shared machine)
    * - ``make gl-reset``
      - 2 cycles with ``rst_n`` and every input unknown, 8 in reset, 1,000 idle
      - every control output known from the first reset cycle on
-     - 18 s build, 71 s run
+     - 13 s build, 73 s run
 
 The other tests were not run on this netlist.
 

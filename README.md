@@ -169,15 +169,13 @@ The bare-metal programs are built with Debian's `gcc-riscv64-unknown-elf`.
 ## Measured results
 
 These are the results of release 1.0, measured on its RTL unless a row or
-the notes below the table say otherwise. The synthesis and gate-level rows (`make synth`, `make gl-test`,
-`make gl-reset`) are of the RTL before the present walk-lane order, and are
-being run again.
+the notes below the table say otherwise.
 
 | figure | target | measured | make target |
 |---|---|---|---|
 | hit answer, no other request or array work | 3 cycles after presentation | 3 cycles in all 5,526 such hits | `make test-top` (every test) |
 | hit-lane answer after acceptance | 3 cycles | 3 cycles, checked on every hit-lane answer | `make test-top` (every test) |
-| hit answer, any traffic, sweeps included | at most 5 cycles | at most 5, checked on every hit presented after the init pass (132,837 at 3, 54,515 at 4 and 39,308 at 5 cycles). `hit_latency_busy` had 5,216 hits at 4 or 5 cycles during 5 sweep passes on each of the default and `DEDUP=0` builds | `make test-top` (every test) |
+| hit answer, any traffic, sweeps included | at most 5 cycles | at most 5, checked on every hit presented after the init pass (135,595 at 3, 57,218 at 4 and 38,946 at 5 cycles). `hit_latency_busy` had 5,216 hits at 4 or 5 cycles during 5 sweep passes on each of the default and `DEDUP=0` builds | `make test-top` (every test) |
 | hit throughput with six walks in flight | one accepted request a cycle | 200 accepted in 200 cycles, each answered OK on the hit lane 3 cycles later, with the six walks unanswered in every cycle of the window (default and `DEDUP=0` builds) | `make test-top` (`hit_latency`) |
 | walker overhead beyond the AXI round trips, one walk | at most 3 cycles a read | 2n+1 cycles for n reads (3, 7, 9, 11, 31 and 49 cycles for 1, 3, 4, 5, 15 and 24 reads) | `make test-top` (`walk_overhead`) |
 | walker overhead, six walks | at most 3 cycles a read | 2.01 cycles a read on average over 12,085 reads at the walker (2.02 over 7,388 with `HYP=0`), and one more for the lane register. The check leaves out the cycles a read waits for the AR channel behind another walk, and counts the 135 walks (125 with `HYP=0`) that waited apart | `make test-ptw` |
@@ -190,33 +188,33 @@ being run again.
 | walk answers beside a fence's marked RETRYs | at most 3 cycles a read beyond the round trips (`doc/interface.rst`, timing), later only as that section allows for answers due together, with every RETRY of the fence before its `fence_ack` | within the figure in every round of `fence_mark_walk_answer` (a one-read walk whose beat comes 3 to 9 cycles after a fence that marks seven requests of its port, every fence form, overhead 3) and for the walks' own and merged requests of `walk_first_request` and `fence_held_back`. Of the 132,319 misses under the figure's condition in each build's two `fence_mark_stream` runs (memory latency 1 to 3 cycles, a fence every 20 to 80 cycles), 68 came one or two cycles after the figure, each behind answers of older requests due in the same cycles, and none later than that allows. All four builds | `make test-top` (`fence_mark_walk_answer`, `fence_mark_stream`, `walk_first_request`, `fence_held_back`) |
 | walk answers due together on a port | at most n cycles after the walk answer figure, for n other requests outstanding at acceptance (`doc/interface.rst`, timing) | in the example of the interface specification both loads of Z keep their figure, every load of the run comes at most 2 cycles after its figure and none after a load accepted later. 0 answers beyond the bound in the 24 further rounds of `walk_answer_run` (largest 2 cycles), in the 24 rounds of `walk_answer_block` (none after the figure) and in `walk_answer_mix` (6,318 and 6,290 answers under the condition for seeds 1 and 2 on the default build, largest 3 cycles for walks that read nothing and 1 for one-read walks), on every build each test runs | `make test-top` (`walk_answer_run`, `walk_answer_block`, `walk_answer_mix`) |
 | walk-lane answer after its result, any request | at most c + 8 cycles, c the request's slack count, at most 15, and 7 for a RETRY (`doc/interface.rst`, timing) | 0 answers beyond it in `walk_answer_run`, `walk_answer_block` and `walk_answer_mix` (7,734 answers of walks with a read checked in the mix on the default build, largest 3 cycles beyond the count). A RETRY of a slot that the slot table retires while the port's walk lane is busy was seen by E+10 against E+17 in every round of `walk_answer_retry` (23 with loads of a faulting page, and in the `HYP=1` builds 23 with loads that read nothing) | `make test-top` (`walk_answer_run`, `walk_answer_block`, `walk_answer_mix`, `walk_answer_retry`) |
-| fence acknowledge | at most 16 cycles after presentation, whatever walks are in flight | at most 16, checked on all 84,752 fences of the 362 top-level runs on the four builds, largest 15 (in `fence_ack_busy_lane` and `fence_held_back`), 14 in `fence_ack_worst` and `fence_mark_stream` and at most 13 in every other test, 10 or 11 cycles for the fences of `fence_retry_ack`, which cancel six walks with fourteen waiters, and 5 to 12 cycles for the 60 fences of `fence_walks_random` in each of three builds, 59 or 60 of them with five or six reads outstanding | `make test-top` (every test, `fence_retry_ack`, `fence_walks_random`, `fence_ack_busy_lane`) |
+| fence acknowledge | at most 16 cycles after presentation, whatever walks are in flight | at most 16, checked on all 86,576 fences of the 382 top-level runs on the four builds, largest 15 (in `fence_ack_busy_lane` and `fence_held_back`), 14 in `fence_ack_worst` and `fence_mark_stream` and at most 13 in every other test, 10 or 11 cycles for the fences of `fence_retry_ack`, which cancel six walks with fourteen waiters, and 5 to 12 cycles for the 60 fences of `fence_walks_random` in each of three builds, 59 or 60 of them with five or six reads outstanding | `make test-top` (every test, `fence_retry_ack`, `fence_walks_random`, `fence_ack_busy_lane`) |
 | fence acknowledge, proof | at most 16 cycles after presentation | proven at 4 sets, 4 ways and 4 slots | `make formal` |
 | fence acknowledge, design worst case | 15 cycles (eight answers due on one port from the fence's sixth cycle, marked RETRYs among them), 14 for an address fence behind two array operations (`doc/microarchitecture.rst`) | 15 cycles reached and never passed, in `fence_held_back` and `fence_ack_busy_lane` on all four builds. Of the 52 address fences of `fence_ack_worst`, presented during a sweep pass and around a walk's fill, with the ports busy from the fence on, 13 took 14 cycles, 26 took 11 and 13 took 8 (default, `DEDUP=0` and `HYP=0` builds) | `make test-top` (`fence_held_back`, `fence_ack_busy_lane`, `fence_ack_worst`) |
-| RETRY after a fence | only to requests accepted by P+2 and not answered before P, and before the fence's `fence_ack` | none outside the rules: 218,447 RETRY answers allowed by a fence over 362 runs, none of them in the cycle of the fence's acknowledge or later, and 8,832 in `fence_retry_ack` alone. A RETRY from slot pressure is accepted only where the slot table may retire the context (see Known issues) | `make test-top` (every test, `fence_retry_ack`) |
+| RETRY after a fence | only to requests accepted by P+2 and not answered before P, and before the fence's `fence_ack` | none outside the rules: 223,493 RETRY answers allowed by a fence over 382 runs, none of them in the cycle of the fence's acknowledge or later, and 8,832 in `fence_retry_ack` alone. A RETRY from slot pressure is accepted only where the slot table may retire the context (see Known issues) | `make test-top` (every test, `fence_retry_ack`) |
 | contexts of one ASID with different roots or modes, `DEDUP=0` | each context gets its own translation | every answer of 400 loads by six contexts (ten in the `HYP=1` builds) in pairs that share an ASID, and in the `HYP=1` builds a VMID, but differ in root or mode was the context's own, on all four builds | `make test-top` (`tag_ctx_isolation`) |
 | first request after reset | accepted when the 256-cycle init pass ends | accepted 258 cycles after `rst_n` rose (2 cycles of release and the 256-cycle init pass), and within 256 to 272 cycles of the rise, checked after resets in mid-traffic | `make test-top` (`reset_traffic`, `reset_zero_traffic`) |
 | context slots | 16 | after 16 contexts took slots, 16 more reserved all of them, and a 33rd context was answered RETRY on the hit lane | `make test-top` (`mc_no_slot`) |
 | main array | 2,048 entries, 256 sets of 8 ways | every row and victim checked against a 256-set, 8-way tree-PLRU model (11,493 evictions with seed 1), init pass of 256 cycles | `make test-arr` |
 | superpage array | 32 entries | every entry and victim checked against a 32-entry model (8,748 allocations with seed 1). At the top level, every hit and miss of a full array checked against the replacement rule (397 allocations and 243 evictions with seed 1) | `make test-arr`, `make test-top` (`super_array_full`) |
 | G-stage TLB and VS-stage non-leaf cache | 64 and 32 entries | the AXI reads of every walk were those of caches that keep their last 64 and 32 fills (`doc/interface.rst`, walk caches). With seed 1, 454 walks of ten address spaces made 678 non-leaf cache fills, 552 of them tables read again after eviction, and 496 walks of four VMs made 319 G-stage TLB fills, 199 of them translations walked again after eviction, with 201 hits (seeds 1 and 2, default, `DEDUP=0` and `HYP=0` builds, the last without a G-stage TLB) | `make test-top` (`wcache_capacity`) |
-| RTL line and branch coverage, test-plan cover points | 90% each, every cover point | 98.6% of lines (280 of 284) and 99.4% of branches (482 of 485) over the four builds, every cover point seen | `make coverage` |
+| RTL line and branch coverage, test-plan cover points | 90% each, every cover point | 99.3% of lines (290 of 292) and 99.8% of branches (498 of 499) over the four builds, every cover point seen | `make coverage` |
 | planted RTL faults | 30, at most two waived | 68 rows (21 of them on the shootdown agent): 62 killed by their tests, the front end's and the walker's rows on the present RTL and the others in the last `.ci/run`, and 6 that no port can show proved equivalent by eqy (m15 at reduced sizes), 0 waived. Rows m10 and m11 left the table with their lines | `make mutants`, `make mutants-eqy` |
-| CI run time | about 10 minutes for lint, test and elab, 30 for all six targets, and well inside two hours on two cores | 1,792 s (30 minutes) for this release on all eight cores with nothing else running: lint 30 s, elab 10 s, formal 75 s, build 576 s, test 338 s (1,110 runs), coverage 11 s, and the mutants step 1,141 s as the critical path. Pinned to two cores (`taskset -c 0,1`) with the other six nearly idle, 4,655 s (78 minutes): lint 34 s, elab 20 s, formal 70 s (alone), build 1,303 s, test 1,104 s, coverage 8 s, mutants 3,282 s | `.ci/run` |
+| CI run time | about 10 minutes for lint, test and elab, 30 for all six targets, and well inside two hours on two cores | 1,160 s (19 minutes) for this release on all eight cores, beside the gate-level runs: lint 18 s, elab 6 s, formal 47 s, build 260 s, test 183 s (1,133 runs), coverage 6 s, and the mutants step 853 s as the critical path. The two-core figure is of the release before the present walk-lane order: pinned to two cores (`taskset -c 0,1`), 4,655 s (78 minutes), with mutants 3,282 s | `.ci/run` |
 | Murphi model run | at most 5 minutes each | 115 s for the longest TLB message-model run (`protocol`) on a host running a layout job. The six runs of the pipeline model with its second walk entry took up to 211 s each, run one at a time by hand. Shootdown agent: 54 s for the longest (`sda_reset`) at a load average of 15 to 24, 19 minutes for its 19 runs, most of it compiling | `make model`, `make model-sda` |
-| slow-corner slack at 320 MHz, before placement | 0 ps or more | +769.1 ps (the worst path is inside vt_ctx, and the worst ending at an output port has +993.9 ps) | `make synth` |
-| cells, full size | layout limit 40,000 | 194,334 (37,374 um2), over the limit, so the layout is unit by unit | `make synth` |
+| slow-corner slack at 320 MHz, before placement | 0 ps or more | +786.9 ps (the worst path runs from the walker's fill flops to an output port, `perf_event[5]`, and the worst inside a unit has +868.8 ps, in vt_ctx) | `make synth` |
+| cells, full size | layout limit 40,000 | 194,506 (37,529 um2), over the limit, so the layout is unit by unit | `make synth` |
 | layout, every unit | every net routed, no router DRC violation | met by all 11 units on the present RTL and SDC (see doc/implementation.rst) | `make pnr` |
 | layout slack at 3,125 ps, slow and fast corners | 0 ps or more, setup and hold | met by all 11 units, worst +184.8 ps setup (the walker, slow corner) and +3.2 ps hold (vt_gtlb, fast corner), with outputs held 20 ps beyond what the next unit's inputs assume (see doc/implementation.rst) | `make pnr` |
-| block past 40,000 cells | laid out at reduced sizes or unit by unit | unit by unit, every unit at full size except vt_gtlb (32 of 64 entries) and the walker with its caches (4 entries in each walk cache, 40,156 cells after layout), which are configured at reduced sizes | `make synth-units`, `make pnr` |
-| synthesized netlist, one top-level test | passes | `random` seed 21 passed, 1,088,865 cycles and 19,704 answers checked on the full-size netlist, with the same counts as on the RTL (see doc/implementation.rst) | `make gl-test` |
+| block past 40,000 cells | laid out at reduced sizes or unit by unit | unit by unit, every unit at full size except vt_gtlb (32 of 64 entries) and the walker with its caches (4 entries in each walk cache, 41,766 cells after layout), which are configured at reduced sizes | `make synth-units`, `make pnr` |
+| synthesized netlist, one top-level test | passes | `random` seed 21 passed, 1,038,881 cycles and 19,284 answers checked on the full-size netlist, with the same counts as on the RTL (see doc/implementation.rst) | `make gl-test` |
 | synthesized netlist from unknown state in Icarus | every control output known after reset | known from the first reset cycle on, ready 258 cycles after the release (see doc/implementation.rst) | `make gl-reset` |
 
 Every figure is of the default build (`DEDUP=1`, `HYP=1`) unless its row
 names another, with the AXI memory model answering after 40 to 120 cycles in
 most tests. The counts of the rows that name `make test-top` without a
-count of their own are sums over the 334 top-level runs of the last
-`.ci/run` on the four builds (119 on the default build, 209 on the other
+count of their own are sums over the 382 top-level runs of the last
+`.ci/run` on the four builds (132 on the default build, 244 on the other
 three, and the six runs of `walk_wait_sweep_end` that are known failures),
 which also ran every other target with no failure. Latencies count from
 the cycle in which a request or fence is first presented, and walker overhead

@@ -350,8 +350,7 @@ A+8 the second load of Z, the load of A+2 and the load of A+3 are due, and
 the second load of Z is oldest, so it is seen in A+9, within its figure as
 well. From there on one load of the run is due in every cycle and the port
 answers the oldest due load, so each load of the run is seen up to 2
-cycles after its figure, and none is passed by a load accepted after it. With the order before this one, the
-second load of Z waited until the run ended.
+cycles after its figure, and none is passed by a load accepted after it.
 
 The front end is built from three modules, with ``vt_fe`` as its top.
 

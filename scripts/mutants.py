@@ -29,9 +29,9 @@ HEADER = """\
 # only when it no longer builds or its line is gone.
 #
 # The last column is the make goal that kills the row, or "eqy
-# dv/formal/<id>.eqy" for a row proved equivalent by make mutants-eqy, or
-# "waived" for one of at most two rows waived by a line "# waived <id>:
-# reason".
+# dv/formal/<id>.eqy" for a row whose equivalence make mutants proves with
+# eqy, or "waived" for one of at most two rows waived by a line "# waived
+# <id>: reason".
 id\tunit\tfile\tline\told text\tnew text\ttest or proof
 """
 
@@ -94,9 +94,9 @@ def read_table():
 
 
 # A row is killed by the make goal of its last column, or is equivalent to
-# the design, with "eqy dv/formal/<id>.eqy" there and the proof run by make
-# mutants-eqy, or is waived, with "waived" there and a header line of the
-# form "# waived m07: reason". Neither of the last two is run here.
+# the design, with "eqy dv/formal/<id>.eqy" there and that proof run on the
+# row like a test, or is waived, with "waived" there and a header line of
+# the form "# waived m07: reason". Only a waived row is not run.
 WAIVER = re.compile(r"^#\s*waived\s+(m\d+)\s*:\s*(\S.*)$")
 MAX_WAIVERS = 2
 
@@ -634,6 +634,47 @@ def run_one(row, args, build_jobs):
     return row, result, time.time() - start
 
 
+def prove_one(row, args):
+    """Run the eqy proof of an equivalent row on a copy of the RTL.
+
+    The .eqy files name the design as gold/rtl and the mutant as gate/rtl
+    under the folder they run in. Only eqy's PASS counts; a failed or
+    undecided partition, a crash or the time-out does not."""
+    dest = os.path.join(ROOT, args.build, "mutants", row["id"])
+    log = dest + ".log"
+    if os.path.exists(dest):
+        shutil.rmtree(dest)
+    os.makedirs(dest)
+    start = time.time()
+    shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(dest, "gold", "rtl"))
+    shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(dest, "gate", "rtl"))
+    if not apply(os.path.join(dest, "gate"), row):
+        shutil.rmtree(dest, ignore_errors=True)
+        return row, "gone", 0.0
+    for helper in glob.glob(os.path.join(ROOT, "dv", "formal", "*_equiv.sv")):
+        shutil.copy2(helper, dest)
+    with open(log, "w") as out:
+        proc = subprocess.Popen(
+            ["eqy", "-j", "1", "-f", os.path.join(ROOT, proof_of(row)), "-d", "work"],
+            cwd=dest, stdout=out, stderr=subprocess.STDOUT, process_group=0)
+        try:
+            code = proc.wait(timeout=args.timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(proc.pid, signal.SIGKILL)
+            proc.wait()
+            code = None
+        out.write("mutants: eqy exit %s after %.0f s\n" % (code, time.time() - start))
+    if code is None:
+        result = "timeout"
+    elif code == 0 and os.path.exists(os.path.join(dest, "work", "PASS")):
+        result = "equivalent"
+    else:
+        result = "not proved"
+    if not args.keep:
+        shutil.rmtree(dest, ignore_errors=True)
+    return row, result, time.time() - start
+
+
 def build_reference(rows, args, build_jobs):
     """Build the unmutated binaries of every row's goal in the tree itself.
 
@@ -679,7 +720,7 @@ def outside_builds(row):
 def run(args):
     units = args.units.replace(",", " ").split()
     known = {unit_of(p) for p in glob.glob(os.path.join(ROOT, "rtl", "vt_*.v"))}
-    if not units and args.ids:
+    if not units and (args.ids or args.mode == "prove"):
         units = sorted(known)
     if not units:
         print("mutants: no units listed, nothing run")
@@ -693,6 +734,8 @@ def run(args):
     if args.ids:
         wanted = set(args.ids.replace(",", " ").split())
         listed = [r for r in listed if r["id"] in wanted]
+    if args.mode == "prove":
+        listed = [r for r in listed if proof_of(r) is not None]
     waivers = read_waivers()
     waived_rows = {r["id"] for r in rows if r["test"] == "waived"}
     stray = sorted(set(waivers) - waived_rows)
@@ -715,17 +758,22 @@ def run(args):
         print("mutants: no rows to run")
         return 1
 
-    # An equivalent row counts only with its own proof file, and a waived
-    # row only with its reason.
+    # An equivalent row is proved only by its own proof file, and a waived
+    # row counts only with its reason.
     results = {}
+    proofs = []
     for row in listed:
         proof = proof_of(row)
         if proof is not None:
-            found = proof == "dv/formal/%s.eqy" % row["id"] and os.path.exists(
-                os.path.join(ROOT, proof))
-            results[row["id"]] = ("equivalent" if found else "no proof", 0.0)
+            if proof == "dv/formal/%s.eqy" % row["id"] and os.path.exists(os.path.join(ROOT, proof)):
+                proofs.append(row)
+            else:
+                results[row["id"]] = ("no proof", 0.0)
         elif row["test"] == "waived":
             results[row["id"]] = ("waived" if row["id"] in waivers else "no reason", 0.0)
+    if proofs and not shutil.which("eqy"):
+        print("mutants: eqy not found, so %d proofs cannot run" % len(proofs))
+        return 1
 
     # The copies share the compiler cache of the tree.
     os.environ.setdefault("CCACHE_DIR", os.path.join(ROOT, args.build, "ccache"))
@@ -738,11 +786,15 @@ def run(args):
     build_jobs = os.environ.get("TOP_JOBS", str(max(1, cores // args.jobs)))
     order = sorted((r for r in listed if is_killed_row(r)), key=lambda r: not is_top(r))
     start = time.time()
-    if not build_reference(order, args, build_jobs):
+    if order and not build_reference(order, args, build_jobs):
         print("mutants: the unmutated binaries do not build, nothing run")
         return 1
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, r, args, build_jobs) for r in order]
+    # A proof takes one core for minutes, so the proofs run beside the tests
+    # in a pool of their own, half as wide, and hold no test's place.
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as provers, \
+            concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [provers.submit(prove_one, r, args) for r in proofs]
+        futures += [pool.submit(run_one, r, args, build_jobs) for r in order]
         for future in concurrent.futures.as_completed(futures):
             row, result, seconds = future.result()
             results[row["id"]] = (result, seconds)
@@ -763,9 +815,11 @@ def run(args):
     for row in listed:
         if results[row["id"]][0] == "waived":
             print("mutants: %s waived: %s" % (row["id"], waivers[row["id"]]))
-    print("mutants: %d rows in %.0f s, %d at a time" % (len(results), time.time() - start, args.jobs))
+    print("mutants: %d rows in %.0f s, %d tests and %d proofs at a time" % (
+        len(results), time.time() - start, args.jobs, max(1, args.jobs // 2)))
     print("mutants: %d killed, %d equivalent, %d waived, %d not killed" % (
         killed, equivalent, waived, len(results) - killed - equivalent - waived))
+    print("mutants: the %d equivalent rows were proved by eqy in this run" % equivalent)
     return 0 if killed + equivalent + waived == len(results) else 1
 
 
@@ -785,7 +839,7 @@ def apply_one(args):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("mode", choices=["draw", "run", "apply"])
+    parser.add_argument("mode", choices=["draw", "run", "prove", "apply"])
     parser.add_argument("--units", default=os.environ.get("UNITS", ""))
     parser.add_argument("--build", default=os.environ.get("BUILD", "build"))
     parser.add_argument("--per-class", type=int, default=PER_CLASS)

@@ -42,35 +42,12 @@ $(FORMAL_OUT)/%.result:
 	result=$$(cut -d' ' -f1 $(FORMAL_OUT)/$$name/status 2>/dev/null); \
 	echo "$${result:-ERROR} $$(( $$(date +%s) - start ))" > $@
 
-# Equivalence of the mutants that no port can show (make mutants-eqy, not in CI)
+# Equivalence of the mutants that no port can show: make mutants runs these
+# proofs with the rest of the table, and make mutants-eqy runs them alone
+# (EQY_MUTANTS="<ids>", every one by default).
 
-EQY_MUTANTS ?= $(sort $(patsubst $(FORMAL_DIR)/%.eqy,%,$(wildcard $(FORMAL_DIR)/m*.eqy)))
-EQY_OUT := $(abspath $(BUILD)/mutants-eqy)
+EQY_MUTANTS ?=
 
-# Each mutant is checked in a folder of its own, with the sources under
-# gold/rtl and the mutated copy under gate/rtl, since the .eqy files name
-# their sources relative to it. Anything but PASS from eqy fails the target.
 .PHONY: mutants-eqy
 mutants-eqy:
-	@[ -n "$(strip $(EQY_MUTANTS))" ] || { echo "mutants-eqy: no proof named"; exit 1; }
-	@failed=0; \
-	for id in $(EQY_MUTANTS); do \
-	  dir=$(EQY_OUT)/$$id; \
-	  rm -rf $$dir; \
-	  mkdir -p $$dir/gold; \
-	  cp -r rtl $$dir/gold/; \
-	  cp $(FORMAL_DIR)/*_equiv.sv $$dir/; \
-	  $(PYTHON) scripts/mutants.py apply --ids $$id --dest $$dir/gate || exit 1; \
-	  start=$$(date +%s); \
-	  ( cd $$dir && setsid -w eqy -j 1 -f $(abspath $(FORMAL_DIR))/$$id.eqy -d work ) > $$dir/eqy.log 2>&1; \
-	  code=$$?; \
-	  seconds=$$(( $$(date +%s) - start )); \
-	  if [ $$code -eq 0 ] && [ -e $$dir/work/PASS ]; then \
-	    echo "mutants-eqy: $$id PASS, $$seconds s"; \
-	  else \
-	    echo "mutants-eqy: $$id FAIL (eqy exit $$code), $$seconds s, see $$dir/eqy.log"; \
-	    grep -E "Could not prove|ERROR" $$dir/eqy.log | sed 's/^/    /'; \
-	    failed=1; \
-	  fi; \
-	done; \
-	exit $$failed
+	@$(PYTHON) scripts/mutants.py prove --build $(BUILD) --ids "$(EQY_MUTANTS)"

@@ -24,7 +24,8 @@ HEADER = """\
 #
 # Every row is a deliberate bug planted in one line of the RTL to check that
 # the named test catches it. `make mutants` applies each row to a copy of the
-# tree under build/mutants/<id>, never to the sources, and runs the test there.
+# tree under build/mutants/<id>, never to the sources, and runs the row's test
+# or eqy proof there.
 # scripts/mutants.py draw appends rows and never rewrites one. A row is removed
 # only when it no longer builds or its line is gone.
 #
@@ -96,7 +97,8 @@ def read_table():
 # A row is killed by the make goal of its last column, or is equivalent to
 # the design, with "eqy dv/formal/<id>.eqy" there and that proof run on the
 # row like a test, or is waived, with "waived" there and a header line of
-# the form "# waived m07: reason". Only a waived row is not run.
+# the form "# waived m07: reason". A waived row is not run, and neither is
+# an equivalent row without its own proof file, which fails the run.
 WAIVER = re.compile(r"^#\s*waived\s+(m\d+)\s*:\s*(\S.*)$")
 MAX_WAIVERS = 2
 
@@ -653,10 +655,12 @@ def prove_one(row, args):
         return row, "gone", 0.0
     for helper in glob.glob(os.path.join(ROOT, "dv", "formal", "*_equiv.sv")):
         shutil.copy2(helper, dest)
+    # A session of its own, like the sby proofs, because autogroup scheduling
+    # would otherwise give the proof a small part of the tests' share.
     with open(log, "w") as out:
         proc = subprocess.Popen(
             ["eqy", "-j", "1", "-f", os.path.join(ROOT, proof_of(row)), "-d", "work"],
-            cwd=dest, stdout=out, stderr=subprocess.STDOUT, process_group=0)
+            cwd=dest, stdout=out, stderr=subprocess.STDOUT, start_new_session=True)
         try:
             code = proc.wait(timeout=args.timeout)
         except subprocess.TimeoutExpired:
@@ -724,7 +728,7 @@ def run(args):
         units = sorted(known)
     if not units:
         print("mutants: no units listed, nothing run")
-        return 0
+        return 1
     unknown = sorted(set(units) - known)
     if unknown:
         print("mutants: no such unit: %s" % " ".join(unknown))
@@ -789,8 +793,8 @@ def run(args):
     if order and not build_reference(order, args, build_jobs):
         print("mutants: the unmutated binaries do not build, nothing run")
         return 1
-    # A proof takes one core for minutes, so the proofs run beside the tests
-    # in a pool of their own, half as wide, and hold no test's place.
+    # A proof takes one core for up to a few minutes, so the proofs run beside
+    # the tests in a pool of their own, half as wide, and hold no test's place.
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as provers, \
             concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [provers.submit(prove_one, r, args) for r in proofs]
@@ -816,8 +820,9 @@ def run(args):
         if results[row["id"]][0] == "waived":
             print("mutants: %s waived: %s" % (row["id"], waivers[row["id"]]))
     print("mutants: %d rows in %.0f s, %d tests and %d proofs at a time" % (
-        len(results), time.time() - start, args.jobs, max(1, args.jobs // 2)))
-    print("mutants: %d killed, %d equivalent, %d waived, %d not killed" % (
+        len(results), time.time() - start, args.jobs if order else 0,
+        max(1, args.jobs // 2) if proofs else 0))
+    print("mutants: %d killed, %d equivalent, %d waived, %d not killed or proved" % (
         killed, equivalent, waived, len(results) - killed - equivalent - waived))
     print("mutants: the %d equivalent rows were proved by eqy in this run" % equivalent)
     return 0 if killed + equivalent + waived == len(results) else 1
@@ -848,9 +853,9 @@ def main():
     parser.add_argument("--ids", default=os.environ.get("IDS", ""))
     parser.add_argument("--dest", default="")
     parser.add_argument("--jobs", type=int, default=int(
-        os.environ.get("MUTANT_JOBS", max(2, len(os.sched_getaffinity(0)) // 2))), help="rows at a time")
+        os.environ.get("MUTANT_JOBS", max(2, len(os.sched_getaffinity(0)) // 2))), help="test rows at a time, and half as many proofs")
     parser.add_argument("--timeout", type=int, default=int(
-        os.environ.get("MUTANT_TIMEOUT", 2400)), help="seconds for a row's test, its build aside")
+        os.environ.get("MUTANT_TIMEOUT", 2400)), help="seconds for a row's test, its build aside, or for its whole proof")
     parser.add_argument("--keep", action="store_true", default=bool(os.environ.get("MUTANT_KEEP")),
                         help="keep the mutant copies and their builds")
     args = parser.parse_args()

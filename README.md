@@ -148,9 +148,9 @@ coverage` reads, and coverage runs no test again.
 | `make test` | the tests above | yes |
 | `make coverage` | line, branch and cover-point coverage of the TLB's top-level runs and of the shootdown agent's runs of `make test`, each part against its own minimum, running first any run whose data is missing or older than its build | yes |
 | `make formal` | SymbiYosys proofs of single units at reduced sizes (`dv/formal/README.rst` gives the sizes, depths and limits) | yes |
-| `make mutants UNITS="fe ctx arr spa ptw gtlb nlc axi rsp fnc sda"` | the one-line RTL faults of `dv/mutants.tsv` (deliberate test bugs), each applied to a copy of the tree and run against its killing test | yes |
+| `make mutants UNITS="fe ctx arr spa ptw gtlb nlc axi rsp fnc sda"` | the one-line RTL faults of `dv/mutants.tsv` (deliberate test bugs), each applied to a copy of the tree and run against its killing test, or proved equivalent by eqy where no port can show it | yes |
 | `make model` | the Murphi models of the TLB and of the shootdown agent (Debian package `rumur`; `make model-sda` runs the agent's alone) | no |
-| `make mutants-eqy` | eqy proofs of the mutants that no port can show | no |
+| `make mutants-eqy` | only the eqy proofs of `make mutants` (`EQY_MUTANTS` picks rows) | no, its proofs run in `make mutants` |
 | `make synth`, `make synth-units`, `make pnr` | ASAP7 synthesis of the full design with slow-corner timing before placement, and synthesis and layout of single units with the OpenROAD flow scripts | no |
 | `make sta-unit-<unit>` | ASAP7 synthesis of one unit alone (for example `vt_sda_ini`) and its slow-corner timing before placement | no |
 | `make gl-test`, `make gl-reset` | one top-level test on the netlist of `make synth` in Verilator (`GL_TEST`, `GL_SEED`, `GL_MAXCYCLES`), and the netlist from unknown state in Icarus through reset and an idle stretch | no |
@@ -240,7 +240,7 @@ before placement, with wire loads ignored.
 | no hit returns a translation that a completed remote fence removed | every fence type and range | checked on two agents in front of two TLBs sharing page tables, 11 runs (each fence type, page ranges, a range over `RANGE_MAX`, three random seeds), and on four agents in front of four TLBs, 10 runs (refused, empty and malformed commands and fabric messages, four lone resets of one node while it is fenced and while it fences the others, a hung drain, L1 flush or response output, two random seeds of overlapping fences from every node), all passing | `make test-sys` |
 | protocol model | no early completion, no stray answer counted, every operation can end | passes in 6 configurations, and each of 13 rules switched off gives its expected result | `make model-sda` |
 | RTL line and branch coverage of the agent, agent cover points | 90% each, every cover point | 100% of lines (94 of 94) and of branches (178 of 178) over the three builds, every one of the 45 cover points of `doc/test_plan.rst` seen. Verilator puts few points in the agent, since most of it is continuous assignments, so the cover points are the stronger measure | `make coverage` |
-| planted RTL faults in the agent | rows drawn on its lines, at most two waived in the whole table | 21 rows on its five files (m54 to m74), 16 killed by single-build tests and 5 proved equivalent by eqy at the units' default sizes | `make mutants UNITS=sda`, `make mutants-eqy` |
+| planted RTL faults in the agent | rows drawn on its lines, at most two waived in the whole table | 21 rows on its five files (m54 to m74), 16 killed by single-build tests and 5 proved equivalent by eqy at the units' default sizes | `make mutants UNITS=sda` |
 | proofs of the agent's units | pass at their reduced sizes | `ini`, `sdatgt` and `sdaseq` prove by PDR, unbounded in depth, that an answer is counted once and only for its request, that the target answers each accepted request exactly once and within `TQ_DEPTH` free cycles of its limit, that an aborted job ends within 15 cycles, and that the TLB port carries one fence at a time with neither side waiting for more than one fence of the other (7 to 13 s each, sizes in `dv/formal/README.rst`). Each assertion has a twin of the same name in the bound checkers | `make formal` |
 | slow-corner slack of each unit alone, before placement | 0 ps or more at 3,125 ps | reg +1,353 ps (1,753 cells), ini +1,525 ps (9,897), tgt +1,342 ps (6,900), seq +1,479 ps (1,565), each at full size | `make sta-unit-vt_sda_reg` (and `_ini`, `_tgt`, `_seq`) |
 | layout of the agent | every net routed, no router DRC violation, no negative slack at either corner | met at `NODES` 64: 23,097 cells, +699.4 ps setup and +26.2 ps hold at the slow corner, +1,323.6 ps and +11.0 ps at the fast corner, no DRC violation | `make pnr PNR_UNITS=vt_sda` |
@@ -260,7 +260,7 @@ The whole case behind each line is in [doc/known_issues.rst](doc/known_issues.rs
 - A new context's first request accepted in the cycle an address fence is accepted is not tested, because the fence's set operation takes that SRAM cycle and the ports cannot reach the case.
 - With 15 or more contexts on slots, the scoreboard accepts a slot-pressure RETRY where the context may have been retired, because the ports do not show when a context waiting on a reserved slot is used.
 - The seed sweeps of this release are not part of `make test`, and none ran on the released RTL, because they came before walker contexts were freed at the finish.
-- The equivalence proof of mutant m15 holds only at a reduced size, because it is run at the small size of its unit's proof, where eqy finishes in minutes (`make mutants-eqy`).
+- The equivalence proof of mutant m15 holds only at a reduced size, because it is run at the small size of its unit's proof, where eqy finishes in minutes (`make mutants`).
 - The Spike cross-check runs no misaligned access and of the AMOs only `amoswap.d`, because neither the interface specification nor the model defines a misaligned access.
 - A miss that reaches L3 in the cycle a queued miss takes the walk start at a sweep-pass end starts one cycle late (4 cycles of overhead for one read in `walk_wait_sweep_end`, a known failure), because the front end has one walk start a cycle and gives it to the older miss.
 - When walk answers of a port are due in the same cycles, a younger one can come up to n cycles after its figure, and the slack counts that decide which are due do not see the walker's own spare cycles, so an older waiter sometimes goes first although it could have waited (68 misses of `fence_mark_stream`, each one or two cycles late, on every build).

@@ -524,12 +524,13 @@ def apply(dest, row):
         lines = source.read().split("\n")
     index = int(row["line"]) - 1
     if not (0 <= index < len(lines) and lines[index].strip() == row["old"]):
-        # Edits above the line move it. Of several equal lines we take the
-        # nearest, which is right while the file has changed little.
+        # Edits above the line move it. A line found elsewhere is taken only
+        # when no other line has the same text, because a guess among equal
+        # lines can plant the fault in another statement.
         matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
-        if not matches:
+        if len(matches) != 1:
             return False
-        index = min(matches, key=lambda i: abs(i - int(row["line"]) + 1))
+        index = matches[0]
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"]
     with open(path, "w") as source:
@@ -838,7 +839,7 @@ def apply_one(args):
         shutil.rmtree(dest)
     shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(dest, "rtl"))
     if not apply(dest, rows[ids[0]]):
-        sys.exit("mutants: %s: line not found" % ids[0])
+        sys.exit("mutants: %s: its line is not at its number and not the only one of its text" % ids[0])
     return 0
 
 

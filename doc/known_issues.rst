@@ -106,6 +106,20 @@ m15 holds only at a reduced size: on vt_arr at 4 sets, 4 ways and 4 slots in
 the tag format. The five agent rows are proved at the units' default sizes
 (``dv/formal/README.rst``, equivalent mutants).
 
+Mutant m62 and the read data of the agent
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+m62 drives ``apb_prdata`` with the register read data during a write. When
+it was drawn the interface said nothing of ``apb_prdata`` outside a read, so
+no test could fail it. The rule that ``apb_prdata`` is zero while
+``apb_psel`` is low or ``apb_pwrite`` is high was written into the interface
+after m62 survived, and the register testbench's check of that rule kills
+it. The RTL already met the rule, so its kill measures a check added for it,
+not a test of an earlier requirement. In the same way the walker was made
+to give a dropped walk's finish zero result fields so that the proof of m11,
+a row whose line has since gone, would hold. Both rules stay, and the
+history in ``dv/mutants.tsv`` records them.
+
 Spike cross-check
 ~~~~~~~~~~~~~~~~~
 

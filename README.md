@@ -273,6 +273,7 @@ The whole case behind each line is in [doc/known_issues.rst](doc/known_issues.rs
 - A cover point taken from a measured figure counts as seen when any run has that figure above zero, because the coverage report reads only the end-of-test summary.
 - The scoreboard does not model a walk that reads some levels before a page-table change and some after it, because such a walk matches no single image, so the page-table builder avoids it.
 - `make elab` reads the three reduced builds only at 16 sets, to keep the target short.
+- Mutant m62 is killed by a check of a rule (`apb_prdata` zero outside a read) that was written into the interface after m62 survived, so its kill measures a check added for it. The walker's zero result fields on a dropped walk's finish were likewise added for the proof of m11, whose line has since gone.
 - The hand-written address-fence mutants are caught first by bound checkers that restate the RTL's own rules, so a mistake made in both would go unseen.
 - The scoreboard allows RETRY anywhere in the largest first-stage leaf of the fenced address, because the level a walk has reached is not visible at the ports.
 - `make model` does not check a second miss of the same page and slot meeting a queued miss, because `case3_queue_keeps_desc` is cut to one request to stay inside five minutes.

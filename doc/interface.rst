@@ -779,10 +779,17 @@ Timing
        (see below the table).
    * - walk answers due together
      - A port gives one walk-lane answer a cycle, so answers due in the same
-       cycles cannot all keep the walk answer figure. An answer of a request
-       under that figure's condition is then at most n cycles later than the
+       cycles cannot always all keep the walk answer figure. If some order of
+       one answer a cycle sees every walk-lane answer of the port at most
+       c + 1 cycles after its result is there (c as in the next row), every
+       answer of the port is seen within that bound. A request under the
+       walk answer figure's condition then keeps the figure, because its c
+       is never more than its slack under the figure. Otherwise an answer of
+       a request under that condition is at most n cycles later than the
        figure, where n is the number of other requests outstanding at its
-       acceptance, so at most 5.
+       acceptance, so at most 5. Both hold while the port has no marked
+       RETRY of a fence after the fence's marking window (see the
+       microarchitecture specification, fences).
    * - walk-lane answer after its result, any request
      - seen at the port at most c + 8 cycles after its result is there, and
        at most c + 15 while a fence's marked RETRYs hold it back (see the
@@ -793,12 +800,19 @@ Timing
        request that merges in L3 (acceptance + 3) it is there from the
        cycle after the merge if that is later, and for a RETRY from the
        first cycle in which the request is stale, the cycle after its kill
-       or cancel. c is 0 for the request that started
-       the walk, the smaller of m and 15 for a request that merges m cycles
-       after the start while the walk runs, the smaller of f and 15, less
-       one, for one that merges in or after the walk's finish cycle, where f
-       is the walk's finish cycle less its start cycle (2 for a walk that
-       reads nothing), and 7 for a RETRY.
+       or cancel. c is the request's count, with s the walk's spare, its
+       reads after the first (0 for a walk that reads nothing). It is the
+       smaller of s and 15, less the cycles the request lost in the miss
+       queue to the starts of other walks (at least 0), for a request that
+       started the walk or started with it from the queue. It is the smaller
+       of m + s and 15 for a request that merges m cycles after the start
+       while the walk runs, and the smaller of f + s and 15, less one, for
+       one that merges in or after the walk's finish cycle, where f is the
+       walk's finish cycle less its start cycle (2 for a walk that reads
+       nothing). It is 7 for a RETRY. The microarchitecture specification
+       (walk answers) defines the lost cycles and shows that c equals the
+       slack under the walk answer figure below 15, except for a context
+       that may wait for a slot, where it can be smaller.
    * - hit throughput with six walks in flight
      - one accepted request a cycle
 
@@ -834,7 +848,8 @@ walk in A+1 and is due in A+9, and loads of a V=1 context whose guest root
 is out of range follow on the same port from A+2, one a cycle, each due 6
 cycles after its acceptance. The load of A+2 is due in A+8 with the first
 load of Z, and from A+9 two loads are due in every cycle while the port
-gives one answer. The lane answers the oldest due request first, so both
+gives one answer, so no order keeps every figure. The lane answers the
+smallest count first and the oldest first among equal counts, so both
 loads of Z keep their figure and the loads of the run come up to 2 cycles
 after theirs, each behind older requests only. In general a request is
 passed after its figure only by requests that were outstanding at its

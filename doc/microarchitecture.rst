@@ -216,10 +216,21 @@ Misses and walks
        result ``ptw_fin_res`` (``RS_*`` format). A walk finishes in its check
        cycle, the cycle after its last R beat, and its walker context is
        free from the next cycle. A walk that reads nothing finishes on
-       ``ptw_self_*`` instead. A stale walk finishes at its next R beat
-       with the retry bit set, and a dropped walk (see walk entries below)
-       in a later cycle whose check stage finishes no walk, with the retry
-       bit set and every other field zero. At most one finish a cycle.
+       ``ptw_self_*`` instead, and a dropped walk on ``ptw_drop``. A stale
+       walk finishes at its next R beat with the retry bit set. At most one
+       finish a cycle.
+   * - ``ptw_drop``
+     - Combinational, one bit a walk entry: the walk in the entry is dropped
+       in this cycle (see walk entries below). It finishes now, with the
+       retry bit set and every other field zero, which ``ptw_res_all``
+       shows from the next cycle, and its context is free from the next
+       cycle. Several walks can be dropped in one cycle, and a dropped walk
+       never finishes on ``ptw_fin_*`` or ``ptw_self_*``.
+   * - ``ptw_next_vld``, ``ptw_next_walk``
+     - Registered: in the previous cycle the check stage asked for a read
+       after the first of the walk in entry ``ptw_next_walk``, the next
+       read of the walk or its first read from the root after a restart.
+       At most one a cycle.
    * - ``ptw_res_all``
      - Registered results of all walk entries, each held until its entry
        next finishes a walk.
@@ -281,63 +292,96 @@ Walk answers
 Each port gives one walk-lane answer a cycle. A request that waits on a
 walk whose result is there is a ready waiter: its walk has finished, or it
 merged onto the walk in the walk's finish cycle or later. Every ready waiter
-has a slack count, the cycles it can still wait and keep the walker figure,
-and it is due when the count is zero. The first waiter of the walk that
-finishes now on ``ptw_fin_*``, the oldest request of the port that waits on
-it, is due in that cycle as well. A stale entry has a count too, set to 7
-when the entry turns stale, and is due when that reaches zero. A port
-answers, in this order:
+and every stale entry has a count, the cycles it can still wait, and it is
+due when the count is zero. A port answers the ready waiter or stale entry
+with the smallest count, the oldest first among equal counts. The first
+waiter of the walk that finishes now on ``ptw_fin_*``, the oldest request of
+the port that waits on it, takes part with the count that it has in that
+cycle.
 
-1. its oldest due entry, a ready waiter or a stale one,
-2. its oldest other ready waiter,
-3. a stale entry, marked entries first, lowest ID first.
+Oldest means first accepted, from the age order of the port's IDs. The order
+is earliest deadline first. Each answer takes one lane cycle, so it keeps
+every count whenever some order of the same answers keeps them all: where
+that order answers a larger count ahead of a smaller one, the two answers can
+trade cycles and both still keep their counts. Where no order keeps them all,
+a due entry is passed only by older due entries, each of them once.
 
-Oldest means first accepted, from the age order of the port's IDs. Only the
-finishing walk's first waiter depends on the late ``ptw_fin_walk``. For
-every walk and port, the front end works out from flops whether the walk's
-first waiter is older than every due entry of the port, so the finish only
-selects that bit, the waiter's ID and attributes, as it selected the ID
-before, and then chooses between the finishing walk's waiter and the two
-picks from flops.
+Only the finishing walk's first waiter depends on the late ``ptw_fin_walk``.
+For every walk and port, the front end works out from flops whether the
+walk's first waiter, with the count that the finish would give it, goes
+ahead of the pick from flops (a smaller count, or the same count and older).
+The finish then only selects that bit and the waiter's ID and attributes, and
+chooses between the finishing walk's waiter and the pick.
 
-The slack count of a waiter is a lower bound of its slack under the
-figure, taken from the walk's own progress. ``vt_fe_pend`` keeps the age of
-every busy walk entry, the cycles from its start S to the present cycle, up
-to 15 (``fe_walk_age``, four flops an entry). It stops at F - S for a walk
-that finishes on ``ptw_fin_*`` in cycle F, and at 2 for a walk that reads
-nothing, which the front end counts as finished from S+2. A request that
-starts a walk, from L3 or with its leader from the miss queue, gets a count
-of 0. A request that merges in L3 onto a walk before its finish gets the
-walk's age in that cycle. One that merges in the finish cycle or later (F or
-later, S+2 or later for a walk that reads nothing) gets the walk's age less
-one.
-The count goes down by one in every cycle in which the entry's walk
-finishes on ``ptw_fin_*`` or has finished, or the entry is stale, down to
-zero (``fe_pend_slack``, four flops an entry). A count loaded in a cycle
-starts to go down in the next one.
+A waiter's count is its slack under the walker figure. A walk of n reads that
+starts in cycle S finishes on ``ptw_fin_*`` in F = S + 2n plus its round
+trips, and the figure allows 3n plus the round trips from the L3 cycle of
+each request, one cycle of which is taken by the response unit. So a request
+whose L3 cycle is Q is due on the lane in Q + (F - S) + (n - 1). We call
+n - 1, the reads after the first, the walk's spare. A walk that reads nothing
+counts as one read and as finished from S+2, so its requests are due in
+Q + 2.
 
-By the timing figure a request that merges m cycles after the walk's start
-is due m cycles after the request that started it, since the figure counts
-the same reads for both, and the starter is due no earlier than the walk's
-finish, because the walker keeps its figure. A walk that reads nothing is
-due two cycles after its start (5 after acceptance, on the lane), and its
-waiters are ready then. So the count is never more than the waiter's slack,
-and the cap at 15 only makes it smaller.
+``vt_fe_pend`` keeps two counts for every busy walk entry, each up to 15.
+The age (``fe_walk_age``) is the cycles from S to the present cycle, stopped
+at F - S, and at 2 for a walk that reads nothing. The spare
+(``fe_walk_spare``) counts the pulses of ``ptw_next_*``, which the walker
+gives for every read after the first. Every pending entry has a four-bit
+count (``fe_pend_slack``) and a debt flag (``fe_pend_debt``), set as follows:
+
+- A request that starts a walk in its L3 cycle, or that joins in L3 the walk
+  that its queued leader starts in that cycle, gets 0.
+- A request that merges in L3 onto a running walk gets the walk's age.
+- A request that merges in L3 in the walk's finish cycle or later gets the
+  walk's age plus its spare, at most 15, less one.
+- A queued request, leader or follower, holds a debt in its count instead,
+  with the flag set. The debt counts the cycles from its L3 cycle to its
+  start in which it could have started (its slot LIVE at its epoch and not
+  killed, ``ptw_start_rdy`` high and an entry free) but another leader took
+  the start. It keeps the debt through the start.
+- In the cycle of the walk's finish on ``ptw_fin_*``, each waiter's count
+  becomes its count plus the walk's spare, at most 15, or with a debt the
+  spare less the debt, at least 0. The first waiter takes part in that
+  cycle's answer with this count. A walk that reads nothing has no spare, so
+  in the cycle of ``ptw_self_*`` its waiters with a debt get 0 and the
+  others keep their count.
+- A stale entry gets 7.
+
+A count goes down by one in every cycle in which the entry's walk finishes
+on ``ptw_fin_*`` or has finished, or the entry is stale, down to zero, and
+a count loaded in a cycle starts to go down in the next one.
+
+By the timing figure the count of a request under the figure's condition
+is never more than its slack. It equals the slack except in two cases, where
+it is smaller: at the cap of 15, and where the debt counts a cycle that the
+figure counts as round trip, which happens only for a context that may wait
+for a slot (see the interface specification, timing). The other waits before
+a start, for a walker context or for the slot table, count as round trip or
+leave the request outside the figure's condition, and a start never waits
+for an entry while a context is free (see early free below). A merge onto a
+walk started from the miss queue counts from that walk's own start.
 
 A walk's first waiter is therefore answered in the walk's finish cycle
-unless an older due entry of the port goes first, which puts the walk-lane
-response two cycles after the last R beat of a walk that reads. A starter
-that misses that cycle is due and waits only for older due entries. A merged
-waiter waits no longer than its count lets younger walks go ahead, and once
-it is due only older due entries go ahead of it. A walk's waiters on a port
-follow in the order of their acceptance, since a later merge never has a
+unless a ready waiter or a stale entry of the port has a smaller count, or
+the same count and is older, which puts the walk-lane response two cycles
+after the last R beat of a walk that reads. A walk's waiters on a port
+follow in the order of their acceptance, since a later request never has a
 smaller count, except where spent flags hold some of them back (see
 `Fences`_). A stale entry, which has no figure, waits at most 7 cycles
-before it is due, so walk answers that come later never hold its RETRY back
-for long, and the RETRYs of a fence's window are not due before the window
-ends. When the port has marked entries of a fence, the picks take only IDs
-whose spent flag is clear, and a waiter whose flag is set is answered once
-the marks are done.
+before it is due, so walk answers never hold its RETRY back for long, and
+the RETRYs of a fence's window are not due before the window ends. When
+the port has marked entries of a fence, the pick takes only IDs whose spent
+flag is clear, and a waiter whose flag is set is answered once the marks
+are done.
+
+For example, a load of page P on the data port is accepted in cycle A, and
+its walk reads two PTEs. A second load of P merges onto that walk in A+1
+(L3 in A+4, count 1), and a load of page Y accepted in A+2 walks one PTE.
+P's reads take 2 cycles each and Y's read 5, so P's walk finishes in A+11
+and Y's in A+12. The first load of P is answered in A+11. With P's spare of
+1 the second load of P counts 2 in A+11 and 1 in A+12, when Y's first
+waiter has count 0, so Y goes first. All three are seen within their
+figures, in A+12, A+13 and A+14.
 
 For example, a load of page Z on the instruction port is accepted in cycle
 A and walks one leaf PTE from the non-leaf cache, and a second load of Z
@@ -350,7 +394,9 @@ A+8 the second load of Z, the load of A+2 and the load of A+3 are due, and
 the second load of Z is oldest, so it is seen in A+9, within its figure as
 well. From there on one load of the run is due in every cycle and the port
 answers the oldest due load, so each load of the run is seen up to 2
-cycles after its figure, and none is passed by a load accepted after it.
+cycles after its figure, and none is passed by a load accepted after it. No
+order does better here, since from A+8 on two answers are due in every
+cycle.
 
 The front end is built from three modules, with ``vt_fe`` as its top.
 
@@ -367,8 +413,8 @@ The front end is built from three modules, with ``vt_fe`` as its top.
      - The pending table, the miss queue with its age order, the choice in L3
        between a merge, a walk start and the queue, the walk start fields and
        the walk-lane answers with the age order of each port's IDs, the walk
-       ages, the slack counts of waiters and stale entries, the fence marks
-       and the spent flags.
+       ages and spares, the counts and debts of waiters and stale entries,
+       the fence marks and the spent flags.
    * - ``vt_fe_walk``
      - The walk entries (each walk's page, slot, epoch and state from its
        start to its free), the merge compare of the miss in L3, the pick of
@@ -489,22 +535,21 @@ The waiters of a dropped walk turn stale in the same cycle and are answered
 RETRY by the front end from the next one, so the context is free before the
 first RETRY reaches the port.
 
-The entry of a dropped walk is still running, without a context. The walker
-marks it in ``ent_drop`` and finishes it through ``ptw_fin_*`` in the first
-cycle whose check stage finishes no walk, lowest entry first. A check cycle
-that issues a walk's next read leaves the finish free as well. From
-there on it is handled as any cancelled walk. It fills nothing, pulses
-``ptw_filled`` in the next cycle and is freed once its waiters have their
-RETRY. No miss can join it in between, since a cancelled walk takes no merge
-and a killed slot has a new epoch.
+A dropped walk finishes in its drop cycle, on ``ptw_drop``, with the retry
+bit set and every other field zero, so that it gives up its entry's running
+state together with its context. From there on it is handled as any
+cancelled walk that has finished. It fills nothing, pulses ``ptw_filled`` in
+the next cycle and is freed three cycles later, or earlier by the early free,
+since no request waits on it any more. No miss can join it in between, since
+a cancelled walk takes no merge and a killed slot has a new epoch.
 
 For example, ARREADY is low, the read of context 0 is on AR and the reads of
 contexts 1 to 5 wait in the AR queue. A fence without an address retires
 their slots, and the kill comes in cycle c. Contexts 1 to 5 are dropped in c,
-and their reads leave the queue. A miss of another slot that reaches L3 in
-c+1 starts on context 1, and its read waits in the queue behind the read of
-context 0. The five dropped entries finish in c+1 to c+5 if no R beat
-arrives, and the walk of context 0 finishes at its R beat.
+their reads leave the queue and their five entries finish on ``ptw_drop``.
+A miss of another slot that reaches L3 in c+1 starts on context 1, and its
+read waits in the queue behind the read of context 0. The walk of context 0
+finishes at its R beat.
 
 For example, a 3-read walk in entry 4 on context 2 finishes in cycle c and
 answers its first waiter. In c+1 the miss queue starts a walk in entry 7,
@@ -544,12 +589,12 @@ the guest-physical range) ends in a fault without a fill, and the early free
 takes its entry as soon as it is needed, so a string of such walks cannot
 hold entries either.
 
-Say R walks hold walker contexts, D dropped walks wait for their finish (see
-walk entries above) and H finished walks hold entries. A start can happen
-when R is below 6, and it finds an entry when R + D + H is below 12. Take D
-as 0 first. A finish moves a walk from R to H and leaves R + H as it is,
-also when a walk that reads nothing and a walk on ``ptw_fin_*`` finish in
-the same cycle. Only a start raises R + H, by one, and only a free lowers
+Say R walks hold walker contexts and H finished walks hold entries. A walk
+gives up its context in the cycle in which it finishes, also when it is
+dropped, so every busy entry holds one of them. A start can happen when R is
+below 6, and it finds an entry when R + H is below 12, which holds whenever
+H is at most 6. A finish or a drop moves a walk from R to H and leaves R + H
+as it is, also when several walks finish in one cycle. Only a start raises R + H, by one, and only a free lowers
 it. In a cycle in which H is below 6, a start finds R + H at 10 or less. In
 a cycle in which H is 6 or more, an entry is freed as long as one held walk
 can go, so R + H does not rise. A held walk cannot go only while a request
@@ -562,20 +607,6 @@ accepted, R plus the held walks with waiters is at most five, so if no held
 walk can go, R + H is at most 9. R + H therefore stays below 12 when the
 miss reaches L3. The interface specification gives the overhead figure for
 such requests.
-
-A dropped walk has no waiter and no context, and the front end does not count
-it for the early free, because it sees the walk as running. It finishes in the
-first cycle whose check stage finishes no walk, after the dropped walks with
-lower entries, so D falls by one in every cycle without a check-cycle finish.
-A check-cycle finish needs the last R beat of a walk, and a context finishes
-at most once in any T+3 cycles, where T is the shortest time from an AR
-handshake to its R beat (start or check cycle, AR, R beat, check cycle). With
-T of 40 cycles, the shortest round trip of the memory model in most tests, at
-most six walks finish in any 43 cycles, so D dropped walks have all finished
-D+6 cycles after the last drop at the latest. Until then R + D + H can reach
-12 while R is below 6, and a start then waits for an entry. Only a memory
-that answers within a few cycles, with a walk finishing in nearly every
-cycle, can hold dropped walks on their entries for longer.
 
 Two waits are left. A walk that a fence or a slot retirement cancels while its
 read is on AR or outstanding has no waiter but keeps its context until that
@@ -683,7 +714,10 @@ beat to the next AR, and one cycle from its last R beat to its finish, so the
 walk lane answers 2n+1 cycles after L3 plus the AXI round trips for a walk of n
 reads. The AXI master takes one read a cycle. When a start and a check-cycle
 read meet, the start goes first and the other read waits in its context's
-register for a cycle. A first-stage root whose guest-physical address is out
+register for a cycle, in which the start's read takes AR, so the timing
+figure counts that cycle as round trip. In the cycle after each check cycle
+that asks for a read, the walker pulses ``ptw_next_*``, from which the front
+end counts the walk's spare (see `Walk answers`_). A first-stage root whose guest-physical address is out
 of range needs no read. Such a walk never enters the check stage. It takes
 a walk entry and the lowest free walker context at its start, as every walk
 does, and the entry's first-stage level and first-stage bit are written as
@@ -950,17 +984,15 @@ with that ID inherits it, and every flag of a port is cleared once the port
 has no marked entry. While a port has a marked entry it answers, in this
 order:
 
-1. its oldest due waiter with a clear flag, where the first waiter of the
-   walk that finishes now is the oldest of the walk's waiters on the port
-   whose flag is clear,
-2. its oldest other ready waiter with a clear flag,
-3. a marked entry, lowest ID first.
+1. of its ready waiters with a clear flag, the one with the smallest count,
+   the oldest first among equal counts, where the first waiter of the walk
+   that finishes now is the oldest of the walk's waiters on the port whose
+   flag is clear,
+2. a marked entry, lowest ID first.
 
 Waiters with a spent flag and stale entries that are not marked wait until
 the port has no marked entry. A waiter passed over in the meantime keeps
-counting its slack down, and once the marks are done it goes in the usual
-order, behind older due waiters if it is due by then and behind every due
-waiter if it is not.
+counting down, and once the marks are done it goes in the usual order.
 
 Every answer from P+6 on of a port with a marked entry sets one clear flag,
 and the port has eight IDs, so its marked entries are answered within eight

@@ -82,6 +82,9 @@ module vt_fe (
     ptw_fin_walk,
     ptw_self_vld,
     ptw_self_walk,
+    ptw_drop,
+    ptw_next_vld,
+    ptw_next_walk,
     ptw_filled,
     ptw_fill_busy,
     fe_wfree_vld,
@@ -196,6 +199,9 @@ module vt_fe (
   input [WALK_W-1:0] ptw_fin_walk;
   input ptw_self_vld;
   input [WALK_W-1:0] ptw_self_walk;
+  input [WALK_ENTRIES-1:0] ptw_drop;
+  input ptw_next_vld;
+  input [WALK_W-1:0] ptw_next_walk;
   input [WALK_ENTRIES-1:0] ptw_filled;
   input [WALK_ENTRIES-1:0] ptw_fill_busy;
   output fe_wfree_vld;

@@ -38,6 +38,9 @@ module vt_ptw (
     ptw_fin_walk,
     ptw_self_vld,
     ptw_self_walk,
+    ptw_drop,
+    ptw_next_vld,
+    ptw_next_walk,
     ptw_fin_res,
     ptw_res_all,
     ptw_filled,
@@ -112,6 +115,9 @@ module vt_ptw (
   output [WALK_W-1:0] ptw_fin_walk;
   output ptw_self_vld;
   output [WALK_W-1:0] ptw_self_walk;
+  output [WALK_ENTRIES-1:0] ptw_drop;
+  output ptw_next_vld;
+  output [WALK_W-1:0] ptw_next_walk;
   output [RS_W-1:0] ptw_fin_res;
   output [RS_W*WALK_ENTRIES-1:0] ptw_res_all;
   output [WALK_ENTRIES-1:0] ptw_filled;
@@ -441,6 +447,11 @@ module vt_ptw (
 
   assign ptw_self_vld = self_fin;
   assign ptw_self_walk = self_walk;
+
+  // dropped walks and later reads, not yet driven
+  assign ptw_drop = {WALK_ENTRIES{1'b0}};
+  assign ptw_next_vld = 1'b0;
+  assign ptw_next_walk = {WALK_W{1'b0}};
 
   // walk caches
   vt_ptw_cache #(

@@ -111,7 +111,7 @@ module vt_tlb (
     perf_event
 );
 
-`include "vt_defs.vh"
+  `include "vt_defs.vh"
 
   // clock and reset
   input clk;
@@ -333,6 +333,9 @@ module vt_tlb (
   wire [WALK_W-1:0] ptw_fin_walk;
   wire ptw_self_vld;
   wire [WALK_W-1:0] ptw_self_walk;
+  wire [WALK_ENTRIES-1:0] ptw_drop;
+  wire ptw_next_vld;
+  wire [WALK_W-1:0] ptw_next_walk;
   wire [RS_W-1:0] ptw_fin_res;
   wire [RS_W*WALK_ENTRIES-1:0] ptw_res_all;
   wire [WALK_ENTRIES-1:0] ptw_filled;
@@ -497,6 +500,9 @@ module vt_tlb (
       .ptw_fin_walk(ptw_fin_walk),
       .ptw_self_vld(ptw_self_vld),
       .ptw_self_walk(ptw_self_walk),
+      .ptw_drop(ptw_drop),
+      .ptw_next_vld(ptw_next_vld),
+      .ptw_next_walk(ptw_next_walk),
       .ptw_filled(ptw_filled),
       .ptw_fill_busy(ptw_fill_busy),
       .fe_wfree_vld(fe_wfree_vld),
@@ -707,6 +713,9 @@ module vt_tlb (
       .ptw_fin_walk(ptw_fin_walk),
       .ptw_self_vld(ptw_self_vld),
       .ptw_self_walk(ptw_self_walk),
+      .ptw_drop(ptw_drop),
+      .ptw_next_vld(ptw_next_vld),
+      .ptw_next_walk(ptw_next_walk),
       .ptw_fin_res(ptw_fin_res),
       .ptw_res_all(ptw_res_all),
       .ptw_filled(ptw_filled),

@@ -779,17 +779,18 @@ Timing
        (see below the table).
    * - walk answers due together
      - A port gives one walk-lane answer a cycle, so answers due in the same
-       cycles cannot always all keep the walk answer figure. If some order of
-       one answer a cycle sees every walk-lane answer of the port at most
+       cycles cannot always all keep the walk answer figure. Take a run of
+       cycles in which the port always has a walk-lane answer to give. If
+       some order of one answer a cycle sees every answer of the run at most
        c + 1 cycles after its result is there (c as in the next row), every
-       answer of the port is seen within that bound. A request under the
-       walk answer figure's condition then keeps the figure, because its c
-       is never more than its slack under the figure. Otherwise an answer of
-       a request under that condition is at most n cycles later than the
-       figure, where n is the number of other requests outstanding at its
-       acceptance, so at most 5. Both hold while the port has no marked
-       RETRY of a fence after the fence's marking window (see the
-       microarchitecture specification, fences).
+       answer of the run is seen within that bound. A request under the walk
+       answer figure's condition whose result is there in time for its
+       figure then keeps the figure, because its c is never more than its
+       slack under the figure. Otherwise such a request is at most n cycles
+       later than the figure, where n is the number of other requests
+       outstanding at its acceptance, so at most 5. Both hold while the port
+       has no marked RETRY of a fence after the fence's marking window (see
+       the microarchitecture specification, fences).
    * - walk-lane answer after its result, any request
      - seen at the port at most c + 8 cycles after its result is there, and
        at most c + 15 while a fence's marked RETRYs hold it back (see the
@@ -810,9 +811,11 @@ Timing
        one that merges in or after the walk's finish cycle, where f is the
        walk's finish cycle less its start cycle (2 for a walk that reads
        nothing). It is 7 for a RETRY. The microarchitecture specification
-       (walk answers) defines the lost cycles and shows that c equals the
-       slack under the walk answer figure below 15, except for a context
-       that may wait for a slot, where it can be smaller.
+       (walk answers) defines the lost cycles, which the ports do not show,
+       and shows that c equals the slack under the walk answer figure below
+       15 for a request whose result is there in time, except for a context
+       that may wait for a slot, where it can be smaller. Taking the lost
+       cycles as 0 gives a larger c, for which the bound holds as well.
    * - hit throughput with six walks in flight
      - one accepted request a cycle
 

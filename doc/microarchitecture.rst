@@ -218,7 +218,7 @@ Misses and walks
        free from the next cycle. A walk that reads nothing finishes on
        ``ptw_self_*`` instead, and a dropped walk on ``ptw_drop``. A stale
        walk finishes at its next R beat with the retry bit set. At most one
-       finish a cycle.
+       finish a cycle on ``ptw_fin_*``.
    * - ``ptw_drop``
      - Combinational, one bit a walk entry: the walk in the entry is dropped
        in this cycle (see walk entries below). It finishes now, with the
@@ -323,10 +323,11 @@ counts as one read and as finished from S+2, so its requests are due in
 Q + 2.
 
 ``vt_fe_pend`` keeps two counts for every busy walk entry, each up to 15.
-The age (``fe_walk_age``) is the cycles from S to the present cycle, stopped
-at F - S, and at 2 for a walk that reads nothing. The spare
-(``fe_walk_spare``) counts the pulses of ``ptw_next_*``, which the walker
-gives for every read after the first. Every pending entry has a four-bit
+Both are cleared when a walk starts in the entry. The age
+(``fe_walk_age``) is the cycles from S to the present cycle, stopped at
+F - S, and at 2 for a walk that reads nothing. The spare (``fe_walk_spare``)
+counts the pulses of ``ptw_next_*``, which the walker gives for every read
+after the first. Every pending entry has a four-bit
 count (``fe_pend_slack``) and a debt flag (``fe_pend_debt``), set as follows:
 
 - A request that starts a walk in its L3 cycle, or that joins in L3 the walk
@@ -339,13 +340,15 @@ count (``fe_pend_slack``) and a debt flag (``fe_pend_debt``), set as follows:
   start in which it could have started (its slot LIVE at its epoch and not
   killed, ``ptw_start_rdy`` high and an entry free) but another leader took
   the start. It keeps the debt through the start.
-- In the cycle of the walk's finish on ``ptw_fin_*``, each waiter's count
-  becomes its count plus the walk's spare, at most 15, or with a debt the
+- In the cycle of the walk's finish on ``ptw_fin_*``, each request that
+  waits on the walk and does not turn stale in that cycle has its count
+  become its count plus the walk's spare, at most 15, or with a debt the
   spare less the debt, at least 0. The first waiter takes part in that
   cycle's answer with this count. A walk that reads nothing has no spare, so
   in the cycle of ``ptw_self_*`` its waiters with a debt get 0 and the
   others keep their count.
-- A stale entry gets 7.
+- An entry that turns stale gets 7, also in a cycle that would load it
+  otherwise.
 
 A count goes down by one in every cycle in which the entry's walk finishes
 on ``ptw_fin_*`` or has finished, or the entry is stale, down to zero, and
@@ -360,6 +363,14 @@ a start, for a walker context or for the slot table, count as round trip or
 leave the request outside the figure's condition, and a start never waits
 for an entry while a context is free (see early free below). A merge onto a
 walk started from the miss queue counts from that walk's own start.
+
+A queued request can lose more start cycles than its walk has spare, when
+several queued leaders can start in the same cycles, for example a leader
+whose slot goes LIVE at the end of a sweep pass ahead of a miss that reaches
+L3 in that cycle. The figure does not count those cycles, so such a request
+is late already when its result is there, by the excess. Its count is 0, so
+it is due from its result and is passed only by older due entries, but it
+can come more than n cycles after its figure (see the known issues).
 
 A walk's first waiter is therefore answered in the walk's finish cycle
 unless a ready waiter or a stale entry of the port has a smaller count, or
@@ -971,7 +982,7 @@ cycle before ``fence_ack``, and a fence with targets is acknowledged in P+7
 at the earliest.
 
 In the window the walk lanes keep their usual order (see `Walk answers`_),
-in which marked entries go ahead of other stale ones. A miss gets its
+and marked entries go by their counts like other stale ones. A miss gets its
 pending entry at the end of L3, so its first walk-lane answer comes in the
 next cycle at the earliest, four cycles after its acceptance, also when it
 joins a walk in that walk's check cycle.
@@ -981,8 +992,8 @@ port only once. ``vt_fe_pend`` keeps a spent flag for every port and ID. The
 flag is set when the ID is answered on the walk lane from P+6 on while its
 port has a marked entry. It stays set through the answer, so a new request
 with that ID inherits it, and every flag of a port is cleared once the port
-has no marked entry. While a port has a marked entry it answers, in this
-order:
+has no marked entry. From P+6, while a port has a marked entry, it
+answers in this order:
 
 1. of its ready waiters with a clear flag, the one with the smallest count,
    the oldest first among equal counts, where the first waiter of the walk

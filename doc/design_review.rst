@@ -1,16 +1,17 @@
 Design review
 =============
 
-The plan was reviewed twice before and during the RTL work, and the changes
-to address fences, to the walker contexts, and to the fence RETRY order,
-cancelled reads and the agent's reset each once more, and the change to walk
-answers beside a fence's marks twice, before their RTL, each
-time by reading the plan or specification against the requirements
-and working concrete cases through it. Each finding below is a case that failed, with its fix and the test or
-run that checks it. Every top-level test of the TLB named below is in the test list and
-runs in ``make test-top`` (default build) and ``make test-top-variants`` (the
-other builds that the list gives it), and none of them is on the known-failure
-list. The
+The plan was reviewed twice before and during the RTL work. The changes to
+address fences, to the walker contexts, to the fence RETRY order, cancelled
+reads and the agent's reset, and to walk-lane counts and dropped walks were
+each reviewed once more before their RTL, and the changes to walk answers
+beside a fence's marks and to the walk-lane order twice. Each review read
+the plan or specification against the requirements and worked concrete cases
+through it. Each finding below is a case that failed, with its fix and the
+test or run that checks it. Every top-level test of the TLB named below is
+in the test list and runs in ``make test-top`` (default build) and ``make
+test-top-variants`` (the other builds that the list gives it), and none of
+them is on the known-failure list unless its row says so. The
 shootdown agent's plan had a review of its own, in the last table.
 
 First review
@@ -909,6 +910,85 @@ argument and the acknowledge bound, which holds at P+15.
      - low
      - Corrected.
      - specification only
+
+Review of walk-lane counts with the walker's spare, and of dropped walks
+-------------------------------------------------------------------------
+
+A merged waiter's count left out the walker's spare cycles (one a read after
+the first), so it fell due before its figure and, being older, took the
+finish cycle of a younger walk that needed it. A dropped walk kept its walk
+entry until a cycle whose check stage finished no walk, so a start could
+wait for an entry with a walker context free. Counts now add the walk's
+spare, which the walker reports on ``ptw_next_*``, queued requests carry
+the start cycles they lost as a debt, the lane answers the smallest count
+first, and a dropped walk finishes in its drop cycle on ``ptw_drop``. The
+specification was reviewed once before its RTL. The reviewer worked the
+issue's case, merges before, at and after a finish, queued starts at the
+end of a sweep pass, walks that read nothing, kills in a finish cycle,
+fences in and after the marking window, full tables, and recomputed the
+counts against the figure, the n-cycle and c + 8 bounds, the early-free
+argument with drops and the acknowledge bound, which holds at P+15. It found
+no case where the cap of 15 costs a figure, with eight IDs a port.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 28 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - 84
+     - A miss R reaches L3 in the cycle in which a queued leader's slot goes
+       LIVE at the end of a sweep pass, so it starts a cycle late, and its
+       one-read walk has no spare. Its count of 0 is larger than its slack
+       of -1, it ties with the older leader in R's finish cycle and goes
+       second, and with a walk that reads nothing answered in the cycle
+       before, it comes 2 cycles after its figure with n = 1.
+     - high
+     - No design change. The lost start is the known issue of the walker
+       overhead inside its condition, and a request that is late already
+       when its result is there is due at once and passed only by older due
+       entries. The specification states that such a request can pass the
+       n-cycle bound, and the known issues list it.
+     - ``walk_answer_queue_late`` (on the known-failure list for the rounds
+       beyond the bound)
+   * - 85
+     - A kill in a walk's finish cycle gave a merged waiter two count loads
+       in one cycle, 7 for turning stale and its count plus the spare for
+       the finish, so its RETRY could carry a count of up to 15.
+     - low
+     - Turning stale loads 7 ahead of every other load, and the finish
+       loads only requests that still wait on the walk.
+     - ``walk_answer_kill_finish``, the front-end checker's counts
+   * - 86
+     - In a fence's marking window the fence text still put marked entries
+       ahead of other stale ones, against the order by counts, and its
+       numbered list did not say that it starts at P+6.
+     - low
+     - Marked entries go by their counts in the window, and the list
+       applies from P+6 while the port has a mark.
+     - ``fence_mark_walk_answer``, ``fence_held_back``, the front-end
+       checker's order
+   * - 87
+     - The interface's c for a queued request subtracts start cycles lost in
+       the miss queue, which the ports do not show, and its promise for
+       answers due together had no time window.
+     - low
+     - The interface says that the lost cycles are not visible and that the
+       bound also holds with them taken as 0, and states the promise over a
+       run of cycles in which the lane always has an answer to give.
+     - ``walk_answer_mix`` (the promise, checked for requests that did not
+       queue)
+   * - 88
+     - Two wording faults: "at most one finish a cycle" against several
+       drops and a ``ptw_self_*`` finish in one cycle, and a walk's spare
+       not cleared at its start.
+     - low
+     - Corrected: at most one finish a cycle on ``ptw_fin_*``, and both walk
+       counts are cleared at a start.
+     - specification only, the front-end and walker checkers
 
 Shootdown agent plan
 --------------------

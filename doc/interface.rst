@@ -788,9 +788,10 @@ Timing
        figure then keeps the figure, because its c is never more than its
        slack under the figure. Otherwise such a request is at most n cycles
        later than the figure, where n is the number of other requests
-       outstanding at its acceptance, so at most 5. Both hold while the port
-       has no marked RETRY of a fence after the fence's marking window (see
-       the microarchitecture specification, fences).
+       outstanding at its acceptance, so at most 5. The first statement
+       holds while the port has no marked RETRY of a fence after the
+       fence's marking window, and the bound of n cycles holds then as well
+       (see the microarchitecture specification, fences).
    * - walk-lane answer after its result, any request
      - seen at the port at most c + 8 cycles after its result is there, and
        at most c + 15 while a fence's marked RETRYs hold it back (see the

@@ -418,6 +418,7 @@ module vt_fe (
   wire [WALK_ENTRIES-1:0] fe_walk_waited;
   wire [WALK_ENTRIES-1:0] fe_start_walk;
   wire [WALK_ENTRIES-1:0] fe_fin_walk;
+  wire [WALK_ENTRIES-1:0] fe_self_walk;
 
   assign fe_ev_walk = fe_wst_vld;
 
@@ -459,6 +460,9 @@ module vt_fe (
       .fe_wst_ws(fe_wst_ws),
       .ptw_fin_walk(ptw_fin_walk),
       .fe_fin_walk(fe_fin_walk),
+      .fe_self_walk(fe_self_walk),
+      .ptw_next_vld(ptw_next_vld),
+      .ptw_next_walk(ptw_next_walk),
       .fe_walk_done(fe_walk_done),
       .fe_walk_kill(fe_walk_kill),
       .fe_walk_cancel(fe_walk_cancel),
@@ -502,6 +506,7 @@ module vt_fe (
       .ptw_fin_walk(ptw_fin_walk),
       .ptw_self_vld(ptw_self_vld),
       .ptw_self_walk(ptw_self_walk),
+      .ptw_drop(ptw_drop),
       .ptw_filled(ptw_filled),
       .fe_walk_waited(fe_walk_waited),
       .ptw_fill_busy(ptw_fill_busy),
@@ -517,7 +522,8 @@ module vt_fe (
       .fe_walk_kill(fe_walk_kill),
       .fe_walk_cancel(fe_walk_cancel),
       .fe_walk_hit_l3(fe_walk_hit_l3),
-      .fe_fin_walk(fe_fin_walk)
+      .fe_fin_walk(fe_fin_walk),
+      .fe_self_walk(fe_self_walk)
   );
 
 endmodule

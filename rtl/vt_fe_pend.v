@@ -4,12 +4,13 @@
 // until it is answered. A miss in L3 merges onto a walk, follows a queued
 // leader with its page, starts a walk or queues as a leader, and the oldest
 // leader that can start takes a free walk ahead of the miss. Each port gives
-// one walk-lane answer a cycle: its oldest due entry (a waiter or a stale
-// entry whose slack count is zero, or the first waiter of the walk that
-// finishes now), else its oldest other ready waiter, else a stale entry.
-// Entries that turn stale in a fence's marking window are marked and hold the
-// fence's acknowledge, and after the window each ID of a port may go ahead of
-// the marks once.
+// one walk-lane answer a cycle: of its ready waiters and stale entries the
+// one with the smallest count (the cycles it can still wait), the oldest
+// first among equal counts, where the first waiter of the walk that finishes
+// now takes part with the count that the finish gives it. Entries that turn
+// stale in a fence's marking window are marked and hold the fence's
+// acknowledge, and after the window each ID of a port may go ahead of the
+// marks once.
 
 module vt_fe_pend (
     clk,
@@ -38,6 +39,9 @@ module vt_fe_pend (
     fe_wst_ws,
     ptw_fin_walk,
     fe_fin_walk,
+    fe_self_walk,
+    ptw_next_vld,
+    ptw_next_walk,
     fe_walk_done,
     fe_walk_kill,
     fe_walk_cancel,
@@ -91,6 +95,9 @@ module vt_fe_pend (
   // walk end
   input [WALK_W-1:0] ptw_fin_walk;
   input [WALK_ENTRIES-1:0] fe_fin_walk;
+  input [WALK_ENTRIES-1:0] fe_self_walk;
+  input ptw_next_vld;
+  input [WALK_W-1:0] ptw_next_walk;
   input [WALK_ENTRIES-1:0] fe_walk_done;
   input [WALK_ENTRIES-1:0] fe_walk_kill;
   input [WALK_ENTRIES-1:0] fe_walk_cancel;
@@ -115,6 +122,7 @@ module vt_fe_pend (
   localparam COUNT_W = 4;
   localparam [COUNT_W-1:0] COUNT_MAX = {COUNT_W{1'b1}};
   localparam [COUNT_W-1:0] STALE_COUNT = 4'd7;
+  localparam [COUNT_W-1:0] COUNT_ONE = 4'd1;
 
   genvar gi;
   genvar gj;
@@ -163,6 +171,34 @@ module vt_fe_pend (
     end
   endfunction
 
+  // sum of two counts, at most COUNT_MAX
+  function automatic [COUNT_W-1:0] add_sat;
+    input [COUNT_W-1:0] a;
+    input [COUNT_W-1:0] b;
+    reg [COUNT_W:0] sum;
+    begin
+      sum = {1'b0, a} + {1'b0, b};
+      add_sat = sum[COUNT_W] ? COUNT_MAX : sum[COUNT_W-1:0];
+    end
+  endfunction
+
+  // difference of two counts, at least zero
+  function automatic [COUNT_W-1:0] sub_floor;
+    input [COUNT_W-1:0] a;
+    input [COUNT_W-1:0] b;
+    begin
+      sub_floor = (a > b) ? a - b : {COUNT_W{1'b0}};
+    end
+  endfunction
+
+  // one cycle down, at least zero
+  function automatic [COUNT_W-1:0] step_down;
+    input [COUNT_W-1:0] a;
+    begin
+      step_down = (a != {COUNT_W{1'b0}}) ? a - 1'b1 : {COUNT_W{1'b0}};
+    end
+  endfunction
+
   // An entry is idle, a queued leader, a follower of a queued leader, a
   // waiter on one walk (one-hot in fe_pend_wait) or stale. Followers have the
   // page, slot and epoch of their leader and start with it.
@@ -190,9 +226,13 @@ module vt_fe_pend (
   reg [PORTS*ID_PAIRS-1:0] fe_id_age;
 
   // Cycles since each busy walk's start, up to 15 and stopped at its finish,
-  // and each waiter's slack count, which is zero when the waiter is due
+  // and the walk's reads after the first (its spare), up to 15. Each pending
+  // entry has a count, which is a debt of lost start cycles while the flag
+  // is set.
   reg [WALK_ENTRIES*COUNT_W-1:0] fe_walk_age;
+  reg [WALK_ENTRIES*COUNT_W-1:0] fe_walk_spare;
   reg [PEND*COUNT_W-1:0] fe_pend_slack;
+  reg [PEND-1:0] fe_pend_debt;
 
   // per-entry slot view
   wire [PEND-1:0] fe_pend_queued;
@@ -384,36 +424,63 @@ module vt_fe_pend (
     end
   endgenerate
 
-  // Walk age and slack counts. A request that starts a walk, from L3 or from
-  // the queue, gets a count of 0, one that merges onto a running walk the
-  // walk's age, and one that merges onto a walk that finishes now or has
-  // finished the age less one. A stale entry gets 7. A count goes down in
-  // every cycle in which the entry's walk finishes or has finished, or the
-  // entry is stale. The late fe_fin_walk only selects: the age or the age
-  // less one for a merge, and whether an age stops or a count goes down.
+  // Walk ages and spares, and the counts of pending entries. A count is the
+  // slack that the walker figure leaves a request. A start from L3, or a join
+  // of the walk that its leader starts now, counts 0. A merge counts the
+  // walk's age, and in or after the walk's finish cycle the age plus the
+  // spare, at most 15, less one. A queued request instead holds a debt, the
+  // start cycles that it lost to other leaders, and its walk's finish turns
+  // that into the spare less the debt. A stale entry counts 7.
+  //
+  // The late fe_fin_walk only selects. Each entry's count for the finish of
+  // its walk, and the count of a merge in or after a finish, are worked out
+  // from flops beforehand.
   reg [COUNT_W-1:0] fe_hit_age;
+  reg [COUNT_W-1:0] fe_hit_after;
   wire fe_hit_done;
   wire fe_hit_fin;
+  wire fe_new_debt;
+  wire fe_could_l3;
   wire [COUNT_W-1:0] fe_new_slack;
+  wire [WALK_ENTRIES*COUNT_W-1:0] fe_walk_after;
+  wire [PEND*COUNT_W-1:0] fe_pend_conv;
+
+  generate
+    for (gw = 0; gw < WALK_ENTRIES; gw = gw + 1) begin : g_walk_after
+      assign fe_walk_after[gw*COUNT_W+:COUNT_W] = step_down(
+          add_sat(fe_walk_age[gw*COUNT_W+:COUNT_W], fe_walk_spare[gw*COUNT_W+:COUNT_W])
+      );
+    end
+  endgenerate
 
   always @(*) begin : p_hit_age
     integer w;
-    fe_hit_age = {COUNT_W{1'b0}};
+    fe_hit_age   = {COUNT_W{1'b0}};
+    fe_hit_after = {COUNT_W{1'b0}};
     for (w = 0; w < WALK_ENTRIES; w = w + 1) begin
       fe_hit_age = fe_hit_age | ({COUNT_W{fe_walk_hit_l3[w]}} & fe_walk_age[w*COUNT_W+:COUNT_W]);
+      fe_hit_after = fe_hit_after
+          | ({COUNT_W{fe_walk_hit_l3[w]}} & fe_walk_after[w*COUNT_W+:COUNT_W]);
     end
   end
 
-  // A busy walk's age is at least 1, and without a merge the count is 0.
   assign fe_hit_done = |(fe_walk_hit_l3 & fe_walk_done);
   assign fe_hit_fin = |(fe_walk_hit_l3 & fe_fin_walk);
+
+  // A miss that queues although it could have started lost the start to an
+  // older leader, which is the first cycle of its debt.
+  assign fe_new_debt = fe_new_lead | fe_new_follow;
+  assign fe_could_l3 = fe_live_l3 & ~fe_stale_l3 & fe_walk_idle;
   assign fe_new_slack = fe_new_stale ? STALE_COUNT
-      : (fe_hit_fin | fe_hit_done) ? fe_hit_age - 1'b1 : fe_hit_age;
+      : fe_new_debt ? {{(COUNT_W - 1) {1'b0}}, fe_could_l3}
+      : (fe_hit_fin | fe_hit_done) ? fe_hit_after : fe_hit_age;
 
   generate
     for (gw = 0; gw < WALK_ENTRIES; gw = gw + 1) begin : g_walk_age
       wire [COUNT_W-1:0] age = fe_walk_age[gw*COUNT_W+:COUNT_W];
+      wire [COUNT_W-1:0] spare = fe_walk_spare[gw*COUNT_W+:COUNT_W];
       wire running = fe_walk_busy[gw] & ~fe_walk_done[gw] & (age != COUNT_MAX);
+      wire next_read = ptw_next_vld & (ptw_next_walk == gw);
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -424,42 +491,97 @@ module vt_fe_pend (
           fe_walk_age[gw*COUNT_W+:COUNT_W] <= age + 1'b1;
         end
       end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          fe_walk_spare[gw*COUNT_W+:COUNT_W] <= {COUNT_W{1'b0}};
+        end else if (fe_start_walk[gw]) begin
+          fe_walk_spare[gw*COUNT_W+:COUNT_W] <= {COUNT_W{1'b0}};
+        end else if (next_read & (spare != COUNT_MAX)) begin
+          fe_walk_spare[gw*COUNT_W+:COUNT_W] <= spare + 1'b1;
+        end
+      end
     end
 
     for (gi = 0; gi < PEND; gi = gi + 1) begin : g_slack
       wire [WALK_ENTRIES-1:0] wait_on = fe_pend_wait[gi*WALK_ENTRIES+:WALK_ENTRIES];
       wire [COUNT_W-1:0] slack = fe_pend_slack[gi*COUNT_W+:COUNT_W];
-      wire counting = (slack != {COUNT_W{1'b0}});
-      wire down = counting
-          & (fe_pend_stale[gi] | |(wait_on & fe_walk_done) | |(wait_on & fe_fin_walk));
+      wire debt = fe_pend_debt[gi];
+      wire fin = |(wait_on & fe_fin_walk);
+      wire self = |(wait_on & fe_self_walk);
+      wire down = fe_pend_stale[gi] | |(wait_on & fe_walk_done);
+      reg [COUNT_W-1:0] spare;
+      wire [COUNT_W-1:0] gain;
+      wire [COUNT_W-1:0] owed;
+      reg [COUNT_W-1:0] rest;
+
+      // A queued entry loses a cycle whenever its slot could start a walk and
+      // another leader takes the start.
+      wire lost = fe_pend_queued[gi] & fe_pend_live[gi] & fe_pend_epoch_ok[gi] & ~fe_pend_kill[gi]
+          & fe_walk_idle & ~fe_pend_start[gi];
+
+      // spare of the walk waited on, and the count that its finish gives
+      always @(*) begin : p_spare
+        integer w;
+        spare = {COUNT_W{1'b0}};
+        for (w = 0; w < WALK_ENTRIES; w = w + 1) begin
+          spare = spare | ({COUNT_W{wait_on[w]}} & fe_walk_spare[w*COUNT_W+:COUNT_W]);
+        end
+      end
+
+      assign gain = add_sat(slack, spare);
+      assign owed = sub_floor(spare, slack);
+      assign fe_pend_conv[gi*COUNT_W+:COUNT_W] = debt ? owed : gain;
+
+      // count without a finish on ptw_fin_*
+      always @(*) begin
+        if (lost) begin
+          rest = add_sat(slack, COUNT_ONE);
+        end else if (self & debt) begin
+          rest = {COUNT_W{1'b0}};
+        end else if (down) begin
+          rest = step_down(slack);
+        end else begin
+          rest = slack;
+        end
+      end
 
       // An answered entry keeps its count, which the next write replaces,
       // so that the late answer select stays off these flops.
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           fe_pend_slack[gi*COUNT_W+:COUNT_W] <= {COUNT_W{1'b0}};
+          fe_pend_debt[gi] <= 1'b0;
         end else if (fe_pend_write[gi]) begin
           fe_pend_slack[gi*COUNT_W+:COUNT_W] <= fe_new_slack;
+          fe_pend_debt[gi] <= fe_new_debt;
         end else if (fe_pend_to_stale[gi]) begin
           fe_pend_slack[gi*COUNT_W+:COUNT_W] <= STALE_COUNT;
-        end else if (fe_pend_start[gi]) begin
-          fe_pend_slack[gi*COUNT_W+:COUNT_W] <= {COUNT_W{1'b0}};
-        end else if (down) begin
-          fe_pend_slack[gi*COUNT_W+:COUNT_W] <= slack - 1'b1;
+          fe_pend_debt[gi] <= 1'b0;
+        end else if (fin) begin
+          fe_pend_slack[gi*COUNT_W+:COUNT_W] <= step_down(fe_pend_conv[gi*COUNT_W+:COUNT_W]);
+          fe_pend_debt[gi] <= 1'b0;
+        end else begin
+          fe_pend_slack[gi*COUNT_W+:COUNT_W] <= rest;
+          fe_pend_debt[gi] <= debt & ~self;
         end
       end
     end
   endgenerate
 
-  // Walk-lane answers. The first waiter of each walk and port, whether it is
-  // older than every due entry of the port, and each port's oldest due entry
-  // and oldest ready waiter come from flops only, so the late ptw_fin_walk
-  // just selects among the walks and then between the finishing walk and the
-  // picks. The first waiter is the oldest, taken among the IDs with a clear
-  // spent flag when there are any.
+  // Walk-lane answers. A port answers, of its ready waiters and stale
+  // entries, the one with the smallest count, the oldest first among equal
+  // counts. The first waiter of the walk that finishes now takes part with
+  // its count for the finish. Everything but the finishing walk comes from
+  // flops: for every walk and port we know beforehand whether its first
+  // waiter goes ahead of the pick, so the late ptw_fin_walk just selects
+  // among the walks and then between the finishing walk and the pick. The
+  // first waiter is the oldest, taken among the IDs with a clear spent flag
+  // when there are any.
   wire [WALK_ENTRIES*PORTS-1:0] fe_first_any;
   wire [WALK_ENTRIES*PORTS-1:0] fe_first_fresh;
-  wire [WALK_ENTRIES*PORTS*IDS-1:0] fe_first_hot;
+  wire [WALK_ENTRIES*PORTS*IDS-1:0] fe_first_older;
+  wire [WALK_ENTRIES*PORTS*COUNT_W-1:0] fe_first_count;
   wire [WALK_ENTRIES*PORTS*ID_W-1:0] fe_first_id;
   wire [WALK_ENTRIES*PORTS*ATTR_W-1:0] fe_first_attr;
   wire [PEND-1:0] fe_answer_clear;
@@ -482,11 +604,13 @@ module vt_fe_pend (
   generate
     for (gw = 0; gw < WALK_ENTRIES; gw = gw + 1) begin : g_first_walk
       for (gp = 0; gp < PORTS; gp = gp + 1) begin : g_first_port
-        wire [ IDS-1:0] mask;
-        wire [ IDS-1:0] fresh;
-        wire [ IDS-1:0] choice;
-        wire [ IDS-1:0] oldest;
+        wire [IDS-1:0] mask;
+        wire [IDS-1:0] fresh;
+        wire [IDS-1:0] choice;
+        wire [IDS-1:0] oldest;
         wire [ID_W-1:0] first;
+        reg [IDS-1:0] older;
+        reg [COUNT_W-1:0] count;
 
         for (gi = 0; gi < IDS; gi = gi + 1) begin : g_mask
           assign mask[gi] = fe_pend_wait[(gp*IDS+gi)*WALK_ENTRIES+gw];
@@ -505,11 +629,26 @@ module vt_fe_pend (
           assign oldest[gi] = choice[gi] & ~|ahead;
         end
 
+        // its count for the finish, and the IDs it is older than
+        always @(*) begin : p_first
+          integer i;
+          integer j;
+          count = {COUNT_W{1'b0}};
+          older = {IDS{1'b0}};
+          for (i = 0; i < IDS; i = i + 1) begin
+            count = count | ({COUNT_W{oldest[i]}} & fe_pend_conv[(gp*IDS+i)*COUNT_W+:COUNT_W]);
+            for (j = 0; j < IDS; j = j + 1) begin
+              older[j] = older[j] | (oldest[i] & fe_id_older[(gp*IDS+i)*IDS+j]);
+            end
+          end
+        end
+
         // the order is total, so oldest is one-hot
         assign first = lowest_id(oldest);
         assign fe_first_any[gw*PORTS+gp] = |mask;
         assign fe_first_fresh[gw*PORTS+gp] = |fresh;
-        assign fe_first_hot[(gw*PORTS+gp)*IDS+:IDS] = oldest;
+        assign fe_first_older[(gw*PORTS+gp)*IDS+:IDS] = older;
+        assign fe_first_count[(gw*PORTS+gp)*COUNT_W+:COUNT_W] = count;
         assign fe_first_id[(gw*PORTS+gp)*ID_W+:ID_W] = first;
         assign fe_first_attr[(gw*PORTS+gp)*ATTR_W+:ATTR_W] =
             fe_pend_attr[(gp*IDS+first)*ATTR_W+:ATTR_W];
@@ -521,23 +660,20 @@ module vt_fe_pend (
     for (gp = 0; gp < PORTS; gp = gp + 1) begin : g_answer
       wire [WALK_ENTRIES-1:0] fin_open;
       wire [IDS-1:0] ready;
-      wire [IDS-1:0] zero;
-      wire [IDS-1:0] due;
       wire [IDS-1:0] fresh;
       wire [IDS-1:0] choice;
-      wire [IDS-1:0] oldest;
-      wire [IDS-1:0] before_due;
+      wire [IDS-1:0] best;
       wire [IDS-1:0] stale;
       wire [IDS-1:0] mark;
       wire [ID_W-1:0] pick_id;
       reg [ATTR_W-1:0] pick_attr;
       reg [WALK_W-1:0] pick_walk;
+      reg [COUNT_W-1:0] pick_count;
       reg pick_retry;
       wire [ID_W-1:0] stale_id;
       wire [ID_W-1:0] mark_id;
       wire mark_late;
-      wire due_go;
-      wire ready_go;
+      wire pick_go;
       wire fin_go;
       reg [ID_W-1:0] fin_id;
       reg [ATTR_W-1:0] fin_attr;
@@ -558,57 +694,62 @@ module vt_fe_pend (
       // the stale branch is the marked one whenever there is one.
       assign stale_id = |mark ? mark_id : lowest_id(stale);
 
-      // Ready waiters (their walk has finished), and due entries: ready
-      // waiters and stale entries whose count is zero. While the port has a
-      // mark after the window, the picks take only waiters with a clear
-      // spent flag, and the stale branch then takes the lowest mark.
+      // Ready waiters (their walk has finished) and stale entries take part.
+      // While the port has a mark after the window, the pick takes only
+      // waiters with a clear spent flag, and the stale branch then takes the
+      // lowest mark.
       for (gi = 0; gi < IDS; gi = gi + 1) begin : g_ready
         assign ready[gi] = |(fe_pend_wait[(gp*IDS+gi)*WALK_ENTRIES+:WALK_ENTRIES] & fe_walk_done);
-        assign zero[gi] = (fe_pend_slack[(gp*IDS+gi)*COUNT_W+:COUNT_W] == {COUNT_W{1'b0}});
       end
 
-      assign fresh = mark_late ? ~fe_pend_spent[gp*IDS+:IDS] : {IDS{1'b1}};
-      assign due = mark_late ? ready & zero & fresh : (ready | stale) & zero;
-      assign due_go = |due;
-      assign ready_go = |(ready & fresh);
+      assign fresh   = ~fe_pend_spent[gp*IDS+:IDS];
+      assign choice  = mark_late ? ready & fresh : ready | stale;
+      assign pick_go = |choice;
 
-      // the oldest due entry, else the oldest ready waiter, from flops
-      assign choice = due_go ? due : ready & fresh;
-
-      for (gi = 0; gi < IDS; gi = gi + 1) begin : g_oldest
+      // smallest count, oldest first among equal counts
+      for (gi = 0; gi < IDS; gi = gi + 1) begin : g_best
+        wire [COUNT_W-1:0] count = fe_pend_slack[(gp*IDS+gi)*COUNT_W+:COUNT_W];
         wire [IDS-1:0] ahead;
-        wire [IDS-1:0] due_ahead;
 
         for (gj = 0; gj < IDS; gj = gj + 1) begin : g_ahead
-          assign ahead[gj] = choice[gj] & fe_id_older[(gp*IDS+gj)*IDS+gi];
-          assign due_ahead[gj] = due[gj] & fe_id_older[(gp*IDS+gj)*IDS+gi];
+          wire [COUNT_W-1:0] other = fe_pend_slack[(gp*IDS+gj)*COUNT_W+:COUNT_W];
+
+          assign ahead[gj] = choice[gj] & ((other < count)
+              | ((other == count) & fe_id_older[(gp*IDS+gj)*IDS+gi]));
         end
 
-        assign oldest[gi] = choice[gi] & ~|ahead;
-        assign before_due[gi] = ~|due_ahead;
+        assign best[gi] = choice[gi] & ~|ahead;
       end
 
-      // The order is total, so oldest is one-hot and selects the picked
+      // The order is total, so best is one-hot and selects the picked
       // entry's fields directly.
-      assign pick_id = lowest_id(oldest);
+      assign pick_id = lowest_id(best);
 
       always @(*) begin : p_pick
         integer i;
         pick_attr  = {ATTR_W{1'b0}};
         pick_walk  = {WALK_W{1'b0}};
+        pick_count = {COUNT_W{1'b0}};
         pick_retry = 1'b0;
         for (i = 0; i < IDS; i = i + 1) begin
-          pick_attr = pick_attr | ({ATTR_W{oldest[i]}} & fe_pend_attr[(gp*IDS+i)*ATTR_W+:ATTR_W]);
-          pick_walk = pick_walk | ({WALK_W{oldest[i]}} & fe_wait_walk[(gp*IDS+i)*WALK_W+:WALK_W]);
-          pick_retry = pick_retry | (oldest[i] & (fe_wait_retry[gp*IDS+i] | stale[i]));
+          pick_attr = pick_attr | ({ATTR_W{best[i]}} & fe_pend_attr[(gp*IDS+i)*ATTR_W+:ATTR_W]);
+          pick_walk = pick_walk | ({WALK_W{best[i]}} & fe_wait_walk[(gp*IDS+i)*WALK_W+:WALK_W]);
+          pick_count = pick_count
+              | ({COUNT_W{best[i]}} & fe_pend_slack[(gp*IDS+i)*COUNT_W+:COUNT_W]);
+          pick_retry = pick_retry | (best[i] & (fe_wait_retry[gp*IDS+i] | stale[i]));
         end
       end
 
-      // Walks whose first waiter takes the answer if they finish now: it is
-      // older than every due entry, and after the window its flag is clear.
-      // From flops, so the late fe_fin_walk only selects.
+      // Walks whose first waiter takes the answer if they finish now: its
+      // count for the finish is below the pick's, or equal and it is older,
+      // and after the window its flag is clear. From flops, so the late
+      // fe_fin_walk only selects.
       for (gw = 0; gw < WALK_ENTRIES; gw = gw + 1) begin : g_open
-        assign fin_open[gw] = |(fe_first_hot[(gw*PORTS+gp)*IDS+:IDS] & before_due)
+        wire [COUNT_W-1:0] count = fe_first_count[(gw*PORTS+gp)*COUNT_W+:COUNT_W];
+        wire goes = ~pick_go | (count < pick_count)
+            | ((count == pick_count) & |(fe_first_older[(gw*PORTS+gp)*IDS+:IDS] & best));
+
+        assign fin_open[gw] = goes
             & (mark_late ? fe_first_fresh[gw*PORTS+gp] : fe_first_any[gw*PORTS+gp]);
       end
 
@@ -626,8 +767,7 @@ module vt_fe_pend (
         end
       end
 
-      // the finishing walk's waiter, the oldest due entry, the oldest ready
-      // waiter, a stale entry
+      // the finishing walk's waiter, the pick, the lowest mark
       always @(*) begin
         valid = 1'b1;
         id = {ID_W{1'b0}};
@@ -641,7 +781,7 @@ module vt_fe_pend (
           walk = ptw_fin_walk;
           retry = fin_kill;
           fin = 1'b1;
-        end else if (due_go | ready_go) begin
+        end else if (pick_go) begin
           id = pick_id;
           attr = pick_attr;
           walk = pick_walk;

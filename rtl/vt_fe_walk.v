@@ -25,6 +25,7 @@ module vt_fe_walk (
     ptw_fin_walk,
     ptw_self_vld,
     ptw_self_walk,
+    ptw_drop,
     ptw_filled,
     fe_walk_waited,
     ptw_fill_busy,
@@ -40,7 +41,8 @@ module vt_fe_walk (
     fe_walk_kill,
     fe_walk_cancel,
     fe_walk_hit_l3,
-    fe_fin_walk
+    fe_fin_walk,
+    fe_self_walk
 );
 
   /* verilator lint_off UNUSEDPARAM */  // shared definitions, of which this unit uses a part
@@ -70,6 +72,7 @@ module vt_fe_walk (
   input [WALK_W-1:0] ptw_fin_walk;
   input ptw_self_vld;
   input [WALK_W-1:0] ptw_self_walk;
+  input [WALK_ENTRIES-1:0] ptw_drop;
   input [WALK_ENTRIES-1:0] ptw_filled;
   input [WALK_ENTRIES-1:0] fe_walk_waited;
   input [WALK_ENTRIES-1:0] ptw_fill_busy;
@@ -90,6 +93,7 @@ module vt_fe_walk (
   output [WALK_ENTRIES-1:0] fe_walk_cancel;
   output [WALK_ENTRIES-1:0] fe_walk_hit_l3;
   output [WALK_ENTRIES-1:0] fe_fin_walk;
+  output [WALK_ENTRIES-1:0] fe_self_walk;
 
   localparam [1:0] SETTLE_DONE = 2'd3;
 
@@ -170,8 +174,6 @@ module vt_fe_walk (
   endgenerate
 
   // walk finish, and the finish of a walk that read nothing
-  wire [WALK_ENTRIES-1:0] fe_self_walk;
-
   generate
     for (gw = 0; gw < WALK_ENTRIES; gw = gw + 1) begin : g_fin
       assign fe_fin_walk[gw]  = ptw_fin_vld & (ptw_fin_walk == gw);
@@ -228,6 +230,10 @@ module vt_fe_walk (
             fe_walk_busy[gw] <= 1'b0;
           end
           if (fe_fin_walk[gw] | fe_self_walk[gw]) begin
+            fe_walk_done[gw] <= 1'b1;
+          end
+          // a dropped walk finishes in its drop cycle
+          if (ptw_drop[gw]) begin
             fe_walk_done[gw] <= 1'b1;
           end
           if (fe_walk_busy[gw] & (fe_walk_kill[gw] | fe_afence_hit[gw])) begin

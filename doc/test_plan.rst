@@ -142,21 +142,27 @@ These checks run all the time, whatever the test does. Each failure prints an
        ``c_self_beside_fin`` is a finish on ``ptw_self_*`` in the cycle of a
        finish on ``ptw_fin_*``.
    * - walk-lane order
-     - The front-end checker (``vt_fe_chk``) keeps its own walk ages, counts
-       of waiters and stale entries and spent flags, from the starts,
-       merges, finishes on ``ptw_fin_*`` and ``ptw_self_*``, stale entries
-       and answers. Every walk-lane answer must be the one that the order
-       of the microarchitecture specification (walk answers) gives: the
-       port's oldest due entry, where the first waiter of the walk that
-       finishes now counts as due, then its oldest other ready waiter, then
-       a stale entry, marked ones first and lowest ID first (``a_lane_fin``,
-       ``a_lane_due``, ``a_lane_ready``, ``a_lane_stale``, ``a_lane_idle``).
-       After a fence's marking window, while the port has a mark, only
-       waiters with a clear spent flag are taken, and the stale branch
-       takes the lowest mark. A walk's waiters on a port are answered oldest
-       first in every cycle in which the port has no mark
-       (``a_walk_oldest``), and no entry is marked from P+14
-       (``a_mark_drained``).
+     - The front-end checker (``vt_fe_chk``) keeps its own walk ages and
+       spares, counts and debts of waiters, queued requests and stale
+       entries, and spent flags, from the starts, merges, ``ptw_next_*``
+       pulses, finishes on ``ptw_fin_*``, ``ptw_self_*`` and ``ptw_drop``,
+       stale entries and answers. The design's ages, spares, counts and
+       debts must equal them (``a_walk_age``, ``a_pend_count``,
+       ``a_stale_count``). Every walk-lane answer must be the one that the
+       order of the microarchitecture specification (walk answers) gives:
+       of the port's ready waiters and stale entries the one with the
+       smallest count, the oldest first among equal counts, where the first
+       waiter of the walk that finishes now takes part with its count for
+       the finish (``a_lane_fin``, ``a_lane_pick``, ``a_lane_idle``). After
+       a fence's marking window, while the port has a mark, only waiters
+       with a clear spent flag are taken, and with none of them the port
+       answers its lowest mark (``a_lane_stale``). A walk's waiters on a
+       port are answered oldest first in every cycle in which the port has
+       no mark (``a_walk_oldest``), and no entry is marked from P+14
+       (``a_mark_drained``). A walk is dropped only while it runs and is
+       killed or cancelled, never in its finish cycle (``p_drop_running``,
+       ``p_drop_alone``), and ``ptw_next_*`` names only a running walk
+       (``p_next_running``).
    * - hang
      - A test that runs past its cycle limit fails with the number of
        requests still outstanding.
@@ -1227,12 +1233,13 @@ every frame at one size, and now does both.
 Cover points
 ------------
 
-``make coverage`` reads this table. Seventeen of the cover points are
+``make coverage`` reads this table. Twenty-two of the cover points are
 figures printed at the end of each run. The end-of-test summary prints the
 performance-event counts, the hit-latency histogram, the largest fence
 acknowledge latency, the most AXI reads outstanding, the reset count and the
-scoreboard totals, and the front-end checker counts the walk-lane answers
-around a fence's marks in its ``fe checker:`` line. Such a point
+scoreboard totals, and the front-end checker counts the cases of the
+walk-lane order, merges onto walks with a spare, debts at a finish and
+cycles with several dropped walks in its ``fe checker:`` line. Such a point
 counts as seen when any run of any test has a figure above zero (six or more
 for the outstanding reads), whatever its test column says. Such a figure
 shows only that the event happened somewhere. For example, ``fence of every
@@ -1307,21 +1314,36 @@ report does not read them.
    * - mark answered after a walk answer from P+6
      - ``fe checker:`` marks after a walk answer
      - ``random``, ``random_fastmem``, ``mc_fence_storm``, ``ar_backpressure``, ``reset_zero_traffic``, ``super_slot_mix``
-   * - older due entry answered ahead of the first waiter of a walk that finishes
+   * - entry with count zero answered ahead of the first waiter of a walk that finishes
      - ``fe checker:`` due answers ahead of a finishing walk
      - ``walk_answer_block``, ``walk_answer_mix``, ``fence_ack_busy_lane``, ``random``, ``random_fastmem``
-   * - first waiter of a walk that finishes answered ahead of younger due entries
+   * - first waiter of a walk that finishes answered ahead of younger entries with count zero
      - ``fe checker:`` finishing walks ahead of due answers
      - ``walk_answer_run``, ``walk_answer_mix``, ``fence_ack_busy_lane``, ``random``, ``hit_latency``
-   * - ready waiter that is not due passed by a walk that finishes
+   * - ready waiter with a count above zero passed by a walk that finishes
      - ``fe checker:`` ready waiters passed by a finishing walk
      - ``fence_ack_busy_lane``, ``fence_held_back``, ``walk_again_early_free``, ``walk_answer_mix``, ``random_fastmem``
-   * - due waiter with a clear spent flag answered while a mark is left
+   * - waiter with count zero and a clear spent flag answered while a mark is left
      - ``fe checker:`` due answers beside marks
      - ``fence_ack_busy_lane``, ``random``
-   * - stale entry whose count ran out answered ahead of a waiter
-     - ``fe checker:`` due stale entries ahead of waiters
+   * - stale entry answered by its count ahead of a waiter
+     - ``fe checker:`` stale entries ahead of waiters
      - ``walk_answer_retry``
+   * - younger entry with a smaller count answered ahead of an older ready waiter
+     - ``fe checker:`` smaller counts ahead of older ready waiters
+     - ``walk_answer_mix``
+   * - first waiter of a walk that finishes passed by a smaller count
+     - ``fe checker:`` finishing walks passed by a smaller count
+     - ``walk_answer_block``, ``walk_answer_mix``
+   * - merge onto a walk with a spare
+     - ``fe checker:`` merges with a spare
+     - ``walk_answer_mix``
+   * - queued request whose debt is converted at its walk's finish
+     - ``fe checker:`` debts at a finish
+     - ``walk_answer_mix``
+   * - two walks or more dropped in one cycle
+     - ``fe checker:`` cycles with two drops or more
+     - ``ar_backpressure``, ``random``
    * - one hit a cycle while six walks stay in flight
      - ``window cycles`` and ``reads outstanding in the window`` lines
      - ``hit_latency``

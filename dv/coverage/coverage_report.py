@@ -235,7 +235,9 @@ def read_summaries(build, expected):
             "lanes": r"fe checker: (\d+) check-cycle answers beside marks, (\d+) marks after a walk answer, "
                      r"(\d+) due answers ahead of a finishing walk, (\d+) finishing walks ahead of due answers, "
                      r"(\d+) ready waiters passed by a finishing walk, (\d+) due answers beside marks, "
-                     r"(\d+) due stale entries ahead of waiters",
+                     r"(\d+) stale entries ahead of waiters, (\d+) smaller counts ahead of older ready waiters, "
+                     r"(\d+) finishing walks passed by a smaller count, (\d+) merges with a spare, "
+                     r"(\d+) debts at a finish, (\d+) cycles with two drops or more",
         }
         for key, pattern in patterns.items():
             found = re.findall(pattern, body)
@@ -275,16 +277,25 @@ PRINTED = {
     "walk answered in its check cycle beside a fence's marks": [
         ("check-cycle answers beside marks", lambda r: r["lanes"][0])],
     "mark answered after a walk answer from P+6": [("marks after a walk answer", lambda r: r["lanes"][1])],
-    "older due entry answered ahead of the first waiter of a walk that finishes": [
+    "entry with count zero answered ahead of the first waiter of a walk that finishes": [
         ("due answers ahead of a finishing walk", lambda r: r["lanes"][2])],
-    "first waiter of a walk that finishes answered ahead of younger due entries": [
+    "first waiter of a walk that finishes answered ahead of younger entries with count zero": [
         ("finishing walks ahead of due answers", lambda r: r["lanes"][3])],
-    "ready waiter that is not due passed by a walk that finishes": [
+    "ready waiter with a count above zero passed by a walk that finishes": [
         ("ready waiters passed by a finishing walk", lambda r: r["lanes"][4])],
-    "due waiter with a clear spent flag answered while a mark is left": [
+    "waiter with count zero and a clear spent flag answered while a mark is left": [
         ("due answers beside marks", lambda r: r["lanes"][5])],
-    "stale entry whose count ran out answered ahead of a waiter": [
-        ("due stale entries ahead of waiters", lambda r: r["lanes"][6])],
+    "stale entry answered by its count ahead of a waiter": [
+        ("stale entries ahead of waiters", lambda r: r["lanes"][6])],
+    "younger entry with a smaller count answered ahead of an older ready waiter": [
+        ("smaller counts ahead of older ready waiters", lambda r: r["lanes"][7])],
+    "first waiter of a walk that finishes passed by a smaller count": [
+        ("finishing walks passed by a smaller count", lambda r: r["lanes"][8])],
+    "merge onto a walk with a spare": [("merges with a spare", lambda r: r["lanes"][9])],
+    "queued request whose debt is converted at its walk's finish": [
+        ("debts at a finish", lambda r: r["lanes"][10])],
+    "two walks or more dropped in one cycle": [
+        ("cycles with two drops or more", lambda r: r["lanes"][11])],
 }
 
 

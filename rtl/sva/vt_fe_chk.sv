@@ -75,6 +75,9 @@ module vt_fe_chk (
     ptw_fin_walk,
     ptw_self_vld,
     ptw_self_walk,
+    ptw_drop,
+    ptw_next_vld,
+    ptw_next_walk,
     ptw_filled,
     ptw_fill_busy,
     fe_wfree_vld,
@@ -106,7 +109,11 @@ module vt_fe_chk (
     fe_queue_ready,
     fe_start_l3,
     fe_walk_busy,
-    fe_walk_hit_l3
+    fe_walk_hit_l3,
+    fe_walk_age,
+    fe_walk_spare,
+    fe_pend_slack,
+    fe_pend_debt
 );
 
   `include "vt_defs.vh"
@@ -200,6 +207,9 @@ module vt_fe_chk (
   input [WALK_W-1:0] ptw_fin_walk;
   input ptw_self_vld;
   input [WALK_W-1:0] ptw_self_walk;
+  input [WALK_ENTRIES-1:0] ptw_drop;
+  input ptw_next_vld;
+  input [WALK_W-1:0] ptw_next_walk;
   input [WALK_ENTRIES-1:0] ptw_filled;
   input [WALK_ENTRIES-1:0] ptw_fill_busy;
   input fe_wfree_vld;
@@ -240,6 +250,10 @@ module vt_fe_chk (
   input fe_start_l3;
   input [WALK_ENTRIES-1:0] fe_walk_busy;
   input [WALK_ENTRIES-1:0] fe_walk_hit_l3;
+  input [WALK_ENTRIES*4-1:0] fe_walk_age;
+  input [WALK_ENTRIES*4-1:0] fe_walk_spare;
+  input [PEND*4-1:0] fe_pend_slack;
+  input [PEND-1:0] fe_pend_debt;
 
   // Checks start at the first clock edge seen in reset, because before it
   // every flop, the reset synchronizer included, holds a random value.
@@ -398,7 +412,8 @@ module vt_fe_chk (
         if (walk_busy[w] && (ctx_kill[walk_slot[w]] || afence_hit[w])) begin
           walk_dead[w] <= 1'b1;
         end
-        if ((ptw_fin_vld && ptw_fin_walk == w) || (ptw_self_vld && ptw_self_walk == w)) begin
+        if ((ptw_fin_vld && ptw_fin_walk == w) || (ptw_self_vld && ptw_self_walk == w) ||
+            ptw_drop[w]) begin
           walk_done[w] <= 1'b1;
         end
         if (fe_wfree_vld && fe_wfree_walk == w) begin
@@ -633,6 +648,25 @@ module vt_fe_chk (
   assert property (@(posedge clk) disable iff (!check_on)
       ptw_self_vld && ptw_fin_vld |-> ptw_self_walk != ptw_fin_walk);
 
+  // A walk is dropped only while it runs and is killed or cancelled, and
+  // never also finishes in that cycle. A read after a walk's first is
+  // reported only while the walk runs.
+  generate
+    for (genvar w = 0; w < WALK_ENTRIES; w = w + 1) begin : g_drop
+      p_drop_running :
+      assert property (@(posedge clk) disable iff (!check_on)
+          ptw_drop[w] |-> walk_busy[w] && !walk_done[w] && (walk_cancel[w] || ctx_kill[walk_slot[w]]));
+      p_drop_alone :
+      assert property (@(posedge clk) disable iff (!check_on)
+          ptw_drop[w] |-> !(ptw_fin_vld && ptw_fin_walk == w) && !(ptw_self_vld && ptw_self_walk == w));
+    end
+  endgenerate
+
+  p_next_running :
+  assert property (@(posedge clk) disable iff (!check_on)
+      ptw_next_vld |-> ptw_next_walk < WALK_ENTRIES && walk_busy[ptw_next_walk] && !walk_done[ptw_next_walk]
+      && !(ptw_fin_vld && ptw_fin_walk == ptw_next_walk) && !(ptw_self_vld && ptw_self_walk == ptw_next_walk));
+
   // pending-entry states are exclusive, and a follower's leader is queued
   generate
     for (genvar e = 0; e < PEND; e = e + 1) begin : g_entry
@@ -761,27 +795,30 @@ module vt_fe_chk (
   a_fence_stale :
   assert property (@(posedge clk) disable iff (!check_on) fe_fence_stale == (fe_pend_mark != '0));
 
-  // Walk-lane order. Every port answers its oldest due entry, else its
-  // oldest other ready waiter, else a stale entry, marks first and lowest ID
-  // first. A ready waiter waits on a finished walk and is due when its slack
-  // count is zero, a stale entry is due when its own count is zero, and the
-  // first waiter of the walk that finishes now is due as well. From P+6,
-  // while a port has a marked entry, the picks take only waiters with a
-  // clear spent flag, and stale entries that are not marked wait. Marks are
-  // set only while fnc_stale_mark is high, so a mark with the window closed
-  // is after it.
+  // Walk-lane order. Every port answers, of its ready waiters and stale
+  // entries, the one with the smallest count, the oldest first among equal
+  // counts. The first waiter of the walk that finishes now on ptw_fin takes
+  // part with its count for the finish. From P+6, while a port has a marked
+  // entry, only waiters with a clear spent flag take part, and with none of
+  // them the port answers its lowest mark. Marks are set only while
+  // fnc_stale_mark is high, so a mark with the window closed is after it.
   //
-  // The walk ages, slack counts and spent flags are kept here from the
-  // starts, merges, finishes and answers seen. A walk's age counts the
-  // cycles since its start, up to 15, and stops at its finish on ptw_fin, or
-  // at 2 for a walk that finishes on ptw_self. A request that starts a walk,
-  // from L3 or from the queue, has a count of 0, one that merges onto a
-  // running walk the walk's age, and one that merges onto a walk that
-  // finishes then or has finished the age less one. A waiter's count goes
-  // down in every cycle in which its walk finishes or has finished, down to
-  // 0. A stale entry counts 7 in its first stale cycle and one less in each
-  // cycle after. An ID answered from P+6 while its port has a mark is spent
-  // until the port has none.
+  // The walk ages and spares, the counts and debts and the spent flags are
+  // kept here from the starts, merges, reads, finishes and answers seen. A
+  // walk's age counts the cycles since its start, up to 15, and stops at its
+  // finish, and its spare counts the ptw_next pulses, up to 15. A request
+  // that starts a walk, or joins the walk that its leader starts, counts 0,
+  // one that merges onto a running walk the walk's age, and one that merges
+  // onto a walk that finishes then or has finished the age plus the spare,
+  // at most 15, less one. A queued request holds a debt, which grows by one
+  // in every cycle in which it could have started but another leader took
+  // the start, its L3 cycle included. The finish on ptw_fin gives a waiter
+  // its count plus the spare, at most 15, or with a debt the spare less the
+  // debt, at least 0, and counts it down at once. A finish on ptw_self puts
+  // a debt to 0. A waiter's count goes down in every cycle after its walk's
+  // finish, down to 0. A stale entry counts 7 in its first stale cycle and
+  // one less in each cycle after. An ID answered from P+6 while its port has
+  // a mark is spent until the port has none.
   localparam [3:0] COUNT_MAX = 4'd15;
 
   function automatic [ID_W-1:0] lowest_id(input [IDS-1:0] mask);
@@ -791,46 +828,151 @@ module vt_fe_chk (
     end
   endfunction
 
+  function automatic [3:0] add_sat(input [3:0] a, input [3:0] b);
+    add_sat = (5'(a) + 5'(b) > 5'(COUNT_MAX)) ? COUNT_MAX : a + b;
+  endfunction
+
+  function automatic [3:0] step_down(input [3:0] a);
+    step_down = (a == '0) ? '0 : a - 4'd1;
+  endfunction
+
+  // count of a waiter at its walk's finish, before it goes down
+  function automatic [3:0] finish_count(input has_debt, input [3:0] count, input [3:0] spare);
+    if (has_debt) finish_count = (spare > count) ? spare - count : '0;
+    else finish_count = add_sat(count, spare);
+  endfunction
+
   wire [WALK_ENTRIES-1:0] walk_fin_now = ptw_fin_vld ? WALK_ENTRIES'(1) << ptw_fin_walk : '0;
+  wire [WALK_ENTRIES-1:0] walk_self_now = ptw_self_vld ? WALK_ENTRIES'(1) << ptw_self_walk : '0;
   wire [WALK_ENTRIES-1:0] walk_finished = walk_busy & walk_done;
+  wire [WALK_ENTRIES-1:0] walk_next_now = ptw_next_vld ? WALK_ENTRIES'(1) << ptw_next_walk : '0;
+  wire walk_idle = ptw_start_rdy && walk_busy != {WALK_ENTRIES{1'b1}};
+  wire stale_l3 = ctx_epoch_all[EPOCH_W*slot_l3+:EPOCH_W] != epoch_l3 || ctx_kill[slot_l3];
+  wire live_l3 = ctx_state_all[2*slot_l3+:2] == SLOT_LIVE;
+  wire start_l3 = fe_wst_vld && fe_wst_page == page_l3 && fe_wst_slot == slot_l3 &&
+      fe_wst_epoch == epoch_l3;
 
   reg [3:0] walk_count[WALK_ENTRIES];
+  reg [3:0] walk_spare[WALK_ENTRIES];
   reg [3:0] slack[PEND];
-  reg [3:0] merge_count;
+  reg [PEND-1:0] debt;
   reg [2:0] stale_count[PEND];
+  reg [3:0] merge_count;
+  reg merge_spare;
+  reg [PAGE_W-1:0] pending_page[PEND];
+  reg [EPOCH_W-1:0] pending_epoch[PEND];
 
-  // the count of a miss written in L3: the walk's age for a merge, less one
-  // once the walk finishes, and 0 for a start or a queued miss
+  always @(posedge clk) begin
+    if (vld_l3 && rsp_miss_l3) begin
+      pending_page[entry_l3]  <= page_l3;
+      pending_epoch[entry_l3] <= epoch_l3;
+    end
+  end
+
+  // the count of a miss written in L3 that merges
   always @(*) begin
     merge_count = '0;
+    merge_spare = 1'b0;
     for (int w = 0; w < WALK_ENTRIES; w++) begin
-      if (fe_walk_hit_l3[w]) merge_count = walk_count[w] - ((walk_done[w] || walk_fin_now[w]) ? 4'd1 : 4'd0);
+      if (fe_walk_hit_l3[w]) begin
+        merge_count = (walk_done[w] || walk_fin_now[w]) ?
+            step_down(add_sat(walk_count[w], walk_spare[w])) : walk_count[w];
+        merge_spare = walk_spare[w] != '0;
+      end
+    end
+  end
+
+  // per pending entry: it could start now, it starts now, and its walk
+  reg [PEND-1:0] could_start;
+  reg [PEND-1:0] starting;
+  reg [PEND-1:0] wait_fin;
+  reg [PEND-1:0] wait_self;
+  reg [PEND-1:0] wait_done;
+  reg [3:0] wait_spare[PEND];
+
+  always @(*) begin
+    for (int e = 0; e < PEND; e++) begin
+      could_start[e] = ctx_state_all[2*pending_slot[e]+:2] == SLOT_LIVE &&
+          ctx_epoch_all[EPOCH_W*pending_slot[e]+:EPOCH_W] == pending_epoch[e] &&
+          !ctx_kill[pending_slot[e]];
+      starting[e] = fe_wst_vld && fe_wst_page == pending_page[e] && fe_wst_slot == pending_slot[e] &&
+          fe_wst_epoch == pending_epoch[e];
+      wait_fin[e] = (fe_pend_wait[e*WALK_ENTRIES+:WALK_ENTRIES] & walk_fin_now) != '0;
+      wait_self[e] = (fe_pend_wait[e*WALK_ENTRIES+:WALK_ENTRIES] & walk_self_now) != '0;
+      wait_done[e] = (fe_pend_wait[e*WALK_ENTRIES+:WALK_ENTRIES] & walk_finished) != '0;
+      wait_spare[e] = '0;
+      for (int w = 0; w < WALK_ENTRIES; w++) begin
+        if (fe_pend_wait[e*WALK_ENTRIES+w]) wait_spare[e] = walk_spare[w];
+      end
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int w = 0; w < WALK_ENTRIES; w++) walk_count[w] <= '0;
+      for (int w = 0; w < WALK_ENTRIES; w++) begin
+        walk_count[w] <= '0;
+        walk_spare[w] <= '0;
+      end
       for (int e = 0; e < PEND; e++) begin
         slack[e] <= '0;
         stale_count[e] <= 3'd7;
       end
+      debt <= '0;
     end else begin
       for (int w = 0; w < WALK_ENTRIES; w++) begin
-        if (fe_wst_vld && fe_wst_walk == w) walk_count[w] <= 4'd1;
-        else if (walk_busy[w] && !walk_done[w] && !walk_fin_now[w] && walk_count[w] != COUNT_MAX)
-          walk_count[w] <= walk_count[w] + 4'd1;
+        if (fe_wst_vld && fe_wst_walk == w) begin
+          walk_count[w] <= 4'd1;
+          walk_spare[w] <= '0;
+        end else begin
+          if (walk_busy[w] && !walk_done[w] && !walk_fin_now[w] && walk_count[w] != COUNT_MAX)
+            walk_count[w] <= walk_count[w] + 4'd1;
+          if (walk_next_now[w] && walk_spare[w] != COUNT_MAX) walk_spare[w] <= walk_spare[w] + 4'd1;
+        end
       end
       for (int e = 0; e < PEND; e++) begin
-        if (fe_pend_write[e]) slack[e] <= merge_count;
-        else if ((fe_pend_wait[e*WALK_ENTRIES+:WALK_ENTRIES] & (walk_finished | walk_fin_now)) != '0 &&
-                 slack[e] != '0)
-          slack[e] <= slack[e] - 4'd1;
+        if (fe_pend_write[e]) begin
+          if (fe_walk_hit_l3 != '0 || start_l3) begin
+            slack[e] <= merge_count;
+            debt[e]  <= 1'b0;
+          end else begin
+            slack[e] <= (live_l3 && !stale_l3 && walk_idle) ? 4'd1 : 4'd0;
+            debt[e]  <= 1'b1;
+          end
+        end else if ((fe_pend_lead[e] || fe_pend_follow[e]) && !starting[e]) begin
+          if (could_start[e] && walk_idle) slack[e] <= add_sat(slack[e], 4'd1);
+        end else if (wait_fin[e]) begin
+          slack[e] <= step_down(finish_count(debt[e], slack[e], wait_spare[e]));
+          debt[e]  <= 1'b0;
+        end else if (wait_self[e] && debt[e]) begin
+          slack[e] <= '0;
+          debt[e]  <= 1'b0;
+        end else if (wait_done[e]) begin
+          slack[e] <= step_down(slack[e]);
+        end
         if (!fe_pend_stale[e]) stale_count[e] <= 3'd7;
         else if (stale_count[e] != '0) stale_count[e] <= stale_count[e] - 3'd1;
       end
     end
   end
+
+  // The design's ages, spares, counts and debts are the ones kept here.
+  generate
+    for (genvar w = 0; w < WALK_ENTRIES; w = w + 1) begin : g_age
+      a_walk_age :
+      assert property (@(posedge clk) disable iff (!check_on)
+          walk_busy[w] |-> fe_walk_age[w*4+:4] == walk_count[w] && fe_walk_spare[w*4+:4] == walk_spare[w]);
+    end
+
+    for (genvar e = 0; e < PEND; e = e + 1) begin : g_count
+      a_pend_count :
+      assert property (@(posedge clk) disable iff (!check_on)
+          fe_pend_lead[e] || fe_pend_follow[e] || fe_pend_wait[e*WALK_ENTRIES+:WALK_ENTRIES] != '0 |->
+          fe_pend_slack[e*4+:4] == slack[e] && fe_pend_debt[e] == debt[e]);
+      a_stale_count :
+      assert property (@(posedge clk) disable iff (!check_on)
+          fe_pend_stale[e] |-> fe_pend_slack[e*4+:4] == 4'(stale_count[e]));
+    end
+  endgenerate
 
   wire [PORTS-1:0] cover_fin_marks;
   wire [PORTS-1:0] cover_mark_after_walk;
@@ -838,15 +980,16 @@ module vt_fe_chk (
   wire [PORTS-1:0] cover_fin_before_due;
   wire [PORTS-1:0] cover_ready_passed;
   wire [PORTS-1:0] cover_due_marks;
-  wire [PORTS-1:0] cover_stale_due;
+  wire [PORTS-1:0] cover_stale_first;
+  wire [PORTS-1:0] cover_younger_first;
+  wire [PORTS-1:0] cover_fin_passed;
 
   for (genvar q = 0; q < PORTS; q = q + 1) begin : g_order
     wire [IDS-1:0] marked = fe_pend_mark[q*IDS+:IDS];
     wire [IDS-1:0] stale = fe_pend_stale[q*IDS+:IDS];
     wire [IDS-1:0] fin_wait;
     wire [IDS-1:0] ready;
-    wire [IDS-1:0] due_wait;
-    wire [IDS-1:0] due_stale;
+    wire [3:0] key[IDS];
     wire [ID_W-1:0] answer_id = fe_ans_id[q*ID_W+:ID_W];
     wire [WALK_W-1:0] answer_walk = fe_ans_walk[q*WALK_W+:WALK_W];
     wire answer = fe_ans_vld[q];
@@ -859,8 +1002,7 @@ module vt_fe_chk (
 
       assign fin_wait[i] = (wait_on & walk_fin_now) != '0;
       assign ready[i] = (wait_on & walk_finished) != '0;
-      assign due_wait[i] = ready[i] && slack[q*IDS+i] == '0;
-      assign due_stale[i] = stale[i] && stale_count[q*IDS+i] == '0;
+      assign key[i] = stale[i] ? 4'(stale_count[q*IDS+i]) : slack[q*IDS+i];
     end
 
     reg [IDS-1:0] spent_q;
@@ -869,37 +1011,44 @@ module vt_fe_chk (
     wire marks_after = !fnc_stale_mark && any_mark;
     wire [IDS-1:0] spent = spent_q & {IDS{any_mark}};
     wire [IDS-1:0] clear = marks_after ? ~spent : '1;
-    wire [IDS-1:0] due_clear = marks_after ? due_wait & clear : due_wait | due_stale;
+    wire [IDS-1:0] choice = marks_after ? ready & clear : ready | stale;
     wire [IDS-1:0] fin_clear = fin_wait & clear;
-    wire [IDS-1:0] ready_clear = ready & clear;
     wire [ID_W-1:0] stale_first = lowest_id(any_mark ? marked : stale);
     wire mark_answer = answer && fe_ans_retry[q] && marked[answer_id];
 
-    // The oldest of each pick, by arrival: pending entries are written in
-    // the order of acceptance. The first waiter of the finishing walk goes
-    // when it is older than every due entry.
-    reg [ID_W-1:0] first_due;
+    // The pick, by count and then by arrival: pending entries are written
+    // in the order of acceptance. The first waiter of the finishing walk
+    // goes when its count for the finish is below the pick's, or equal and
+    // it is older.
+    reg [ID_W-1:0] first_pick;
     reg [ID_W-1:0] first_fin;
-    reg [ID_W-1:0] first_ready;
+    reg [3:0] fin_key;
     reg fin_first;
     reg answer_oldest;
+    reg older_ready_behind;
 
     always @(*) begin
-      first_due = lowest_id(due_clear);
-      first_fin = lowest_id(fin_clear);
-      first_ready = lowest_id(ready_clear);
+      first_pick = lowest_id(choice);
+      first_fin  = lowest_id(fin_clear);
       for (int i = 0; i < IDS; i++) begin
-        if (due_clear[i] && arrival[q*IDS+i] < arrival[q*IDS+first_due]) first_due = ID_W'(i);
+        if (choice[i] && (key[i] < key[first_pick] ||
+                          key[i] == key[first_pick] && arrival[q*IDS+i] < arrival[q*IDS+first_pick]))
+          first_pick = ID_W'(i);
         if (fin_clear[i] && arrival[q*IDS+i] < arrival[q*IDS+first_fin]) first_fin = ID_W'(i);
-        if (ready_clear[i] && arrival[q*IDS+i] < arrival[q*IDS+first_ready]) first_ready = ID_W'(i);
       end
-      fin_first = fin_clear != '0 &&
-          (due_clear == '0 || arrival[q*IDS+first_fin] < arrival[q*IDS+first_due]);
+      fin_key = finish_count(debt[q*IDS+first_fin], slack[q*IDS+first_fin],
+                             wait_spare[q*IDS+first_fin]);
+      fin_first = fin_clear != '0 && (choice == '0 || fin_key < key[first_pick] ||
+          fin_key == key[first_pick] && arrival[q*IDS+first_fin] < arrival[q*IDS+first_pick]);
       answer_oldest = answer_walk < WALK_ENTRIES;
+      older_ready_behind = 1'b0;
       for (int i = 0; i < IDS; i++) begin
         if (answer_walk < WALK_ENTRIES && fe_pend_wait[(q*IDS+i)*WALK_ENTRIES+answer_walk] &&
             arrival[q*IDS+i] < arrival[{q[0], answer_id}])
           answer_oldest = 1'b0;
+        if (choice[i] && ready[i] && arrival[q*IDS+i] < arrival[{q[0], answer_id}] &&
+            key[answer_id] < key[i])
+          older_ready_behind = 1'b1;
       end
     end
 
@@ -917,32 +1066,26 @@ module vt_fe_chk (
       end
     end
 
-    // 1: the oldest due entry, the first waiter of the finishing walk
+    // the first waiter of the finishing walk
     a_lane_fin :
     assert property (@(posedge clk) disable iff (!check_on)
         fin_first |-> answer && answer_fin && answer_id == first_fin);
 
-    a_lane_due :
+    // the pick
+    a_lane_pick :
     assert property (@(posedge clk) disable iff (!check_on)
-        due_clear != '0 && !fin_first |-> answer && !answer_fin && answer_id == first_due &&
-        (stale[first_due] ? fe_ans_retry[q] : answer_waits));
+        choice != '0 && !fin_first |-> answer && !answer_fin && answer_id == first_pick &&
+        (stale[first_pick] ? fe_ans_retry[q] : answer_waits));
 
-    // 2: the oldest other ready waiter
-    a_lane_ready :
-    assert property (@(posedge clk) disable iff (!check_on)
-        due_clear == '0 && fin_clear == '0 && ready_clear != '0 |->
-        answer && !answer_fin && answer_id == first_ready && answer_waits);
-
-    // 3: a stale entry, marks first, lowest ID first; after the window the
-    // lowest mark
+    // after the window, the lowest mark
     a_lane_stale :
     assert property (@(posedge clk) disable iff (!check_on)
-        due_clear == '0 && fin_clear == '0 && ready_clear == '0 && stale != '0 |->
+        choice == '0 && fin_clear == '0 && stale != '0 |->
         answer && fe_ans_retry[q] && answer_id == stale_first && (!marks_after || mark_answer));
 
     a_lane_idle :
     assert property (@(posedge clk) disable iff (!check_on)
-        due_clear == '0 && fin_clear == '0 && ready_clear == '0 && stale == '0 |-> !answer);
+        choice == '0 && fin_clear == '0 && stale == '0 |-> !answer);
 
     // A walk's waiters on the port answer oldest first. Spent flags can hold
     // an older waiter behind the marks while a younger one goes, so this
@@ -951,14 +1094,22 @@ module vt_fe_chk (
     assert property (@(posedge clk) disable iff (!check_on)
         answer && answer_waits && !any_mark |-> answer_oldest);
 
+    wire [IDS-1:0] due;
+
+    for (genvar i = 0; i < IDS; i = i + 1) begin : g_due
+      assign due[i] = choice[i] && key[i] == '0;
+    end
+
     assign cover_fin_marks[q] = marks_after && answer && answer_fin;
     assign cover_mark_after_walk[q] = marks_after && mark_answer && walk_beside_q;
-    assign cover_due_before_fin[q] = answer && !answer_fin && due_clear[answer_id] && fin_clear != '0;
-    assign cover_fin_before_due[q] = answer && answer_fin && due_clear != '0;
-    assign cover_ready_passed[q] = answer && answer_fin && (ready_clear & ~due_wait) != '0;
-    assign cover_due_marks[q] = marks_after && answer && !answer_fin && due_clear[answer_id];
-    assign cover_stale_due[q] = answer && due_stale[answer_id] && due_clear[answer_id] &&
-        (ready_clear | fin_clear) != '0;
+    assign cover_due_before_fin[q] = answer && !answer_fin && due[answer_id] && fin_clear != '0;
+    assign cover_fin_before_due[q] = answer && answer_fin && due != '0;
+    assign cover_ready_passed[q] = answer && answer_fin && (choice & ready & ~due) != '0;
+    assign cover_due_marks[q] = marks_after && answer && !answer_fin && due[answer_id];
+    assign cover_stale_first[q] = answer && !answer_fin && stale[answer_id] &&
+        ((choice & ready) != '0 || fin_clear != '0);
+    assign cover_younger_first[q] = answer && !answer_fin && older_ready_behind;
+    assign cover_fin_passed[q] = answer && !answer_fin && fin_clear != '0 && key[answer_id] < fin_key;
   end
 
   // No entry is marked from P+14. window_closed is 0 in P+6, the first
@@ -976,6 +1127,19 @@ module vt_fe_chk (
     end
   endgenerate
 
+  // Entries with a debt at their walk's finish, merges onto a walk with a
+  // spare, and drops of two walks or more in one cycle.
+  wire cover_debt_finish;
+  wire cover_merge_spare = vld_l3 && rsp_miss_l3 && !stale_l3 && fe_walk_hit_l3 != '0 && merge_spare;
+  wire cover_drop_pair = $countones(ptw_drop) >= 2;
+  reg [PEND-1:0] debt_finish;
+
+  always @(*) begin
+    for (int e = 0; e < PEND; e++) debt_finish[e] = wait_fin[e] && debt[e] && slack[e] != '0;
+  end
+
+  assign cover_debt_finish = debt_finish != '0;
+
   // cover points, printed at the end of the run
   int fin_marks_count;
   int mark_after_walk_count;
@@ -983,7 +1147,12 @@ module vt_fe_chk (
   int fin_before_due_count;
   int ready_passed_count;
   int due_marks_count;
-  int stale_due_count;
+  int stale_first_count;
+  int younger_first_count;
+  int fin_passed_count;
+  int merge_spare_count;
+  int debt_finish_count;
+  int drop_pair_count;
 
   always @(posedge clk) begin
     if (check_on) begin
@@ -993,7 +1162,12 @@ module vt_fe_chk (
       fin_before_due_count <= fin_before_due_count + $countones(cover_fin_before_due);
       ready_passed_count <= ready_passed_count + $countones(cover_ready_passed);
       due_marks_count <= due_marks_count + $countones(cover_due_marks);
-      stale_due_count <= stale_due_count + $countones(cover_stale_due);
+      stale_first_count <= stale_first_count + $countones(cover_stale_first);
+      younger_first_count <= younger_first_count + $countones(cover_younger_first);
+      fin_passed_count <= fin_passed_count + $countones(cover_fin_passed);
+      merge_spare_count <= merge_spare_count + int'(cover_merge_spare);
+      debt_finish_count <= debt_finish_count + $countones(debt_finish);
+      drop_pair_count <= drop_pair_count + int'(cover_drop_pair);
     end
   end
 
@@ -1004,14 +1178,20 @@ module vt_fe_chk (
     fin_before_due_count = 0;
     ready_passed_count = 0;
     due_marks_count = 0;
-    stale_due_count = 0;
+    stale_first_count = 0;
+    younger_first_count = 0;
+    fin_passed_count = 0;
+    merge_spare_count = 0;
+    debt_finish_count = 0;
+    drop_pair_count = 0;
   end
 
   final
     $display(
-        "  fe checker: %0d check-cycle answers beside marks, %0d marks after a walk answer, %0d due answers ahead of a finishing walk, %0d finishing walks ahead of due answers, %0d ready waiters passed by a finishing walk, %0d due answers beside marks, %0d due stale entries ahead of waiters",
+        "  fe checker: %0d check-cycle answers beside marks, %0d marks after a walk answer, %0d due answers ahead of a finishing walk, %0d finishing walks ahead of due answers, %0d ready waiters passed by a finishing walk, %0d due answers beside marks, %0d stale entries ahead of waiters, %0d smaller counts ahead of older ready waiters, %0d finishing walks passed by a smaller count, %0d merges with a spare, %0d debts at a finish, %0d cycles with two drops or more",
         fin_marks_count, mark_after_walk_count, due_before_fin_count, fin_before_due_count,
-        ready_passed_count, due_marks_count, stale_due_count);
+        ready_passed_count, due_marks_count, stale_first_count, younger_first_count, fin_passed_count,
+        merge_spare_count, debt_finish_count, drop_pair_count);
 
   // single-cycle forms for formal
   always @(posedge clk) begin
@@ -1051,5 +1231,9 @@ bind vt_fe vt_fe_chk #(
     .fe_queue_any(u_pend.fe_queue_any),
     .fe_queue_ready(u_pend.fe_queue_ready),
     .fe_start_l3(u_pend.fe_start_l3),
-    .fe_walk_hit_l3(u_walk.fe_walk_hit_l3)
+    .fe_walk_hit_l3(u_walk.fe_walk_hit_l3),
+    .fe_walk_age(u_pend.fe_walk_age),
+    .fe_walk_spare(u_pend.fe_walk_spare),
+    .fe_pend_slack(u_pend.fe_pend_slack),
+    .fe_pend_debt(u_pend.fe_pend_debt)
 );

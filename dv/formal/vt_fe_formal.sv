@@ -48,6 +48,9 @@ module vt_fe_formal (
     ptw_fin_walk,
     ptw_self_vld,
     ptw_self_walk,
+    ptw_drop,
+    ptw_next_vld,
+    ptw_next_walk,
     ptw_filled,
     ptw_start_rdy,
     ptw_fill_busy,
@@ -123,6 +126,9 @@ module vt_fe_formal (
   input [WALK_W-1:0] ptw_fin_walk;
   input ptw_self_vld;
   input [WALK_W-1:0] ptw_self_walk;
+  input [WALK_ENTRIES-1:0] ptw_drop;
+  input ptw_next_vld;
+  input [WALK_W-1:0] ptw_next_walk;
   input [WALK_ENTRIES-1:0] ptw_filled;
   input ptw_start_rdy;
   input [WALK_ENTRIES-1:0] ptw_fill_busy;
@@ -276,6 +282,9 @@ module vt_fe_formal (
       .ptw_fin_walk(ptw_fin_walk),
       .ptw_self_vld(ptw_self_vld),
       .ptw_self_walk(ptw_self_walk),
+      .ptw_drop(ptw_drop),
+      .ptw_next_vld(ptw_next_vld),
+      .ptw_next_walk(ptw_next_walk),
       .ptw_filled(ptw_filled),
       .ptw_fill_busy(ptw_fill_busy),
       .fe_wfree_vld(fe_wfree_vld),
@@ -426,7 +435,9 @@ module vt_fe_formal (
 
   // The walker finishes a started walk within FIN_MAX cycles and reports
   // its fill within FILL_MAX cycles after that, once. A walk that reads
-  // nothing may finish on ptw_self in the cycle after its start instead.
+  // nothing may finish on ptw_self in the cycle after its start instead,
+  // and a dropped walk finishes on ptw_drop (see the cancel model below).
+  // The walker reports reads after a walk's first only while the walk runs.
   reg [WALK_ENTRIES-1:0] walk_busy_q;
   reg [WALK_ENTRIES-1:0] walk_done_q;
   reg [WALK_ENTRIES-1:0] walk_filled_q;
@@ -450,7 +461,8 @@ module vt_fe_formal (
           walk_age_q[w*WAIT_W+:WAIT_W] <= {WAIT_W{1'b0}};
         end else begin
           if (fe_wfree_vld && fe_wfree_walk == w) walk_busy_q[w] <= 1'b0;
-          if ((ptw_fin_vld && ptw_fin_walk == w) || (ptw_self_vld && ptw_self_walk == w)) begin
+          if ((ptw_fin_vld && ptw_fin_walk == w) || (ptw_self_vld && ptw_self_walk == w) ||
+              ptw_drop[w]) begin
             walk_done_q[w] <= 1'b1;
             walk_age_q[w*WAIT_W+:WAIT_W] <= {WAIT_W{1'b0}};
           end else if (walk_age_q[w*WAIT_W+:WAIT_W] != {WAIT_W{1'b1}}) begin
@@ -469,6 +481,11 @@ module vt_fe_formal (
     if (ptw_self_vld) begin
       assume (ptw_self_walk < WALK_ENTRIES && walk_started_q[ptw_self_walk] && walk_busy_q[ptw_self_walk] &&
               !walk_done_q[ptw_self_walk] && !(ptw_fin_vld && ptw_fin_walk == ptw_self_walk));
+    end
+    if (ptw_next_vld) begin
+      assume (ptw_next_walk < WALK_ENTRIES && walk_busy_q[ptw_next_walk] && !walk_done_q[ptw_next_walk] &&
+              !(ptw_fin_vld && ptw_fin_walk == ptw_next_walk) &&
+              !(ptw_self_vld && ptw_self_walk == ptw_next_walk));
     end
     for (w = 0; w < WALK_ENTRIES; w = w + 1) begin
       if (ptw_filled[w]) assume (walk_busy_q[w] && walk_done_q[w] && !walk_filled_q[w]);
@@ -586,6 +603,18 @@ module vt_fe_formal (
   end
 
   wire [WALK_ENTRIES-1:0] cancel_model = walk_busy_q & (walk_dead_q | fence_hit_q);
+
+  // Any number of running walks that are cancelled or whose slot is killed
+  // may be dropped in a cycle, other than a walk that finishes then.
+  always @* begin
+    for (w = 0; w < WALK_ENTRIES; w = w + 1) begin
+      if (ptw_drop[w]) begin
+        assume (walk_busy_q[w] && !walk_done_q[w] &&
+                (fe_walk_cancel[w] || ctx_kill[walk_slot_q[w*SLOT_W+:SLOT_W]]) &&
+                !(ptw_fin_vld && ptw_fin_walk == w) && !(ptw_self_vld && ptw_self_walk == w));
+      end
+    end
+  end
   reg  [PORTS-1:0] answer_retry_ok;
 
   always @* begin
@@ -661,28 +690,39 @@ module vt_fe_formal (
 
   wire queue_start = fe_wst_vld && !u_fe.u_pend.fe_start_l3;
 
-  // Walk-lane order, against walk ages, slack counts and spent flags kept
-  // here from the starts, merges, finishes and answers. A port answers its
-  // oldest due entry, else its oldest other waiter of a finished walk, else
-  // a stale entry, marks first and lowest ID first. A waiter of a finished
-  // walk is due when its slack count is zero, a stale entry when its own
-  // count is zero, and the first (oldest) waiter of the walk that finishes
-  // now is due as well. A walk's age counts the cycles since its start, up
-  // to 15, and stops at its finish (on ptw_self, from the cycle after). A
-  // merge onto a running walk has the walk's age as its count, a merge onto
-  // a walk that finishes then or has finished the age less one, and any
-  // other request 0 while it does not wait, so also when it starts a walk
-  // from L3 or the queue. A waiter's count goes down in every cycle in
-  // which its walk finishes or has finished. A stale entry counts 7 in its
-  // first stale cycle and one less in each cycle after. An ID answered
-  // while its port has a mark after the window is spent until the port has
-  // none, and the picks then take only waiters with a clear flag.
+  // Walk-lane order, against walk ages and spares, counts, debts and spent
+  // flags kept here from the starts, merges, reads, finishes and answers. A
+  // port answers, of its waiters of finished walks and its stale entries,
+  // the one with the smallest count, the oldest first among equal counts.
+  // The first (oldest) waiter of the walk that finishes now on ptw_fin takes
+  // part with its count for the finish: its count plus the walk's spare, at
+  // most 15, or with a debt the spare less the debt, at least 0. An ID
+  // answered while its port has a mark after the window is spent until the
+  // port has none, and the pick then takes only waiters with a clear flag,
+  // and with none of them the lowest mark.
   //
-  // The merge takes the OR of the ages of the walks that the miss matches,
-  // as the design does. A miss matches at most one walk, but the proof does
-  // not show that, and a count taken from one of the walks would leave it
-  // to find that out.
+  // A walk's age counts the cycles since its start, up to 15, and stops at
+  // its finish (on ptw_self or ptw_drop, from the cycle after). Its spare
+  // counts the ptw_next pulses, up to 15. A merge onto a running walk has
+  // the walk's age as its count, a merge onto a walk that finishes then or
+  // has finished the age plus the spare, at most 15, less one, and a request
+  // that starts a walk, or joins the walk that its leader starts, 0. A
+  // request that queues holds a debt, 1 if it could have started in its L3
+  // cycle, and one more in every cycle in which it could have started but
+  // another leader took the start. The finish on ptw_fin counts a waiter
+  // down from its count for the finish, and one on ptw_self puts a debt to
+  // 0. A waiter's count goes down in every cycle after its walk's finish. A
+  // stale entry counts 7 in its first stale cycle and one less in each
+  // cycle after. The slot view of the pending entries and of the miss in L3
+  // is taken from the design.
+  //
+  // The merge takes the OR of the counts of the walks that the miss matches,
+  // and a waiter the OR of the spares of the walks it waits on, as the
+  // design does. A miss matches at most one walk, but the proof does not
+  // show that, and a count taken from one of the walks would leave it to
+  // find that out.
   localparam COUNT_W = 4;
+  localparam [COUNT_W-1:0] COUNT_MAX = {COUNT_W{1'b1}};
 
   function [ID_W-1:0] lowest_id;
     input [IDS-1:0] mask;
@@ -695,32 +735,60 @@ module vt_fe_formal (
     end
   endfunction
 
+  function automatic [COUNT_W-1:0] add_sat;
+    input [COUNT_W-1:0] a;
+    input [COUNT_W-1:0] b;
+    begin
+      add_sat = ({1'b0, a} + {1'b0, b} > {1'b0, COUNT_MAX}) ? COUNT_MAX : a + b;
+    end
+  endfunction
+
+  function automatic [COUNT_W-1:0] step_down;
+    input [COUNT_W-1:0] a;
+    begin
+      step_down = (a == {COUNT_W{1'b0}}) ? a : a - 1'b1;
+    end
+  endfunction
+
+  function automatic [COUNT_W-1:0] finish_count;
+    input has_debt;
+    input [COUNT_W-1:0] count;
+    input [COUNT_W-1:0] spare;
+    begin
+      if (has_debt) finish_count = (spare > count) ? spare - count : {COUNT_W{1'b0}};
+      else finish_count = add_sat(count, spare);
+    end
+  endfunction
+
   reg [PORTS*IDS-1:0] spent_q;
   reg [WALK_ENTRIES-1:0] fin_now;
+  reg [WALK_ENTRIES-1:0] self_now;
   reg [PORTS*IDS-1:0] fin_wait;
+  reg [PORTS*IDS-1:0] self_wait;
   reg [PORTS*IDS-1:0] done_wait;
-  reg [PORTS*IDS-1:0] due_wait;
-  reg [PORTS*IDS-1:0] due_stale;
+  reg [PORTS*IDS-1:0] queued;
+  reg [PORTS*IDS-1:0] lost;
+  reg [PORTS*IDS*COUNT_W-1:0] key;
+  reg [PORTS*IDS*COUNT_W-1:0] wait_spare;
   reg [PORTS-1:0] any_mark;
   reg [PORTS-1:0] mark_answer;
-  reg [PORTS-1:0] lane_due_ok;
+  reg [PORTS-1:0] lane_pick_ok;
   reg [PORTS-1:0] lane_fin_ok;
-  reg [PORTS-1:0] lane_ready_ok;
   reg [PORTS-1:0] lane_stale_ok;
   reg [IDS-1:0] marked;
   reg [IDS-1:0] stale;
   reg [IDS-1:0] clear;
-  reg [IDS-1:0] due_clear;
+  reg [IDS-1:0] choice;
   reg [IDS-1:0] fin_clear;
-  reg [IDS-1:0] ready_clear;
   reg [ID_W-1:0] answer_id;
   reg [WALK_W-1:0] answer_walk;
   reg answer_waits;
   reg fin_first;
-  reg [ID_W-1:0] first_due;
+  reg [ID_W-1:0] first_pick;
   reg [ID_W-1:0] first_fin;
-  reg [ID_W-1:0] first_ready;
   reg [ID_W-1:0] first_stale;
+  reg [COUNT_W-1:0] pick_key;
+  reg [COUNT_W-1:0] fin_key;
   integer i;
 
   // older_q[e*IDS+j] is set when entry j of e's port was written before e
@@ -739,47 +807,93 @@ module vt_fe_formal (
     end
   end
 
-  // walk ages, slack counts and stale counts
+  // walk ages and spares, counts, debts and stale counts
   reg [WALK_ENTRIES*COUNT_W-1:0] count_q;
+  reg [WALK_ENTRIES*COUNT_W-1:0] spare_q;
   reg [PORTS*IDS*COUNT_W-1:0] slack_q;
+  reg [PORTS*IDS-1:0] debt_q;
   reg [PORTS*IDS*3-1:0] stale_count_q;
   reg [COUNT_W-1:0] merge_count;
-  reg merge_less;
+  reg [COUNT_W-1:0] merge_after;
+  reg merge_late;
+  wire walk_idle = u_fe.u_pend.fe_walk_idle;
+  wire could_l3 = u_fe.u_pend.fe_live_l3 && !u_fe.u_pend.fe_stale_l3 && walk_idle;
 
   always @* begin
-    for (w = 0; w < WALK_ENTRIES; w = w + 1) fin_now[w] = ptw_fin_vld && ptw_fin_walk == w;
+    for (w = 0; w < WALK_ENTRIES; w = w + 1) begin
+      fin_now[w]  = ptw_fin_vld && ptw_fin_walk == w;
+      self_now[w] = ptw_self_vld && ptw_self_walk == w;
+    end
     merge_count = {COUNT_W{1'b0}};
-    merge_less = 1'b0;
+    merge_after = {COUNT_W{1'b0}};
+    merge_late  = 1'b0;
     for (w = 0; w < WALK_ENTRIES; w = w + 1) begin
       if (u_fe.u_walk.fe_walk_hit_l3[w]) begin
         merge_count = merge_count | count_q[w*COUNT_W+:COUNT_W];
-        merge_less = merge_less | walk_done_q[w] | fin_now[w];
+        merge_after = merge_after |
+            step_down(add_sat(count_q[w*COUNT_W+:COUNT_W], spare_q[w*COUNT_W+:COUNT_W]));
+        merge_late = merge_late | walk_done_q[w] | fin_now[w];
       end
     end
-    merge_count = merge_count - {{(COUNT_W - 1) {1'b0}}, merge_less};
+    if (merge_late) merge_count = merge_after;
+  end
+
+  always @* begin
+    for (e = 0; e < PORTS * IDS; e = e + 1) begin
+      fin_wait[e] = |(u_fe.u_pend.fe_pend_wait[e*WALK_ENTRIES+:WALK_ENTRIES] & fin_now);
+      self_wait[e] = |(u_fe.u_pend.fe_pend_wait[e*WALK_ENTRIES+:WALK_ENTRIES] & self_now);
+      done_wait[e] = |(u_fe.u_pend.fe_pend_wait[e*WALK_ENTRIES+:WALK_ENTRIES] & walk_busy_q & walk_done_q);
+      queued[e] = u_fe.u_pend.fe_pend_lead[e] || u_fe.u_pend.fe_pend_follow[e];
+      lost[e] = queued[e] && u_fe.u_pend.fe_pend_live[e] && u_fe.u_pend.fe_pend_epoch_ok[e] &&
+          !u_fe.u_pend.fe_pend_kill[e] && walk_idle && !u_fe.u_pend.fe_pend_start[e];
+      wait_spare[e*COUNT_W+:COUNT_W] = {COUNT_W{1'b0}};
+      for (w = 0; w < WALK_ENTRIES; w = w + 1) begin
+        if (u_fe.u_pend.fe_pend_wait[e*WALK_ENTRIES+w])
+          wait_spare[e*COUNT_W+:COUNT_W] = wait_spare[e*COUNT_W+:COUNT_W] | spare_q[w*COUNT_W+:COUNT_W];
+      end
+      key[e*COUNT_W+:COUNT_W] = u_fe.u_pend.fe_pend_stale[e] ? {1'b0, stale_count_q[e*3+:3]} :
+          slack_q[e*COUNT_W+:COUNT_W];
+    end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       count_q <= {(WALK_ENTRIES * COUNT_W) {1'b0}};
+      spare_q <= {(WALK_ENTRIES * COUNT_W) {1'b0}};
       slack_q <= {(PORTS * IDS * COUNT_W) {1'b0}};
+      debt_q <= {(PORTS * IDS) {1'b0}};
       stale_count_q <= {(PORTS * IDS) {3'd7}};
     end else begin
       for (w = 0; w < WALK_ENTRIES; w = w + 1) begin
         if (fe_wst_vld && fe_wst_walk == w) begin
           count_q[w*COUNT_W+:COUNT_W] <= {{(COUNT_W - 1) {1'b0}}, 1'b1};
-        end else if (walk_busy_q[w] && !walk_done_q[w] && !fin_now[w] &&
-                     count_q[w*COUNT_W+:COUNT_W] != {COUNT_W{1'b1}}) begin
-          count_q[w*COUNT_W+:COUNT_W] <= count_q[w*COUNT_W+:COUNT_W] + 1'b1;
+          spare_q[w*COUNT_W+:COUNT_W] <= {COUNT_W{1'b0}};
+        end else begin
+          if (walk_busy_q[w] && !walk_done_q[w] && !fin_now[w] && count_q[w*COUNT_W+:COUNT_W] != COUNT_MAX)
+            count_q[w*COUNT_W+:COUNT_W] <= count_q[w*COUNT_W+:COUNT_W] + 1'b1;
+          if (ptw_next_vld && ptw_next_walk == w && spare_q[w*COUNT_W+:COUNT_W] != COUNT_MAX)
+            spare_q[w*COUNT_W+:COUNT_W] <= spare_q[w*COUNT_W+:COUNT_W] + 1'b1;
         end
       end
       for (e = 0; e < PORTS * IDS; e = e + 1) begin
         if (miss_l3 && entry_l3_hot_q[e]) begin
-          slack_q[e*COUNT_W+:COUNT_W] <= merge_count;
+          slack_q[e*COUNT_W+:COUNT_W] <= u_fe.u_pend.fe_new_debt ? {{(COUNT_W - 1) {1'b0}}, could_l3} :
+              merge_count;
+          debt_q[e] <= u_fe.u_pend.fe_new_debt;
+        end else if (queued[e]) begin
+          if (lost[e]) slack_q[e*COUNT_W+:COUNT_W] <= add_sat(slack_q[e*COUNT_W+:COUNT_W], 4'd1);
         end else if (u_fe.u_pend.fe_pend_wait[e*WALK_ENTRIES+:WALK_ENTRIES] == {WALK_ENTRIES{1'b0}}) begin
           slack_q[e*COUNT_W+:COUNT_W] <= {COUNT_W{1'b0}};
-        end else if ((fin_wait[e] || done_wait[e]) && slack_q[e*COUNT_W+:COUNT_W] != {COUNT_W{1'b0}}) begin
-          slack_q[e*COUNT_W+:COUNT_W] <= slack_q[e*COUNT_W+:COUNT_W] - 1'b1;
+          debt_q[e] <= 1'b0;
+        end else if (fin_wait[e]) begin
+          slack_q[e*COUNT_W+:COUNT_W] <= step_down(finish_count(debt_q[e], slack_q[e*COUNT_W+:COUNT_W],
+                                                                wait_spare[e*COUNT_W+:COUNT_W]));
+          debt_q[e] <= 1'b0;
+        end else if (self_wait[e] && debt_q[e]) begin
+          slack_q[e*COUNT_W+:COUNT_W] <= {COUNT_W{1'b0}};
+          debt_q[e] <= 1'b0;
+        end else if (done_wait[e]) begin
+          slack_q[e*COUNT_W+:COUNT_W] <= step_down(slack_q[e*COUNT_W+:COUNT_W]);
         end
         if (!u_fe.u_pend.fe_pend_stale[e]) stale_count_q[e*3+:3] <= 3'd7;
         else if (stale_count_q[e*3+:3] != 3'd0) stale_count_q[e*3+:3] <= stale_count_q[e*3+:3] - 3'd1;
@@ -788,12 +902,6 @@ module vt_fe_formal (
   end
 
   always @* begin
-    for (e = 0; e < PORTS * IDS; e = e + 1) begin
-      fin_wait[e] = |(u_fe.u_pend.fe_pend_wait[e*WALK_ENTRIES+:WALK_ENTRIES] & fin_now);
-      done_wait[e] = |(u_fe.u_pend.fe_pend_wait[e*WALK_ENTRIES+:WALK_ENTRIES] & walk_busy_q & walk_done_q);
-      due_wait[e] = done_wait[e] && slack_q[e*COUNT_W+:COUNT_W] == {COUNT_W{1'b0}};
-      due_stale[e] = u_fe.u_pend.fe_pend_stale[e] && stale_count_q[e*3+:3] == 3'd0;
-    end
     for (e = 0; e < PORTS; e = e + 1) begin
       marked = u_fe.u_pend.fe_pend_mark[e*IDS+:IDS];
       stale = u_fe.u_pend.fe_pend_stale[e*IDS+:IDS];
@@ -803,28 +911,29 @@ module vt_fe_formal (
       answer_waits = u_fe.u_pend.fe_pend_wait[(e*IDS+answer_id)*WALK_ENTRIES+answer_walk];
       mark_answer[e] = fe_ans_vld[e] && fe_ans_retry[e] && marked[answer_id];
       clear = (!fnc_stale_mark && any_mark[e]) ? ~spent_q[e*IDS+:IDS] : {IDS{1'b1}};
-      due_clear = (!fnc_stale_mark && any_mark[e]) ? due_wait[e*IDS+:IDS] & clear
-          : due_wait[e*IDS+:IDS] | due_stale[e*IDS+:IDS];
+      choice = (!fnc_stale_mark && any_mark[e]) ? done_wait[e*IDS+:IDS] & clear :
+          done_wait[e*IDS+:IDS] | stale;
       fin_clear = fin_wait[e*IDS+:IDS] & clear;
-      ready_clear = done_wait[e*IDS+:IDS] & clear;
-      first_due = lowest_id(due_clear);
+      first_pick = lowest_id(choice);
       first_fin = lowest_id(fin_clear);
-      first_ready = lowest_id(ready_clear);
       first_stale = lowest_id(any_mark[e] ? marked : stale);
       for (i = 0; i < IDS; i = i + 1) begin
-        if (due_clear[i] && older_q[(e*IDS+first_due)*IDS+i]) first_due = i[ID_W-1:0];
+        if (choice[i] && (key[(e*IDS+i)*COUNT_W+:COUNT_W] < key[(e*IDS+first_pick)*COUNT_W+:COUNT_W] ||
+                          key[(e*IDS+i)*COUNT_W+:COUNT_W] == key[(e*IDS+first_pick)*COUNT_W+:COUNT_W] &&
+                          older_q[(e*IDS+first_pick)*IDS+i]))
+          first_pick = i[ID_W-1:0];
         if (fin_clear[i] && older_q[(e*IDS+first_fin)*IDS+i]) first_fin = i[ID_W-1:0];
-        if (ready_clear[i] && older_q[(e*IDS+first_ready)*IDS+i]) first_ready = i[ID_W-1:0];
       end
-      fin_first = fin_clear != {IDS{1'b0}} && (due_clear == {IDS{1'b0}} || first_due == first_fin ||
-          older_q[(e*IDS+first_due)*IDS+first_fin]);
+      pick_key = key[(e*IDS+first_pick)*COUNT_W+:COUNT_W];
+      fin_key = finish_count(debt_q[e*IDS+first_fin], slack_q[(e*IDS+first_fin)*COUNT_W+:COUNT_W],
+                             wait_spare[(e*IDS+first_fin)*COUNT_W+:COUNT_W]);
+      fin_first = fin_clear != {IDS{1'b0}} && (choice == {IDS{1'b0}} || fin_key < pick_key ||
+          fin_key == pick_key && older_q[(e*IDS+first_pick)*IDS+first_fin]);
       lane_fin_ok[e] = !fin_first || (fe_ans_vld[e] && fe_ans_fin[e] && answer_id == first_fin);
-      lane_due_ok[e] = due_clear == {IDS{1'b0}} || fin_first ||
-          (fe_ans_vld[e] && !fe_ans_fin[e] && answer_id == first_due &&
-           (stale[first_due] ? fe_ans_retry[e] : answer_waits));
-      lane_ready_ok[e] = due_clear != {IDS{1'b0}} || fin_clear != {IDS{1'b0}} || ready_clear == {IDS{1'b0}} ||
-          (fe_ans_vld[e] && !fe_ans_fin[e] && answer_id == first_ready && answer_waits);
-      lane_stale_ok[e] = due_clear != {IDS{1'b0}} || fin_clear != {IDS{1'b0}} || ready_clear != {IDS{1'b0}} ||
+      lane_pick_ok[e] = choice == {IDS{1'b0}} || fin_first ||
+          (fe_ans_vld[e] && !fe_ans_fin[e] && answer_id == first_pick &&
+           (stale[first_pick] ? fe_ans_retry[e] : answer_waits));
+      lane_stale_ok[e] = choice != {IDS{1'b0}} || fin_clear != {IDS{1'b0}} ||
           (stale == {IDS{1'b0}} ? !fe_ans_vld[e] :
            fe_ans_vld[e] && fe_ans_retry[e] && answer_id == first_stale &&
            (fnc_stale_mark || !any_mark[e] || mark_answer[e]));
@@ -842,19 +951,22 @@ module vt_fe_formal (
     end
   end
 
-  // Count lemmas: the design's walk ages, and the counts of its waiters and
-  // stale entries, are the ones kept here.
+  // Count lemmas: the design's walk ages and spares, and the counts and
+  // debts of its queued entries, waiters and stale entries, are the ones
+  // kept here.
   reg [WALK_ENTRIES-1:0] age_ok;
   reg [PORTS*IDS-1:0] slack_ok;
 
   always @* begin
     for (w = 0; w < WALK_ENTRIES; w = w + 1) begin
       age_ok[w] = !walk_busy_q[w] ||
-          u_fe.u_pend.fe_walk_age[w*COUNT_W+:COUNT_W] == count_q[w*COUNT_W+:COUNT_W];
+          (u_fe.u_pend.fe_walk_age[w*COUNT_W+:COUNT_W] == count_q[w*COUNT_W+:COUNT_W] &&
+           u_fe.u_pend.fe_walk_spare[w*COUNT_W+:COUNT_W] == spare_q[w*COUNT_W+:COUNT_W]);
     end
     for (e = 0; e < PORTS * IDS; e = e + 1) begin
-      slack_ok[e] = (u_fe.u_pend.fe_pend_wait[e*WALK_ENTRIES+:WALK_ENTRIES] == {WALK_ENTRIES{1'b0}} ||
-          u_fe.u_pend.fe_pend_slack[e*COUNT_W+:COUNT_W] == slack_q[e*COUNT_W+:COUNT_W]) &&
+      slack_ok[e] = (!queued[e] && u_fe.u_pend.fe_pend_wait[e*WALK_ENTRIES+:WALK_ENTRIES] == {WALK_ENTRIES{1'b0}} ||
+          u_fe.u_pend.fe_pend_slack[e*COUNT_W+:COUNT_W] == slack_q[e*COUNT_W+:COUNT_W] &&
+          u_fe.u_pend.fe_pend_debt[e] == debt_q[e]) &&
           (!u_fe.u_pend.fe_pend_stale[e] ||
            u_fe.u_pend.fe_pend_slack[e*COUNT_W+:COUNT_W] == {1'b0, stale_count_q[e*3+:3]});
     end
@@ -912,11 +1024,12 @@ module vt_fe_formal (
       a_mark_stale :
       assert ((u_fe.u_pend.fe_pend_mark & ~u_fe.u_pend.fe_pend_stale) == {(PORTS * IDS) {1'b0}});
       a_mark_drained : assert (fnc_stale_mark || window_closed_q < IDS || !fe_fence_stale);
+    end
+    if (rst_n && LIVENESS == 0) begin
       a_age : assert (&age_ok);
       a_slack : assert (&slack_ok);
-      a_lane_due : assert (&lane_due_ok);
       a_lane_fin : assert (&lane_fin_ok);
-      a_lane_ready : assert (&lane_ready_ok);
+      a_lane_pick : assert (&lane_pick_ok);
       a_lane_stale : assert (&lane_stale_ok);
     end
   end

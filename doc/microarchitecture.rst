@@ -1259,23 +1259,27 @@ flags after the window, that a walk's waiters on a port are answered oldest
 first while the port has no marked entry, and that no entry is marked from
 P+14. With marks on the port the oldest-first rule does not hold, since a
 spent flag can keep an older waiter of a walk behind the marks while a
-younger one with a clear flag is answered. The checker keeps the walk ages,
-the counts of waiters and stale entries and the spent flags itself, from
-the starts, merges, finishes on ``ptw_fin_*`` and ``ptw_self_*``, stale
-entries and answers it sees. ``make formal`` proves the
-16-cycle limit at 4 sets, 4 ways and 4 slots, assuming the front end's side:
-``fe_fence_stale`` is low once ``fnc_stale_mark`` has been low for eight
-cycles (one answer a cycle for each ID of a port). The front-end proof shows
-that side at its size of two IDs a port, where it is two cycles, together
-with the answer order, against walk ages, counts and spent flags that its
-top keeps itself, and that the design's ages and counts equal them. Its
-walker can finish a walk on ``ptw_self_*`` in the cycle after the start. At
-two IDs a port the lane is never busy long enough for a stale entry's count
-to run out, so a due stale entry is checked in simulation only. Of the
-oldest-first order of a walk's waiters the proof shows the part that the
-picks give, the check-cycle answer and the oldest ready waiter. That a due
-waiter is never younger than a waiter of its walk that is not due needs
-that a miss merges with at most one walk, which the proof does not show in
-time, so that part is asserted by the checker alone. Run by hand with
+younger one with a clear flag is answered. The checker keeps the walk ages
+and spares, the counts and debts of queued requests, waiters and stale
+entries, and the spent flags itself, from the starts, merges,
+``ptw_next_*`` pulses, finishes on ``ptw_fin_*``, ``ptw_self_*`` and
+``ptw_drop``, stale entries and answers it sees, and asserts that the
+design's ages, spares, counts and debts equal them. ``make formal`` proves
+the 16-cycle limit at 4 sets, 4 ways and 4 slots, assuming the front end's
+side: ``fe_fence_stale`` is low once ``fnc_stale_mark`` has been low for
+eight cycles (one answer a cycle for each ID of a port). The front-end
+proof shows that side at its size of two IDs a port, where it is two
+cycles, together with the answer order, against walk ages and spares,
+counts, debts and spent flags that its top keeps itself, and that the
+design's equal them. Its walker can finish a walk on ``ptw_self_*`` in the
+cycle after the start, drop any number of running walks that are
+cancelled or whose slot is killed, and report a read after the first for
+any running walk. At two IDs a port the lane is never busy long enough for
+a stale entry's count to run out, so a stale entry with a count of zero is
+checked in simulation only. Of the oldest-first order of a walk's waiters
+the proof shows the part that the check-cycle answer gives. That a later
+waiter of a walk never has a smaller count needs that a miss merges with at
+most one walk, which the proof does not show in time, so the rest is
+asserted by the checker alone. Run by hand with
 the limit lowered, the fence proof passes at 15 cycles and fails at 14. With ``fe_fence_stale`` held low it
 passes at 14 and fails at 13, the set operation's case above.

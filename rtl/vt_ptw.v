@@ -182,7 +182,6 @@ module vt_ptw (
   reg [WALK_ENTRIES-1:0] ent_fill_pend;
   reg [WALK_ENTRIES-1:0] ent_fill_out;
   reg [WALK_ENTRIES-1:0] ent_has_s1;
-  reg [WALK_ENTRIES-1:0] ent_drop;
 
   reg [PAGE_W-1:0] ent_page[0:WALK_ENTRIES-1];
   reg [SLOT_W-1:0] ent_slot[0:WALK_ENTRIES-1];
@@ -391,39 +390,27 @@ module vt_ptw (
   // read drop
   // In the cycle of its kill or cancel, a walk whose next read is held here
   // or waits in the AR queue of vt_axi gives up its context, and vt_axi drops
-  // the queued read in the same cycle. Its entry finishes later, in the first
-  // cycle whose check stage finishes no walk.
+  // the queued read in the same cycle. The walk finishes then as well, on
+  // ptw_drop, and its entry keeps the retry bit alone as its result.
+  localparam [RS_W-1:0] DROP_RES = {{(RS_W - 1) {1'b0}}, 1'b1} << RS_RETRY_BIT;
+
   wire [WALKS-1:0] drop = stale_now & (wk_rd_pend | axi_rd_queued);
   reg [WALK_ENTRIES-1:0] drop_hot;
-  reg [WALK_W-1:0] drop_walk;
 
   always @(*) begin : find_drop
     integer id;
-    integer walk;
     drop_hot = {WALK_ENTRIES{1'b0}};
     for (id = 0; id < WALKS; id = id + 1) begin
       drop_hot = drop_hot | ({{(WALK_ENTRIES - 1) {1'b0}}, drop[id]} << wk_walk[id]);
     end
-    drop_walk = {WALK_W{1'b0}};
-    for (walk = WALK_ENTRIES - 1; walk >= 0; walk = walk - 1) begin
-      if (ent_drop[walk]) begin
-        drop_walk = walk[WALK_W-1:0];
-      end
-    end
   end
 
-  // A dropped walk's entry takes any cycle whose check stage does not finish
-  // a walk, so that it holds its entry without a context only briefly.
-  wire drop_fin = !chk_fin && (|ent_drop);
-  wire fin_vld = chk_fin || drop_fin;
-  wire [WALK_W-1:0] fin_walk = chk_fin ? chk_walk : drop_walk;
+  assign ptw_drop = drop_hot;
 
-  assign ptw_fin_vld = fin_vld;
-  assign ptw_fin_walk = fin_walk;
-  // A dropped walk finishes with a bare retry bit, because the check stage
-  // holds another walk or nothing in that cycle.
-  assign ptw_fin_res[RS_RETRY_BIT] = chk_res[RS_RETRY_BIT] || !chk_fin;
-  assign ptw_fin_res[RS_RETRY_BIT-1:0] = chk_fin ? chk_res[RS_RETRY_BIT-1:0] : {RS_RETRY_BIT{1'b0}};
+  // check-stage finish
+  assign ptw_fin_vld = chk_fin;
+  assign ptw_fin_walk = chk_walk;
+  assign ptw_fin_res = chk_res;
 
   // finish of a walk that read nothing
   reg self_fin;
@@ -445,13 +432,30 @@ module vt_ptw (
     end
   end
 
-  assign ptw_self_vld = self_fin;
+  assign ptw_self_vld  = self_fin;
   assign ptw_self_walk = self_walk;
 
-  // dropped walks and later reads, not yet driven
-  assign ptw_drop = {WALK_ENTRIES{1'b0}};
-  assign ptw_next_vld = 1'b0;
-  assign ptw_next_walk = {WALK_W{1'b0}};
+  // Every check cycle that asks for a read is reported in the next cycle,
+  // also when the read is held there behind a start.
+  reg next_vld;
+  reg [WALK_W-1:0] next_walk;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_vld <= 1'b0;
+    end else begin
+      next_vld <= chk_rd;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (chk_vld) begin
+      next_walk <= chk_walk;
+    end
+  end
+
+  assign ptw_next_vld  = next_vld;
+  assign ptw_next_walk = next_walk;
 
   // walk caches
   vt_ptw_cache #(
@@ -669,7 +673,6 @@ module vt_ptw (
     if (!rst_n) begin
       ent_fill_pend <= {WALK_ENTRIES{1'b0}};
       ent_fill_out <= {WALK_ENTRIES{1'b0}};
-      ent_drop <= {WALK_ENTRIES{1'b0}};
       filled <= {WALK_ENTRIES{1'b0}};
     end else begin
       for (walk = 0; walk < WALK_ENTRIES; walk = walk + 1) begin
@@ -694,19 +697,16 @@ module vt_ptw (
           filled[walk] <= 1'b1;
         end
 
-        // drop and finish
-        if (drop_hot[walk]) begin
-          ent_drop[walk] <= 1'b1;
-        end
-        if (drop_fin && drop_walk == walk[WALK_W-1:0]) begin
-          ent_drop[walk] <= 1'b0;
-        end
-        if (fin_vld && fin_walk == walk[WALK_W-1:0]) begin
+        // finish and drop
+        if (chk_fin && chk_walk == walk[WALK_W-1:0]) begin
           if (chk_fill) begin
             ent_fill_pend[walk] <= 1'b1;
           end else begin
             filled[walk] <= 1'b1;
           end
+        end
+        if (drop_hot[walk]) begin
+          filled[walk] <= 1'b1;
         end
         if (self_fin && self_walk == walk[WALK_W-1:0]) begin
           filled[walk] <= 1'b1;
@@ -785,8 +785,11 @@ module vt_ptw (
       if (chk_vld && chk_walk == walk[WALK_W-1:0]) begin
         ent_s1_lvl[walk] <= chk_s1_lvl;
       end
-      if (fin_vld && fin_walk == walk[WALK_W-1:0]) begin
-        ent_res[walk] <= ptw_fin_res;
+      if (chk_fin && chk_walk == walk[WALK_W-1:0]) begin
+        ent_res[walk] <= chk_res;
+      end
+      if (drop_hot[walk]) begin
+        ent_res[walk] <= DROP_RES;
       end
     end
   end

@@ -85,6 +85,9 @@ module vt_ptw_formal (
   wire [WALK_W-1:0] ptw_fin_walk;
   wire ptw_self_vld;
   wire [WALK_W-1:0] ptw_self_walk;
+  wire [WALK_ENTRIES-1:0] ptw_drop;
+  wire ptw_next_vld;
+  wire [WALK_W-1:0] ptw_next_walk;
   wire [RS_W-1:0] ptw_fin_res;
   wire [RS_W*WALK_ENTRIES-1:0] ptw_res_all;
   wire [WALK_ENTRIES-1:0] ptw_filled;
@@ -145,6 +148,9 @@ module vt_ptw_formal (
       .ptw_fin_walk(ptw_fin_walk),
       .ptw_self_vld(ptw_self_vld),
       .ptw_self_walk(ptw_self_walk),
+      .ptw_drop(ptw_drop),
+      .ptw_next_vld(ptw_next_vld),
+      .ptw_next_walk(ptw_next_walk),
       .ptw_fin_res(ptw_fin_res),
       .ptw_res_all(ptw_res_all),
       .ptw_filled(ptw_filled),
@@ -257,7 +263,9 @@ module vt_ptw_formal (
   reg [WALK_ENTRIES-1:0] fill_taken_q;
   reg [WALK_ENTRIES-1:0] filled_once_q;
   reg [WALK_ENTRIES-1:0] killed_q;
-  reg [WALK_ENTRIES-1:0] dropped_q;
+  reg [WALK_ENTRIES-1:0] bare_q;
+  reg [WALK_ENTRIES-1:0] drop_late_q;
+  reg [WALKS-1:0] drop_ctx_q;
   reg [WALK_ENTRIES*SLOT_W-1:0] slot_q;
   reg [WALK_ENTRIES*EPOCH_W-1:0] epoch_q;
   reg [WALK_ENTRIES*CNT_W-1:0] fin_reads_q;
@@ -272,8 +280,8 @@ module vt_ptw_formal (
 
   // A running walk is stale from the cycle of its kill or cancel. In that
   // cycle a walk whose read waits in the AR queue or in its context register
-  // is dropped and frees its context. Its entry runs on until it finishes
-  // with the retry bit.
+  // is dropped. It frees its context and finishes on ptw_drop, and from the
+  // next cycle its entry holds the retry bit alone until it starts again.
   reg [WALKS-1:0] ctx_stale;
   reg [WALKS-1:0] drop_spec;
   reg [WALK_ENTRIES-1:0] drop_hot;
@@ -299,15 +307,23 @@ module vt_ptw_formal (
       fill_taken_q <= {WALK_ENTRIES{1'b0}};
       filled_once_q <= {WALK_ENTRIES{1'b0}};
       killed_q <= {WALK_ENTRIES{1'b0}};
-      dropped_q <= {WALK_ENTRIES{1'b0}};
+      bare_q <= {WALK_ENTRIES{1'b0}};
+      drop_late_q <= {WALK_ENTRIES{1'b0}};
+      drop_ctx_q <= {WALKS{1'b0}};
     end else begin
+      drop_late_q <= drop_hot;
+      drop_ctx_q  <= drop_spec;
       for (w = 0; w < WALK_ENTRIES; w = w + 1) begin
-        if (drop_hot[w]) dropped_q[w] <= 1'b1;
         if (ptw_fin_vld && ptw_fin_walk == w) begin
           running_q[w] <= 1'b0;
-          dropped_q[w] <= 1'b0;
           wait_filled_q[w] <= 1'b1;
           fill_owed_q[w] <= fin_fill;
+        end
+        if (drop_hot[w]) begin
+          running_q[w] <= 1'b0;
+          wait_filled_q[w] <= 1'b1;
+          fill_owed_q[w] <= 1'b0;
+          bare_q[w] <= 1'b1;
         end
         if (self_due_q && self_entry_q == w) begin
           running_q[w] <= 1'b0;
@@ -336,6 +352,7 @@ module vt_ptw_formal (
         if (fe_wst_vld && fe_wst_walk == w) begin
           busy_q[w] <= 1'b1;
           running_q[w] <= 1'b1;
+          bare_q[w] <= 1'b0;
           wait_filled_q[w] <= 1'b0;
           fill_owed_q[w] <= 1'b0;
           filled_once_q[w] <= 1'b0;
@@ -412,7 +429,7 @@ module vt_ptw_formal (
         epoch_q[w*EPOCH_W+:EPOCH_W] <= fe_wst_epoch;
       end
       if (ptw_fin_vld && ptw_fin_walk == w) begin
-        fin_reads_q[w*CNT_W+:CNT_W] <= u_ptw.chk_vld ? reads_q[u_ptw.chk_id*CNT_W+:CNT_W] : 6'd0;
+        fin_reads_q[w*CNT_W+:CNT_W] <= reads_q[u_ptw.chk_id*CNT_W+:CNT_W];
       end
     end
   end
@@ -567,14 +584,60 @@ module vt_ptw_formal (
 
   wire [RS_W-1:0] self_res = ptw_res_all[self_entry_q*RS_W+:RS_W];
 
+  // result of a dropped walk: the retry bit alone
+  localparam [RS_W-1:0] DROP_RES = {{(RS_W - 1) {1'b0}}, 1'b1} << RS_RETRY_BIT;
+
+  reg [WALK_ENTRIES-1:0] bare_ok;
+
+  always @* begin
+    for (w = 0; w < WALK_ENTRIES; w = w + 1) begin
+      bare_ok[w] = !bare_q[w] || ptw_res_all[w*RS_W+:RS_W] == DROP_RES;
+    end
+  end
+
+  // Reads after the first. A check cycle that does not end its walk asks
+  // for the next read, and ptw_next_* reports it in the next cycle. The
+  // pulses of a running walk that reads, with the one of this cycle, plus
+  // its first read equal the reads it has taken plus one held in its
+  // register.
+  reg ask_q;
+  reg [WALK_W-1:0] ask_walk_q;
+  reg [WALK_ENTRIES*CNT_W-1:0] asks_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ask_q <= 1'b0;
+    else ask_q <= u_ptw.chk_vld && !u_ptw.chk_fin;
+  end
+
+  always @(posedge clk) begin
+    ask_walk_q <= chk_entry;
+    for (w = 0; w < WALK_ENTRIES; w = w + 1) begin
+      if (fe_wst_vld && fe_wst_walk == w) asks_q[w*CNT_W+:CNT_W] <= {CNT_W{1'b0}};
+      else if (ptw_next_vld && ptw_next_walk == w)
+        asks_q[w*CNT_W+:CNT_W] <= asks_q[w*CNT_W+:CNT_W] + 1'b1;
+    end
+  end
+
+  reg [WALKS-1:0] asks_ok;
+  reg [WALK_W-1:0] ask_entry;
+
+  always @* begin
+    for (c = 0; c < WALKS; c = c + 1) begin
+      ask_entry = ctx_walk_q[c*WALK_W+:WALK_W];
+      asks_ok[c] = !ctx_busy_q[c] || (self_due_q && self_ctx_q == c) ||
+          {1'b0, asks_q[ask_entry*CNT_W+:CNT_W]} + (ptw_next_vld && ptw_next_walk == ask_entry) +
+          1'b1 == {1'b0, reads_q[c*CNT_W+:CNT_W]} + u_ptw.wk_rd_pend[c];
+    end
+  end
+
   // properties
   always @(posedge clk) begin
     if (rst_n) begin
       a_end_once :
-      assert (!ptw_fin_vld || (u_ptw.chk_fin ? (running_q[ptw_fin_walk] && !dropped_q[ptw_fin_walk] &&
-          ctx_busy_q[u_ptw.chk_id] && chk_entry == ptw_fin_walk && !outstanding_q[u_ptw.chk_id]) :
-          (running_q[ptw_fin_walk] && dropped_q[ptw_fin_walk] && ptw_fin_res[RS_RETRY_BIT])) &&
-          !(self_due_q && ptw_fin_walk == self_entry_q));
+      assert (ptw_fin_vld == (u_ptw.chk_vld && u_ptw.chk_fin) && (!ptw_fin_vld ||
+          (running_q[ptw_fin_walk] && ctx_busy_q[u_ptw.chk_id] && chk_entry == ptw_fin_walk &&
+          !outstanding_q[u_ptw.chk_id] && !(self_due_q && ptw_fin_walk == self_entry_q) &&
+          !drop_hot[ptw_fin_walk])));
       a_self_end :
       assert (ptw_self_vld == self_due_q && (!self_due_q || (ptw_self_walk == self_entry_q &&
           running_q[self_entry_q] && ctx_busy_q[self_ctx_q] &&
@@ -588,6 +651,16 @@ module vt_ptw_formal (
       a_self_filled :
       assert (!self_late_q || (ptw_filled[self_entry_late_q] && !u_ptw.wk_busy[self_ctx_late_q]));
       a_drop_now : assert (u_ptw.drop == drop_spec);
+      a_drop_end :
+      assert (ptw_drop == drop_hot && (drop_hot & ~(busy_q & running_q)) == '0 &&
+              !(self_due_q && drop_hot[self_entry_q]));
+      a_drop_filled : assert ((drop_late_q & ~ptw_filled) == '0);
+      a_drop_free : assert ((drop_ctx_q & u_ptw.wk_busy) == '0);
+      a_drop_result : assert (&bare_ok);
+      a_next : assert (ptw_next_vld == ask_q && (!ask_q || ptw_next_walk == ask_walk_q));
+      a_next_running :
+      assert (!ptw_next_vld ||
+              (running_q[ptw_next_walk] && !(self_due_q && ptw_next_walk == self_entry_q)));
       a_drop_unpresented : assert ((drop_spec & presented_q) == '0);
       a_no_stale_read : assert (!rd_taken || rd_starting || !ctx_stale[ptw_rd_id]);
       a_addr_held : assert (&addr_held);
@@ -689,15 +762,15 @@ module vt_ptw_formal (
     end
   end
 
-  wire [10:0] books = {
-    u_ptw.ent_drop == dropped_q && (dropped_q & ~(running_q & killed_q)) == '0 &&
-        (presented_q & ~outstanding_q) == '0,
+  wire [11:0] books = {
+    (presented_q & ~outstanding_q) == '0 && (bare_q & running_q) == '0,
+    &asks_ok,
     (running_q & ~busy_q) == '0 && (wait_filled_q & (running_q | ~busy_q)) == '0,
     (fill_owed_q & ~wait_filled_q) == '0,
     (fill_taken_q & (~wait_filled_q | fill_owed_q)) == '0,
     (u_ptw.ent_fill_pend & ~fill_owed_q) == '0 && (u_ptw.ent_fill_pend & killed_q) == '0,
     u_ptw.ent_fill_out == fill_taken_q,
-    (run_ctx | dropped_q) == running_q && (run_ctx & dropped_q) == '0 && run_twice == '0,
+    run_ctx == running_q && run_twice == '0,
     (filled_once_q & (fill_owed_q | u_ptw.ent_fill_pend)) == '0,
     (filled_once_q & running_q) == '0,
     u_ptw.wk_busy == ctx_busy_q,
@@ -837,7 +910,7 @@ module vt_ptw_formal (
 
   always @(posedge clk) begin
     if (rst_n && LIVENESS != 0) begin
-      a_walk_time : assert (!ptw_fin_vld || !u_ptw.chk_vld || fin_age + 2 <= fin_bound);
+      a_walk_time : assert (!ptw_fin_vld || fin_age + 2 <= fin_bound);
       a_time_books : assert (&time_ok);
       a_time_reads : assert (&time_reads);
     end
@@ -845,13 +918,22 @@ module vt_ptw_formal (
 
   // A walk of three reads or more can end with a fill that the array takes,
   // a cancelled walk can end after two reads, a walk can start on the
-  // context of a walk whose fill is still held, a walk can start on the
-  // context of a dropped walk whose entry has not yet finished, and a walk
-  // that reads nothing can end beside a finish on ptw_fin_*.
+  // context of a walk whose fill is still held, a walk can start on a
+  // context in the cycle after its walk was dropped, two walks can be
+  // dropped in one cycle and a walk beside a finish on ptw_fin_*, a read
+  // held behind a start is reported on ptw_next_*, and a walk that reads
+  // nothing can end beside a finish on ptw_fin_*.
+  reg [AXI_ID_W-1:0] ask_ctx_q;
+
+  always @(posedge clk) ask_ctx_q <= u_ptw.chk_id;
+
   always @(posedge clk) begin
     if (rst_n) begin
       c_drop_queued : cover ((drop_spec & axi_rd_queued) != '0);
-      c_drop_reuse : cover (fe_wst_vld && dropped_q != '0 && ctx_busy_q == '0);
+      c_drop_reuse : cover (fe_wst_vld && drop_ctx_q[start_ctx]);
+      c_drop_pair : cover ($countones(drop_hot) >= 2);
+      c_drop_beside_fin : cover (drop_hot != '0 && ptw_fin_vld);
+      c_next_held : cover (ptw_next_vld && u_ptw.wk_rd_pend[ask_ctx_q]);
       c_fill : cover (fill_take && fin_reads_q[ptw_fill_walk*CNT_W+:CNT_W] >= 6'd3);
       c_cancel :
       cover (ptw_fin_vld && fe_walk_cancel[ptw_fin_walk] &&

@@ -30,6 +30,9 @@ module vt_ptw_chk (
     ptw_fin_walk,
     ptw_self_vld,
     ptw_self_walk,
+    ptw_drop,
+    ptw_next_vld,
+    ptw_next_walk,
     ptw_fin_res,
     ptw_res_all,
     ptw_filled,
@@ -108,6 +111,9 @@ module vt_ptw_chk (
   input [WALK_W-1:0] ptw_fin_walk;
   input ptw_self_vld;
   input [WALK_W-1:0] ptw_self_walk;
+  input [WALK_ENTRIES-1:0] ptw_drop;
+  input ptw_next_vld;
+  input [WALK_W-1:0] ptw_next_walk;
   input [RS_W-1:0] ptw_fin_res;
   input [RS_W*WALK_ENTRIES-1:0] ptw_res_all;
   input [WALK_ENTRIES-1:0] ptw_filled;
@@ -170,7 +176,6 @@ module vt_ptw_chk (
   reg [WALK_ENTRIES-1:0] fill_owed;
   reg [WALK_ENTRIES-1:0] fill_taken;
   reg [WALK_ENTRIES-1:0] fill_out;
-  reg [WALK_ENTRIES-1:0] dropped;
 
   // walker contexts: each runs at most one walk, with at most one read
   reg [WALKS-1:0] id_busy;
@@ -259,20 +264,20 @@ module vt_ptw_chk (
       fill_owed <= '0;
       fill_taken <= '0;
       fill_out <= '0;
-      dropped <= '0;
     end else begin
       for (walk = 0; walk < WALK_ENTRIES; walk = walk + 1) begin
-        for (int c = 0; c < WALKS; c++) begin
-          if (drop[c] && id_walk[c] == walk) dropped[walk] <= 1'b1;
-        end
         if (ptw_fin_vld && ptw_fin_walk == walk) begin
           running[walk] <= 1'b0;
-          dropped[walk] <= 1'b0;
           wait_filled[walk] <= 1'b1;
           fill_owed[walk] <= ptw_fin_res[RS_S1ST_LSB+:WST_W] == WST_OK &&
               ptw_fin_res[RS_S2ST_LSB+:WST_W] == WST_OK && !ptw_fin_res[RS_RETRY_BIT];
         end
         if (self_due && self_entry == walk) begin
+          running[walk] <= 1'b0;
+          wait_filled[walk] <= 1'b1;
+          fill_owed[walk] <= 1'b0;
+        end
+        if (ptw_drop[walk]) begin
           running[walk] <= 1'b0;
           wait_filled[walk] <= 1'b1;
           fill_owed[walk] <= 1'b0;
@@ -366,14 +371,12 @@ module vt_ptw_chk (
   p_start_free :
   assert property (@(posedge clk) disable iff (!check_on)
       fe_wst_vld |-> !busy[fe_wst_walk] || (fe_wfree_vld && fe_wfree_walk == fe_wst_walk));
+  p_fin_check :
+  assert property (@(posedge clk) disable iff (!check_on) ptw_fin_vld == chk_fin);
   p_fin_running :
   assert property (@(posedge clk) disable iff (!check_on)
-      ptw_fin_vld && chk_fin |-> running[ptw_fin_walk] && !dropped[ptw_fin_walk] &&
-      id_busy[chk_id] && id_walk[chk_id] == ptw_fin_walk && !outstanding[chk_id]);
-  p_fin_dropped :
-  assert property (@(posedge clk) disable iff (!check_on)
-      ptw_fin_vld && !chk_fin |-> running[ptw_fin_walk] && dropped[ptw_fin_walk] &&
-      ptw_fin_res[RS_RETRY_BIT]);
+      ptw_fin_vld |-> running[ptw_fin_walk] && id_busy[chk_id] &&
+      id_walk[chk_id] == ptw_fin_walk && !outstanding[chk_id]);
   p_free_filled :
   assert property (@(posedge clk) disable iff (!check_on)
       fe_wfree_vld |-> busy[fe_wfree_walk] && !running[fe_wfree_walk] && !fill_out[fe_wfree_walk]
@@ -628,6 +631,106 @@ module vt_ptw_chk (
   assert property (@(posedge clk) disable iff (!check_on)
       rd_taken && !rd_starting |-> !stale_now[id_walk[ptw_rd_id]]);
 
+  // dropped walks
+  // A dropped walk finishes in its drop cycle on ptw_drop, the bit of its
+  // entry, and never on ptw_fin_* or ptw_self_*. From the next cycle its
+  // context is free, ptw_filled pulses once, and its result holds the retry
+  // bit alone until the entry starts again.
+  localparam [RS_W-1:0] DROP_RES = RS_W'(1) << RS_RETRY_BIT;
+
+  logic [WALK_ENTRIES-1:0] drop_walks;
+  always_comb begin
+    drop_walks = '0;
+    for (int c = 0; c < WALKS; c++) begin
+      if (drop_due[c]) drop_walks[id_walk[c]] = 1'b1;
+    end
+  end
+
+  reg [WALK_ENTRIES-1:0] drop_q;
+  reg [WALKS-1:0] drop_ctx_q;
+  reg [WALK_ENTRIES-1:0] bare;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drop_q <= '0;
+      drop_ctx_q <= '0;
+      bare <= '0;
+    end else begin
+      drop_q <= ptw_drop;
+      drop_ctx_q <= drop;
+      bare <= (bare | ptw_drop) & ~start_hot;
+    end
+  end
+
+  logic [WALK_ENTRIES-1:0] bare_ok;
+  always_comb begin
+    for (int w = 0; w < WALK_ENTRIES; w++) begin
+      bare_ok[w] = !bare[w] || ptw_res_all[w*RS_W+:RS_W] == DROP_RES;
+    end
+  end
+
+  p_drop_walks :
+  assert property (@(posedge clk) disable iff (!check_on) ptw_drop == drop_walks);
+  p_drop_running :
+  assert property (@(posedge clk) disable iff (!check_on) (ptw_drop & ~(busy & running)) == '0);
+  p_drop_not_fin :
+  assert property (@(posedge clk) disable iff (!check_on)
+      !(ptw_fin_vld && ptw_drop[ptw_fin_walk]) && !(ptw_self_vld && ptw_drop[ptw_self_walk]));
+  p_drop_filled :
+  assert property (@(posedge clk) disable iff (!check_on) (drop_q & ~ptw_filled) == '0);
+  p_drop_result :
+  assert property (@(posedge clk) disable iff (!check_on) &bare_ok);
+  p_drop_free :
+  assert property (@(posedge clk) disable iff (!check_on)
+      (drop_ctx_q & (vt_ptw.wk_busy | axi_rd_queued)) == '0);
+  c_drop_pair :
+  cover property (@(posedge clk) disable iff (!check_on) $countones(ptw_drop) >= 2);
+  c_drop_beside_fin :
+  cover property (@(posedge clk) disable iff (!check_on) ptw_drop != '0 && ptw_fin_vld);
+
+  // reads after the first
+  // A check cycle either finishes its walk or asks for the walk's next read,
+  // and ptw_next_* reports every ask in the next cycle. So for a running walk
+  // that reads, the pulses so far, with the one of this cycle, plus its first
+  // read equal the reads it has taken plus a read held in its register.
+  reg ask_q;
+  reg [WALK_W-1:0] ask_walk_q;
+  reg [CNT_W-1:0] asks[0:WALK_ENTRIES-1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ask_q <= 1'b0;
+    end else begin
+      ask_q <= chk_vld && !chk_fin;
+    end
+  end
+
+  always @(posedge clk) begin
+    ask_walk_q <= id_walk[chk_id];
+    for (int w = 0; w < WALK_ENTRIES; w++) begin
+      if (fe_wst_vld && fe_wst_walk == w) asks[w] <= '0;
+      else if (ptw_next_vld && ptw_next_walk == w) asks[w] <= asks[w] + 1'b1;
+    end
+  end
+
+  logic [WALKS-1:0] asks_ok;
+  always_comb begin
+    for (int c = 0; c < WALKS; c++) begin
+      asks_ok[c] = !id_busy[c] || (self_due && self_ctx == c) ||
+          7'(asks[id_walk[c]]) + 7'(ptw_next_vld && ptw_next_walk == id_walk[c]) + 7'd1 ==
+          7'(reads[c]) + 7'(vt_ptw.wk_rd_pend[c]);
+    end
+  end
+
+  p_next_ask :
+  assert property (@(posedge clk) disable iff (!check_on)
+      ptw_next_vld == ask_q && (!ask_q || ptw_next_walk == ask_walk_q));
+  p_next_running :
+  assert property (@(posedge clk) disable iff (!check_on)
+      ptw_next_vld |-> running[ptw_next_walk] && !no_read[ptw_next_walk]);
+  p_next_count :
+  assert property (@(posedge clk) disable iff (!check_on) &asks_ok);
+
   // first-stage level
   // The level is set at a start. After that it changes only in the cycle
   // after a check cycle of its walk, which follows the walk's R beat: down by
@@ -738,6 +841,9 @@ bind vt_ptw vt_ptw_chk #(
     .ptw_fin_walk(ptw_fin_walk),
     .ptw_self_vld(ptw_self_vld),
     .ptw_self_walk(ptw_self_walk),
+    .ptw_drop(ptw_drop),
+    .ptw_next_vld(ptw_next_vld),
+    .ptw_next_walk(ptw_next_walk),
     .ptw_fin_res(ptw_fin_res),
     .ptw_res_all(ptw_res_all),
     .ptw_filled(ptw_filled),

@@ -25,6 +25,7 @@ module tb_ptw;
   localparam int TR_W = PPN_W + 6 + 4 + 2;
   // result {retry, s1 status, s2 status, implicit, gpa, size, translation}
   localparam int RS_W = 1 + 2 + 2 + 1 + 64 + 2 + TR_W;
+  localparam bit [RS_W-1:0] DROP_RES = {1'b1, {(RS_W - 1) {1'b0}}};
 
   // clock and reset
   bit clk;
@@ -66,6 +67,9 @@ module tb_ptw;
   logic [WALK_W-1:0] ptw_fin_walk;
   logic ptw_self_vld;
   logic [WALK_W-1:0] ptw_self_walk;
+  logic [WALK_ENTRIES-1:0] ptw_drop;
+  logic ptw_next_vld;
+  logic [WALK_W-1:0] ptw_next_walk;
   logic [RS_W-1:0] ptw_fin_res;
   logic [RS_W*WALK_ENTRIES-1:0] ptw_res_all;
   logic [WALK_ENTRIES-1:0] ptw_filled;
@@ -146,6 +150,9 @@ module tb_ptw;
       .ptw_fin_walk(ptw_fin_walk),
       .ptw_self_vld(ptw_self_vld),
       .ptw_self_walk(ptw_self_walk),
+      .ptw_drop(ptw_drop),
+      .ptw_next_vld(ptw_next_vld),
+      .ptw_next_walk(ptw_next_walk),
       .ptw_fin_res(ptw_fin_res),
       .ptw_res_all(ptw_res_all),
       .ptw_filled(ptw_filled),
@@ -384,10 +391,10 @@ module tb_ptw;
   // Walker contexts as the specification gives them: a start takes the
   // lowest free one, and a finish frees it for starts from the next cycle.
   // So does a drop: in the cycle of its kill or cancel, a walk whose read is
-  // queued or not yet requested gives up its context, and its entry finishes
-  // later with the retry bit. A walk that reads nothing finishes on ptw_self
-  // in the cycle after its start, with the result written in its start
-  // cycle, and is never dropped.
+  // queued or not yet requested gives up its context and finishes on
+  // ptw_drop with the retry bit alone. A walk that reads nothing finishes on
+  // ptw_self in the cycle after its start, with the result written in its
+  // start cycle, and is never dropped.
   bit id_busy[WALKS];
   int id_walk[WALKS];
   int walk_id[WALK_ENTRIES];
@@ -395,8 +402,15 @@ module tb_ptw;
   addr_t id_addr[WALKS];
   bit id_self[WALKS];
   bit id_presented[WALKS];
-  bit walk_dropped[WALK_ENTRIES];
   int drops_seen;
+  longint drop_at[WALK_ENTRIES];
+
+  // A check cycle that does not finish its walk asks for the walk's next
+  // read, and ptw_next_* reports it in the next cycle. A walk's pulses count
+  // its reads after the first.
+  bit next_expect;
+  int next_expect_walk;
+  int next_seen[WALK_ENTRIES];
 
   function automatic int free_id();
     for (int id = 0; id < WALKS; id++) if (!id_busy[id]) return id;
@@ -592,6 +606,10 @@ module tb_ptw;
 
   // coverage of walk kinds and outcomes
   int covered[string];
+
+  function automatic int times_covered(string name);
+    return covered.exists(name) ? covered[name] : 0;
+  endfunction
 
   function automatic string kind_name(int slot);
     string s1 = key_s1_mode[slot] == MODE_SV48 ? "sv48" : key_s1_mode[slot] == MODE_SV39 ? "sv39" : "bare";
@@ -796,7 +814,7 @@ module tb_ptw;
         id_presented[id] = 0;
         id_self[id] = 0;
       end
-      foreach (walk_dropped[w]) walk_dropped[w] = 0;
+      next_expect = 0;
     end else begin
       int running;
       string msg;
@@ -805,6 +823,7 @@ module tb_ptw;
       bit forgetting;
       bit [SLOTS-1:0] kill_next;
       int started_id;
+      bit [WALK_ENTRIES-1:0] drop_expect;
 
       // Every read on AR was requested and not dropped, with its own
       // address, and vt_axi shows as queued exactly the requested reads that
@@ -829,6 +848,22 @@ module tb_ptw;
                axi_rd_queued[id],
                id_inflight[id] && !id_presented[id]
                ));
+      end
+
+      // reads after the first, asked in the last cycle
+      if (ptw_next_vld != next_expect || (next_expect && int'(ptw_next_walk) != next_expect_walk))
+        fail($sformatf(
+             "read after the first: pulse %0d for walk %0d, expected %0d for walk %0d",
+             ptw_next_vld,
+             ptw_next_walk,
+             next_expect,
+             next_expect_walk
+             ));
+      if (ptw_next_vld) begin
+        automatic int w = ptw_next_walk;
+        next_seen[w]++;
+        if (phase[w] == W_RUN && !id_inflight[walk_id[w]])
+          covered["later read reported while held"]++;
       end
 
       // first-stage levels of this cycle
@@ -868,7 +903,8 @@ module tb_ptw;
           if (!id_self[id] && !(ptw_rd_vld && axi_rd_rdy && int'(ptw_rd_id) == id))
             fail($sformatf("walk %0d started without its first read", w));
         end
-        walk_dropped[w] = 0;
+        drop_at[w]   = -1;
+        next_seen[w] = 0;
         walk_busy[w] = 1;
         walk_s1[w]   = key_s1_mode[slot] != MODE_BARE;
         lvl_known[w] = 1;
@@ -982,20 +1018,45 @@ module tb_ptw;
         flush_vmid.push_back(int'(fnc_gfl_vmid));
       end
 
-      // drops
+      // Drops finish now on ptw_drop. A walk dropped with its read in its
+      // context register asked for that read and never took it.
+      drop_expect = '0;
       foreach (id_busy[id]) begin
         automatic int w = id_walk[id];
         automatic bit queued = id_inflight[id] && !id_presented[id];
         automatic bit in_check = beat_seen && beat_walk == w;
         if (!id_busy[id] || id == started_id || id_self[id] || !killed[w]) continue;
         if (queued || (!id_inflight[id] && !in_check)) begin
+          automatic int asked = read_count[w] + (queued ? 0 : 1);
           covered[queued?"drop queued" : "drop waiting"]++;
+          if (next_seen[w] != asked - 1)
+            fail($sformatf(
+                 "walk %0d dropped after %0d reads asked, %0d of them reported",
+                 w,
+                 asked,
+                 next_seen[w]
+                 ));
           id_busy[id] = 0;
           id_inflight[id] = 0;
-          walk_dropped[w] = 1;
+          drop_expect[w] = 1;
           drops_seen++;
         end
       end
+      if (ptw_drop != drop_expect)
+        fail($sformatf("dropped walks %b, expected %b", ptw_drop, drop_expect));
+      foreach (drop_expect[w]) begin
+        if (!drop_expect[w]) continue;
+        if (phase[w] != W_RUN) fail($sformatf("drop of walk %0d that is not running", w));
+        note_cover(walk_slot[w], expect_res[w], 1);
+        held_res[w] = DROP_RES;
+        drop_at[w]  = cycle;
+        walks_done++;
+        walks_killed++;
+        phase[w] = W_DONE;
+        filled_due[w] = cycle + 1;
+      end
+      if ($countones(ptw_drop) >= 2) covered["two drops in one cycle"]++;
+      if (ptw_drop != '0 && ptw_fin_vld) covered["drop beside a finish"]++;
 
       // check cycle of last cycle's R beat
       if (beat_seen) begin
@@ -1007,6 +1068,8 @@ module tb_ptw;
           level_step(w, ref_of_read[w][read_count[w]-1]);
         end
       end
+      next_expect = beat_seen && !(ptw_fin_vld && int'(ptw_fin_walk) == beat_walk);
+      next_expect_walk = beat_walk;
       beat_seen = axi_rsp_vld;
       beat_walk = id_walk[axi_rsp_id];
       if (axi_rsp_vld) begin
@@ -1041,8 +1104,14 @@ module tb_ptw;
         automatic int w = ptw_fin_walk;
         automatic walk_result_t e = expect_res[w];
         if (phase[w] != W_RUN) fail($sformatf("finish of walk %0d that is not running", w));
-        if (walk_dropped[w]) walk_dropped[w] = 0;
-        else id_busy[walk_id[w]] = 0;
+        id_busy[walk_id[w]] = 0;
+        if (next_seen[w] != read_count[w] - 1)
+          fail($sformatf(
+               "walk %0d finished after %0d reads, %0d of them reported after the first",
+               w,
+               read_count[w],
+               next_seen[w]
+               ));
         if (killed[w]) begin
           e.retry = 1;
           walks_killed++;
@@ -1183,7 +1252,8 @@ module tb_ptw;
           free_due[w]   = cycle + 3 + $urandom_range(6);
         end
         if ((phase[w] == W_FILL || phase[w] == W_WRITE || phase[w] == W_DONE) &&
-            !(ptw_fin_vld && ptw_fin_walk == w) && ptw_res_all[w*RS_W+:RS_W] != held_res[w])
+            !(ptw_fin_vld && ptw_fin_walk == w) && !ptw_drop[w] &&
+            ptw_res_all[w*RS_W+:RS_W] != held_res[w])
           fail($sformatf("walk %0d held result changed", w));
       end
 
@@ -1784,13 +1854,15 @@ module tb_ptw;
   // With ARREADY low, the first read of walk 0 waits on AR and those of
   // walks 1 to 3 in the AR queue. A cancel of walks 1 and 2 frees their
   // contexts in the cancel cycle, so a walk started in the next cycle takes
-  // context 1. Their reads are never presented, their entries finish with
-  // the retry bit, and the other walks finish as usual once ARREADY rises.
+  // context 1. Both finish on ptw_drop in the cancel cycle and show the retry
+  // bit alone from the next, their reads are never presented, and the other
+  // walks finish as usual once ARREADY rises.
   task automatic test_drops();
     bit [37:0] page;
     longint cancel_at;
     int first_error = errors;
     int drops_before;
+    int pairs_before;
 
     directed_setup();
     ar_stall_pct = 100;
@@ -1803,6 +1875,7 @@ module tb_ptw;
     if (!m_axi_arvalid || axi_rd_queued != 6'b001110)
       fail($sformatf("queued reads: ARVALID %0d, queued %b", m_axi_arvalid, axi_rd_queued));
     drops_before = drops_seen;
+    pairs_before = times_covered("two drops in one cycle");
     cancel_at = cycle;
     cancel_pulse[1] = 1'b1;
     cancel_pulse[2] = 1'b1;
@@ -1817,20 +1890,28 @@ module tb_ptw;
     if (!ptw_start_rdy) fail("no free context in the cycle after the cancel");
     if (!(fe_wst_vld && fe_wst_walk == 5))
       fail("walk 5 did not start in the cycle after the cancel");
+    for (int w = 1; w < 3; w++) begin
+      if (!ptw_filled[w])
+        fail($sformatf("walk %0d: no filled pulse in the cycle after its drop", w));
+      if (ptw_res_all[w*RS_W+:RS_W] != DROP_RES)
+        fail($sformatf("walk %0d: result %h after its drop", w, ptw_res_all[w*RS_W+:RS_W]));
+    end
     repeat (20) @(negedge clk);
     ar_stall_pct = 0;
     foreach (phase[w]) if (w < 6) wait_free(w);
     if (drops_seen != drops_before + 2) fail($sformatf("%0d drops", drops_seen - drops_before));
+    if (times_covered("two drops in one cycle") != pairs_before + 1)
+      fail("the drops were not in one cycle");
     for (int w = 1; w < 3; w++) begin
       if (ar_at[w].size() != 1 || beat_at[w].size() != 0)
         fail($sformatf(
              "walk %0d: %0d reads requested and %0d beats", w, ar_at[w].size(), beat_at[w].size()));
-      if (fin_at[w] <= cancel_at || fin_at[w] > cancel_at + 3 || !fin_res[w][RS_W-1])
+      if (drop_at[w] != cancel_at || fin_at[w] >= 0)
         fail($sformatf(
-             "walk %0d: finish at %0d, retry %0d, cancel at %0d",
+             "walk %0d: drop at %0d, finish on ptw_fin at %0d, cancel at %0d",
              w,
+             drop_at[w],
              fin_at[w],
-             fin_res[w][RS_W-1],
              cancel_at
              ));
     end
@@ -1839,6 +1920,60 @@ module tb_ptw;
         fail($sformatf("walk %0d did not finish OK", w));
     if (start_at[5] != cancel_at + 1) fail($sformatf("walk 5 started at %0d", start_at[5]));
     finish_test("cancel of walks whose reads wait in the AR queue", first_error);
+  endtask
+
+  // Walk 0 reads one PTE with ARREADY high. Then ARREADY falls and walks 1
+  // to 3 start, so the read of walk 1 waits on AR and those of walks 2 and 3
+  // in the AR queue. Walks 2 and 3 are cancelled in the check cycle of walk
+  // 0's R beat, and they finish on ptw_drop in the cycle in which walk 0
+  // finishes on ptw_fin_*.
+  task automatic test_drop_beside_fin();
+    bit [37:0] page;
+    longint cancel_at;
+    int first_error = errors;
+    int beside_before;
+
+    directed_setup();
+    find_page(0, 2, '0, 0, page);
+    start_walk(0, 0, page, 0);
+    while (inflight.size() == 0) @(negedge clk);
+    ar_stall_pct = 100;
+    @(negedge clk);
+    for (int w = 1; w < 4; w++) begin
+      find_page(0, 0, '0, 0, page);
+      start_walk(w, 0, page, 0);
+    end
+    repeat (2) @(negedge clk);
+    if (!m_axi_arvalid || axi_rd_queued != 6'b001100 || inflight.size() != 1)
+      fail($sformatf(
+           "queued reads: ARVALID %0d, queued %b, %0d reads at the memory",
+           m_axi_arvalid,
+           axi_rd_queued,
+           inflight.size()
+           ));
+    beside_before = times_covered("drop beside a finish");
+    while (!(axi_rsp_vld && id_walk[axi_rsp_id] == 0)) @(negedge clk);
+    @(negedge clk);
+    cancel_at = cycle;
+    cancel_pulse[2] = 1'b1;
+    cancel_pulse[3] = 1'b1;
+    @(negedge clk);
+    cancel_pulse = '0;
+    if (drop_at[2] != cancel_at || drop_at[3] != cancel_at)
+      fail($sformatf("drops at %0d and %0d, cancel at %0d", drop_at[2], drop_at[3], cancel_at));
+    if (fin_at[0] != cancel_at || fin_res[0][RS_W-1])
+      fail($sformatf(
+           "walk 0 finished at %0d, retry %0d, cancel at %0d",
+           fin_at[0],
+           fin_res[0][RS_W-1],
+           cancel_at
+           ));
+    if (times_covered("drop beside a finish") != beside_before + 1)
+      fail("no drop beside a finish on ptw_fin");
+    ar_stall_pct = 0;
+    for (int w = 0; w < 4; w++) wait_free(w);
+    if (fin_at[1] < 0 || fin_res[1][RS_W-1]) fail("walk 1 did not finish OK");
+    finish_test("drops beside a finish on ptw_fin", first_error);
   endtask
 
   // First held read after reset on the last context. Walks 0 to 4 (three
@@ -2291,7 +2426,8 @@ module tb_ptw;
           "start at level 1",
           "start at level 2",
           "lookup retried",
-          "restart from the root"
+          "restart from the root",
+          "later read reported while held"
       };
       if (HYP != 0)
         need = {
@@ -2354,6 +2490,7 @@ module tb_ptw;
     test_levels();
     test_cancels();
     test_drops();
+    test_drop_beside_fin();
     test_first_held();
     if (HYP != 0) begin
       test_self_burst();

@@ -601,8 +601,8 @@ untouched.
        the early-free argument counts on it.
      - medium
      - Dropped contexts are freed by a path of their own, several in a
-       cycle. The walk entries still finish one a cycle, and the early-free
-       argument counts the dropped walks that wait for their finish.
+       cycle, and their walks finish in the same cycle on ``ptw_drop``, so
+       the early-free argument needs no count of dropped walks.
      - ``walk_wait_cancel_stall`` (six walks cancelled behind a low
        ARREADY), the walker unit test's drop cases (``make test-ptw``) and
        the walker and AXI proofs of ``make formal``

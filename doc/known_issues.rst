@@ -182,19 +182,6 @@ merges onto at most one walk, which the oldest-first order of a walk's due
 waiters needs, so both are asserted by the front-end checker in simulation
 alone.
 
-Dropped walks on their entries
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-A walk that a cancel or a kill finds with its read not yet on AR gives up
-its walker context at once, but keeps its walk entry until a cycle whose
-check stage finishes no walk (``doc/microarchitecture.rst``, early free).
-Until then a start can find a free context and no free entry. With round
-trips of 40 cycles or more every dropped walk has finished within six cycles
-of the last drop, but a memory that answers within a few cycles, with a walk
-finishing in nearly every cycle, can hold the entries longer. The front-end
-checker's assertion that an entry is free whenever a context is has not
-fired in any run.
-
 Queued misses and tables cached while they wait
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

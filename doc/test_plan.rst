@@ -141,6 +141,26 @@ These checks run all the time, whatever the test does. Each failure prints an
        walk from its start to its finish. The cover point
        ``c_self_beside_fin`` is a finish on ``ptw_self_*`` in the cycle of a
        finish on ``ptw_fin_*``.
+   * - dropped walks
+     - ``ptw_drop`` names exactly the entries of the contexts that the
+       walker checker expects to drop in the cycle (``p_drop_walks``), each a
+       busy entry whose walk is running (``p_drop_running``), and never the
+       entry of a finish on ``ptw_fin_*`` or ``ptw_self_*`` in the same cycle
+       (``p_drop_not_fin``). In the next cycle ``ptw_filled`` pulses for the
+       entry (``p_drop_filled``) and the context is free, with no queued read
+       (``p_drop_free``). From then until the entry starts again, its result
+       in ``ptw_res_all`` has the retry bit and no other bit set
+       (``p_drop_result``). ``ptw_fin_vld`` is high exactly in a check cycle
+       that finishes a walk (``p_fin_check``). The cover points are two
+       entries dropped in one cycle (``c_drop_pair``) and a drop in a cycle
+       with a finish on ``ptw_fin_*`` (``c_drop_beside_fin``).
+   * - reads after the first
+     - ``ptw_next_vld`` is high exactly in the cycle after a check cycle that
+       does not finish its walk, with that walk's entry on ``ptw_next_walk``
+       (``p_next_ask``), and only for a running walk that reads
+       (``p_next_running``). For every running walk that reads, its pulses so
+       far, with that of the present cycle, plus one equal the reads it has
+       taken plus one held in its context register (``p_next_count``).
    * - walk-lane order
      - The front-end checker (``vt_fe_chk``) keeps its own walk ages, counts
        of waiters and stale entries and spent flags, from the starts,
@@ -1446,6 +1466,41 @@ start, with the reference result in ``ptw_res_all``, and its context to be
 free from the cycle after. In the ``HYP=1`` build the coverage case fails
 unless the random phases had such a finish, one beside a finish on
 ``ptw_fin_*`` and one beside an R beat.
+
+The scoreboard works out which running walks are dropped in each cycle: a
+killed or cancelled walk whose read waits in the AR queue or has not been
+requested. It expects exactly those entries on ``ptw_drop``, ``ptw_filled``
+in the next cycle, and from then on a result in ``ptw_res_all`` with the
+retry bit alone. Such a walk must never finish on ``ptw_fin_*``. After every
+check cycle that does not finish its walk it expects one pulse on
+``ptw_next_*`` for that walk, and no pulse otherwise. A walk that finishes
+on ``ptw_fin_*`` must have had one pulse less than the reads it took on the
+read port. A dropped walk must have had as many pulses as its reads after
+the first, counting a read that it asked for and never took. The coverage
+case fails unless some pulse came for a read that was held behind a start.
+
+Two directed cases on drops run in both builds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - case
+     - stimulus and expected result
+   * - cancel of walks whose reads wait in the AR queue
+     - With ARREADY low, the read of walk 0 waits on AR and those of walks 1
+       to 3 in the AR queue. Walks 1 and 2 are cancelled in one cycle. Both
+       are on ``ptw_drop`` in that cycle, their reads leave the queue, and in
+       the next cycle ``ptw_filled`` pulses for both, their results hold the
+       retry bit alone, and walk 5 starts on context 1. Neither finishes on
+       ``ptw_fin_*``, and walks 0, 3 and 5 finish without the retry bit once
+       ARREADY rises.
+   * - drops beside a finish on ``ptw_fin``
+     - Walk 0 reads one PTE with ARREADY high. Then ARREADY falls, the read
+       of walk 1 waits on AR and those of walks 2 and 3 in the AR queue.
+       Walks 2 and 3 are cancelled in the check cycle of walk 0's R beat,
+       and both are on ``ptw_drop`` in the cycle in which walk 0 finishes on
+       ``ptw_fin_*`` without the retry bit.
 
 The directed cases below run in the ``HYP=1`` build only, because without a G
 stage no walk reads nothing.

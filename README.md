@@ -268,7 +268,6 @@ The whole case behind each line is in [doc/known_issues.rst](doc/known_issues.rs
 - A miss that reaches L3 in the cycle a queued miss takes the walk start at a sweep-pass end starts one cycle late (4 cycles of overhead for one read in `walk_wait_sweep_end`, a known failure), because the front end has one walk start a cycle and gives it to the older miss.
 - When walk answers of a port are due in the same cycles, a younger one can come up to n cycles after its figure, and the slack counts that decide which are due do not see the walker's own spare cycles, so an older waiter sometimes goes first although it could have waited (68 misses of `fence_mark_stream`, each one or two cycles late, on every build).
 - The front end's proof does not reach a due RETRY or the oldest-first order of a walk's due waiters, because it runs at two IDs a port, so the front-end checker asserts both in simulation only.
-- A walk whose read a cancel drops keeps its walk entry until a cycle without a check-cycle finish, so with a memory that answers within a few cycles a new walk can wait for an entry.
 - A queued miss walks from the tables cached at its lookup, not from tables cached while it waited, because it keeps the walk start descriptor of its own lookup.
 - A page whose fill the front end drops early (while six or more finished walks hold entries) is walked again, up to 32 of 160 pages behind back-to-back address fences in `walk_again_early_free`, because a walk entry is kept free for every free walker context.
 - The walk caches' replacement is checked only for walks one at a time after a reset, with no fence, retirement or fault between them, because only that case is specified exactly.

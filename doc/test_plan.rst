@@ -1007,10 +1007,10 @@ the block still shows.
        example both loads of Z must also keep their figure (A+8 and A+9),
        and no load of the V=1 context may be answered after one accepted
        later. Every answer must be seen at most c + 8 cycles after its
-       result (interface specification, timing), for a walk that reads
-       nothing two cycles after the start of a walk whose first request was
-       accepted with at most four others outstanding. Each round prints the
-       answers and its largest lateness, and the test prints the totals.
+       result (interface specification, timing), with c worked out as in
+       ``walk_answer_mix``, and each busy stretch of the walk lane goes
+       through the order check of that test. Each round prints the answers
+       and its largest lateness, and the test prints the totals.
    * - ``walk_answer_block``
      - The same V=0 context alone, in all four builds. Only the level-1
        table of Z's region is cached, so the walk of Z and the walks of five
@@ -1021,7 +1021,9 @@ the block still shows.
        model for round trips of 2 to 12 cycles with g = 1 and, from 3 cycles
        on, g = 2 (24 rounds in all). The second load of Z is due in the
        cycle after Z's first answer and must keep its figure. Every answer
-       must keep the bounds of ``walk_answer_run``.
+       must keep the bounds of ``walk_answer_run``. Some order keeps every
+       count in each round, so the order check applies to all seven
+       answers.
    * - ``walk_answer_retry``
      - A load on the instruction port waits on a walk whose root read is
        held long, and five new contexts then make the slot table retire
@@ -1063,18 +1065,62 @@ the block still shows.
        the walk answer figure plus n cycles, where n is the number of others
        outstanding at acceptance. The figure of a second load that merged counts the
        walk's reads whole from the first load's L3, and a walk that reads
-       nothing counts as one read of round trip zero. Every walk-lane answer
-       of a walk with a read, under the condition or not, must come at most
-       c + 8 cycles after its result: the cycle after the walk's last R beat,
-       or 4 cycles after its acceptance if later. c is 0 for the load that
-       started the walk, and for a merge the walk's age at the merge counted
-       from the first load's L3 (less one on a finished walk, at most 15),
-       which is never below the slack count of the microarchitecture
-       specification (walk answers). The reads of a walk are the leaf read
-       and the reads of the same AXI ID just before it on the page's path.
-       The run prints, for each kind of load, the answers under the
-       condition, those later than the figure, the largest lateness and
-       those beyond the bound and the largest wait after the result. The ``HYP=0`` builds run the V=0 loads only.
+       nothing counts as one read of round trip zero. Every walk-lane answer,
+       under the condition or not, must come at most c + 8 cycles after its
+       result: the cycle after the walk's last R beat, or 4 cycles after its
+       acceptance if later, and two cycles after the start for a walk that
+       reads nothing. c is the count of the interface specification (timing)
+       with the walk's spare s, its reads after the first: s for the load
+       that started the walk, the walk's age at the merge plus s for a later
+       load, and one less than the age at the finish plus s for a load that
+       merges on a finished walk, each at most 15. The test knows a walk's
+       start when its first load was accepted with at most four others
+       outstanding, so that the walk started in that load's L3, when the
+       first read is on AR in the cycle after that L3, or when AR was idle
+       in the cycle before the first read. Otherwise the first load's L3
+       stands for the start, and c is an upper bound. A second load of a
+       page whose walk reads nothing, accepted after that walk finished, is
+       due 5 cycles after its acceptance both when it merges and when it
+       walks again. The reads of a walk are the leaf read and the reads of
+       the same AXI ID just before it on the page's path.
+
+       The answers of each port are then split into busy stretches, runs of
+       answers whose spans from the result to the later of the due cycle
+       (result plus c) and the answer overlap. A stretch in which every
+       answer has an exact due cycle is scheduled offline earliest due
+       first, one answer a cycle, and where that order keeps every due
+       cycle every actual answer must keep its own (interface
+       specification, walk answers due together). Stretches with an answer
+       whose c the ports do not show are skipped and counted, and at least
+       one stretch of two or more answers must be checked. A late answer is
+       printed with its result, count and due cycle, and the first ten with
+       the whole stretch. The run prints, for each kind of load, the
+       answers under the condition, those later than the figure, the
+       largest lateness and those beyond the bound, the largest wait after
+       the result, and the stretches checked, skipped and left open because
+       no order keeps them. The ``HYP=0`` builds run the V=0 loads only.
+   * - ``walk_answer_spare``
+     - The loads of the microarchitecture specification's example of a
+       merged request whose count holds the walk's spare (walk answers). A
+       V=0 Sv39 context with ASID 44 loads page P on the instruction port
+       with ID 0 in cycle A, loads P again with ID 1 in A+1 or A+2, which
+       merges onto P's walk, and loads page Y with ID 5 one or two cycles
+       after that. A walk of Y's neighbour leaves Y's level-0 table and the
+       level-1 table of its 1 GiB region in the non-leaf cache, so Y's walk
+       reads its leaf PTE alone, and P's walk reads two PTEs for a page in
+       another 2 MiB block of that region and three for a page in a cold
+       region. Every read takes 1 to 6 cycles from its AR handshake to its
+       beat, with ARREADY high, except Y's, whose beat the memory model
+       places one cycle after P's last. The 48 rounds (two walk lengths, six
+       latencies, two offsets of the second load and two of Y), each from a
+       fresh reset, must show the planned acceptances, IDs, reads and beats.
+       In every round some order of one answer a cycle keeps all three
+       walk answer figures: P in its check cycle, Y in its own and the
+       second load of P after Y. Each load must therefore be seen within its
+       figure, and a late answer is printed with its round, the load, its
+       acceptance, its figure and the cycle in which it was seen. Without
+       the spare in its count, the second load of P would be due together
+       with Y in every round where it follows P by one cycle.
 
 Corner cases at the ports
 -------------------------

@@ -294,6 +294,7 @@
         "walk_answer_block": test_walk_answer_block();
         "walk_answer_mix": test_walk_answer_mix();
         "walk_answer_retry": test_walk_answer_retry();
+        "walk_answer_spare": test_walk_answer_spare();
         "fence_self_level": test_fence_self_level();
         default: begin
           fail($sformatf("unknown test %s", name));

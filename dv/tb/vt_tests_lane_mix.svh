@@ -62,6 +62,8 @@
     int due_after_beyond;
     longint signed due_most_wait;
     longint signed due_most_wait_over_c;
+    int due_counts_exact;
+    lane_order_tally_t due_order;
     int due_merged;
     int due_own_second;
     int due_second_hits;
@@ -274,11 +276,16 @@
       bit [PA_W-1:0] path[$];
       bit [PA_W-4:0] leaf;
       vt_expect expected;
+      vt_axi_read_t walk_reads[$];
+      lane_walk_t walk;
+      lane_due_t due;
+      lane_job_t jobs[$];
       attempt_t at;
       int kind;
       int n;
       int own;
       int walk_leaf;
+      int walk_first;
       int others;
       int bound;
       bit merged;
@@ -287,11 +294,8 @@
       longint unsigned start;
       longint unsigned trips;
       longint unsigned figure;
-      longint unsigned check_cycle;
-      longint unsigned result;
       longint signed late;
       longint signed after;
-      longint signed c;
       string reads_text;
       string what;
 
@@ -318,12 +322,18 @@
         claimed.delete();
         walk_leaf = -1;
         walk_from = 0;
+        walk_first = list[0];
 
         foreach (list[j]) begin
           n = list[j];
           at = attempts[n];
+          what = $sformatf("%s load port %0d id %0d vpn %h accepted %0d", due_kind_name(kind),
+                           at.port, at.id, at.vpn, at.accepted);
+          due = '{result_low: at.accepted + 4, result: at.accepted + 4, due: 0, count: 0,
+                  exact: 0, bounded: 0};
           if (at.status == ST_RETRY) begin
             due_retries++;
+            if (at.lane == LANE_WALK) jobs.push_back(lane_job(n, due, what));
             continue;
           end
           if (at.lane != LANE_WALK) begin
@@ -333,16 +343,16 @@
           if (j > 0) due_offsets[int'(at.accepted - attempts[list[0]].accepted)]++;
           others = due_others(n);
           due_measured[kind]++;
-          what = $sformatf("%s load port %0d id %0d vpn %h accepted %0d with %0d others outstanding",
-                           due_kind_name(kind), at.port, at.id, at.vpn, at.accepted, others);
+          what = {what, $sformatf(" with %0d others outstanding", others)};
 
           // A walk that reads nothing counts as one read of round trip zero.
           merged = 0;
-          c = 0;
-          result = 0;
           reads.delete();
+          walk_reads.delete();
           if (kind == DUE_NONE) begin
             figure = at.accepted + 6;
+            walk = lane_walk_of(walk_first, walk_reads);
+            due = lane_due(n, j == 0, walk);
           end else begin
             own = -1;
             if (due_by_leaf.exists(leaf))
@@ -358,11 +368,13 @@
               claimed[own] = 1;
               walk_leaf = own;
               walk_from = at.accepted;
+              walk_first = n;
               if (j > 0) due_own_second++;
             end else if (walk_leaf >= 0 && due_trip[walk_leaf].r_cycle <= at.answered) begin
               merged = 1;
               due_merged++;
             end else begin
+              jobs.push_back(lane_job(n, due, what));
               fail($sformatf("walk_answer_mix: %s, answered %s on the walk lane in %0d with no read of its leaf PTE",
                              what, status_name(at.status), at.answered));
               continue;
@@ -376,6 +388,7 @@
             foreach (reads[r]) begin
               trips += read_trip(due_trip[reads[r]], earliest, start);
               earliest = due_trip[reads[r]].r_cycle;
+              walk_reads.push_back(due_trip[reads[r]]);
               reads_text = {reads_text, $sformatf(" %0d/%0d", due_trip[reads[r]].ar_cycle,
                                                   due_trip[reads[r]].r_cycle)};
             end
@@ -385,18 +398,11 @@
             if (merged) what = {what, $sformatf(", merged onto the walk of the load accepted in %0d",
                                                 walk_from)};
 
-            // The slack count of a merge is the walk's age, which counts
-            // from a start in the first load's L3 at the earliest, less one
-            // on a walk that has finished.
-            check_cycle = due_trip[walk_leaf].r_cycle + 1;
-            result = (check_cycle > at.accepted + 4) ? check_cycle : at.accepted + 4;
-            if (merged) begin
-              if (at.accepted + 3 < check_cycle) c = longint'(at.accepted - walk_from);
-              else c = longint'(check_cycle) - longint'(walk_from + 3) - 1;
-              if (c > 15) c = 15;
-              if (c < 0) c = 0;
-            end
+            walk = lane_walk_of(walk_first, walk_reads);
+            due = lane_due(n, !merged, walk);
           end
+          jobs.push_back(lane_job(n, due, what));
+          if (due.exact) due_counts_exact++;
 
           // answer against the figure and the bound of answers due together
           late = longint'(at.answered) - longint'(figure);
@@ -415,22 +421,27 @@
             end
           end
 
-          // answer after its result
-          if (kind == DUE_NONE) continue;
-          after = longint'(at.answered) - longint'(result);
+          // Answer after its result. Where the start is not known the
+          // count is an upper bound, and a walk that reads nothing has no
+          // known result then.
+          if (!due.bounded) continue;
+          after = longint'(at.answered) - longint'(due.result);
           due_after_checked++;
           if (after > due_most_wait) due_most_wait = after;
-          if (after - c > due_most_wait_over_c) due_most_wait_over_c = after - c;
-          if (after > c + 8) begin
+          if (after - due.count > due_most_wait_over_c) due_most_wait_over_c = after - due.count;
+          if (at.answered > due.due + 8) begin
             due_after_beyond++;
-            fail($sformatf("walk_answer_mix: %s, result in %0d with slack count %0d, answered %0d: %0d cycles after the result, bound %0d",
-                           what, result, c, at.answered, after, c + 8));
+            fail($sformatf("walk_answer_mix: %s, result in %0d with count %0d%s, answered %0d: %0d cycles after the result, bound %0d",
+                           what, due.result, due.count, due.exact ? "" : " at most", at.answered,
+                           after, due.count + 8));
             if (due_reported++ < 20)
               $display("  walk lane of port %0d from the result:%s", at.port,
-                       due_lane_line(at.port, result, at.answered, walk_lane));
+                       due_lane_line(at.port, due.result, at.answered, walk_lane));
           end
         end
       end
+
+      lane_order_check("walk_answer_mix", jobs, due_order);
     endfunction
 
     task due_block();
@@ -505,9 +516,10 @@
         $display("walk_answer_mix, %s loads: %0d walk-lane answers, %0d under the figure's condition, %0d late beyond the figure, largest lateness %s, %0d beyond the bound",
                  due_kind_name(kind), due_measured[kind], due_under[kind], due_late[kind],
                  figure_text(due_most_late[kind]), due_beyond[kind]);
-      $display("walk_answer_mix: %0d answers of walks with a read checked after their result, %0d beyond c + 8, largest wait %s cycles after the result, largest %s beyond the slack count",
-               due_after_checked, due_after_beyond, figure_text(due_most_wait),
+      $display("walk_answer_mix: %0d walk-lane answers checked after their result, %0d of them with an exact count, %0d beyond c + 8, largest wait %s cycles after the result, largest %s beyond the count",
+               due_after_checked, due_counts_exact, due_after_beyond, figure_text(due_most_wait),
                figure_text(due_most_wait_over_c));
+      $display("walk_answer_mix: %s", lane_order_text(due_order));
       $display("walk_answer_mix: second loads %0d merged, %0d walked again, %0d hit; %0d RETRY answers",
                due_merged, due_own_second, due_second_hits, due_retries);
       line = "";
@@ -531,4 +543,5 @@
         check(due_under[DUE_NONE] != 0, "walk_answer_mix: no load whose walk reads nothing under the condition");
       check(due_retries == 0, $sformatf("walk_answer_mix: %0d RETRY answers with no fence and four contexts",
                                         due_retries));
+      check(due_order.shared != 0, "walk_answer_mix: no busy stretch of more than one answer that some order keeps");
     endtask

@@ -14,6 +14,262 @@
     // range of Sv39x4, so every walk of F ends without a read.
     localparam bit [43:0] RUN_FAR_ROOT = 44'h2000_0005;
 
+    // The walk behind a walk-lane answer, as the ports show it. start is
+    // exact with start_known set, and otherwise the L3 cycle of the walk's
+    // first request, which the start never precedes. check is the check
+    // cycle of a walk that reads.
+    typedef struct {
+      int reads;
+      longint unsigned start;
+      bit start_known;
+      longint unsigned check;
+    } lane_walk_t;
+
+    // Result and count of a walk-lane answer. The answer must be decided
+    // by due, the cycle of its result plus its count, and is seen a cycle
+    // later. due is exact with exact set, an upper bound with only bounded
+    // set, and unknown with neither. The result is there from the cycle
+    // result at the latest and result_low at the earliest.
+    typedef struct {
+      longint unsigned result_low;
+      longint unsigned result;
+      longint unsigned due;
+      int count;
+      bit exact;
+      bit bounded;
+    } lane_due_t;
+
+    // One walk-lane answer for the order check
+    typedef struct {
+      int port;
+      longint unsigned result;
+      longint unsigned due;
+      longint unsigned decided;
+      int count;
+      bit exact;
+      string label;
+    } lane_job_t;
+
+    typedef struct {
+      int stretches;
+      int unknown;
+      int open;
+      int kept;
+      int shared;
+      int answers;
+      int late;
+    } lane_order_tally_t;
+
+    int lane_order_shown;
+
+    function int lane_cap(longint signed count);
+      return (count > 15) ? 15 : (count < 0) ? 0 : int'(count);
+    endfunction
+
+    // A miss starts its walk in its own L3 when a walker context is free
+    // and no queued leader takes the start. With no fence and no slot wait,
+    // six running walks or a queued leader in that cycle mean at least five
+    // other requests outstanding at the miss's acceptance, so with at most
+    // WALKS-2 the start is known. Otherwise a walk that reads shows its
+    // start when its first read is on AR the cycle after the first
+    // request's L3, or when AR was idle in the cycle before that read,
+    // since a read requested in an earlier cycle would have gone onto AR
+    // there.
+    function lane_walk_t lane_walk_of(int first, vt_axi_read_t reads[$]);
+      lane_walk_t walk;
+      longint unsigned ar;
+      walk.reads = reads.size();
+      walk.start = attempts[first].accepted + 3;
+      walk.start_known = others_outstanding(first) <= WALKS - 2;
+      walk.check = 0;
+      if (reads.size() == 0) return walk;
+      ar = reads[0].ar_cycle;
+      walk.check = reads[reads.size() - 1].r_cycle + 1;
+      if (ar == walk.start + 1) begin
+        walk.start_known = 1;
+      end else if (!walk.start_known && !ar_ids.exists(ar - 1) && !st.ar_stalled.exists(ar - 1)) begin
+        walk.start = ar - 1;
+        walk.start_known = 1;
+      end
+      return walk;
+    endfunction
+
+    // Count of answer n on the given walk, own set for the request that
+    // started it. scan_axi must have covered the walk's reads.
+    function lane_due_t lane_due(int n, bit own, lane_walk_t walk);
+      lane_due_t due;
+      longint unsigned q;
+      longint unsigned finish;
+      int spare;
+      q = attempts[n].accepted + 3;
+      spare = (walk.reads == 0) ? 0 : walk.reads - 1;
+      due.exact = 0;
+      due.bounded = 1;
+      due.count = 0;
+
+      // a walk that reads nothing finishes two cycles after its start
+      if (walk.reads == 0) begin
+        due.result_low = own ? q + 2 : q + 1;
+        due.result = due.result_low;
+        if (!walk.start_known) begin
+          due.bounded = 0;
+          due.due = due.result;
+          return due;
+        end
+        finish = walk.start + 2;
+        if (own || q < finish) begin
+          due.result_low = finish;
+          due.result = finish;
+          due.count = own ? 0 : lane_cap(longint'(q) - longint'(walk.start));
+          due.exact = 1;
+        end else begin
+          // A merge onto the finished walk (result in q+1, count 1) and a
+          // walk of its own after the entry's free (result in q+2, count 0)
+          // are both due in q+2, and that walk starts in L3 under the
+          // same rule as above.
+          due.result_low = q + 1;
+          due.result = q + 2;
+          due.exact = others_outstanding(n) <= WALKS - 2;
+          due.bounded = due.exact;
+        end
+        due.due = due.result + longint'(due.count);
+        return due;
+      end
+
+      // A request that is not the walk's own may also have followed a
+      // queued leader, whose count is the spare less a debt, so without a
+      // known start its count is an upper bound.
+      finish = walk.check;
+      due.result = (own || q < finish) ? finish : q + 1;
+      due.result_low = due.result;
+      if (own) begin
+        due.count = lane_cap(spare);
+        due.exact = walk.start_known && walk.start == q;
+      end else if (q < finish) begin
+        due.count = lane_cap(longint'(q) - longint'(walk.start) + spare);
+        if (q < walk.start) due.count = lane_cap(spare);
+        due.exact = walk.start_known && q >= walk.start;
+      end else begin
+        due.count = lane_cap(longint'(finish) - longint'(walk.start) + spare) - 1;
+        due.exact = walk.start_known;
+      end
+      due.due = due.result + longint'(due.count);
+      return due;
+    endfunction
+
+    function lane_job_t lane_job(int n, lane_due_t due, string label);
+      lane_job_t job;
+      job.port = attempts[n].port;
+      job.exact = due.exact;
+      job.result = due.exact ? due.result : due.result_low;
+      job.due = due.due;
+      job.count = due.count;
+      job.decided = attempts[n].answered - 1;
+      job.label = label;
+      return job;
+    endfunction
+
+    // Earliest due first over one busy stretch of a lane. Unit answers, so
+    // EDF keeps every due cycle whenever any order does.
+    function bit lane_edf_keeps(lane_job_t stretch[$]);
+      bit done[int];
+      longint unsigned t;
+      int left;
+      int pick;
+      t = stretch[0].result;
+      left = stretch.size();
+      while (left > 0) begin
+        pick = -1;
+        foreach (stretch[k])
+          if (!done.exists(k) && stretch[k].result <= t &&
+              (pick < 0 || stretch[k].due < stretch[pick].due))
+            pick = k;
+        if (pick < 0) begin
+          t = '1;
+          foreach (stretch[k])
+            if (!done.exists(k) && stretch[k].result < t) t = stretch[k].result;
+          continue;
+        end
+        if (t > stretch[pick].due) return 0;
+        done[pick] = 1;
+        left--;
+        t++;
+      end
+      return 1;
+    endfunction
+
+    function void lane_stretch(string what, lane_job_t stretch[$], inout lane_order_tally_t tally);
+      string line;
+      bit shown;
+      tally.stretches++;
+      foreach (stretch[k])
+        if (!stretch[k].exact) begin
+          tally.unknown++;
+          return;
+        end
+      if (!lane_edf_keeps(stretch)) begin
+        tally.open++;
+        return;
+      end
+      tally.kept++;
+      tally.answers += stretch.size();
+      if (stretch.size() > 1) tally.shared++;
+      shown = 0;
+      foreach (stretch[k]) begin
+        if (stretch[k].decided <= stretch[k].due) continue;
+        tally.late++;
+        fail($sformatf("%s: %s answered in %0d, seen in %0d, due in %0d (result in %0d, count %0d), while an order of the %0d answers of its stretch of port %0d keeps every count",
+                       what, stretch[k].label, stretch[k].decided, stretch[k].decided + 1,
+                       stretch[k].due, stretch[k].result, stretch[k].count, stretch.size(),
+                       stretch[k].port));
+        if (shown || lane_order_shown >= 10) continue;
+        shown = 1;
+        lane_order_shown++;
+        line = "";
+        foreach (stretch[j])
+          line = {line, $sformatf("\n    %s: result %0d, count %0d, due %0d, answered %0d",
+                                  stretch[j].label, stretch[j].result, stretch[j].count,
+                                  stretch[j].due, stretch[j].decided)};
+        $display("  stretch of port %0d:%s", stretch[k].port, line);
+      end
+    endfunction
+
+    // Where some order of one answer a cycle keeps every count of a busy
+    // stretch of a port, the port must keep them all. A busy stretch is a
+    // run of answers whose spans, from the result to the later of the due
+    // cycle and the answer, overlap, and stretches with an answer of
+    // unknown count are skipped.
+    function void lane_order_check(string what, lane_job_t jobs[$], inout lane_order_tally_t tally);
+      lane_job_t port_jobs[$];
+      lane_job_t stretch[$];
+      longint unsigned reach;
+      longint unsigned end_at;
+      for (int port = 0; port < 2; port++) begin
+        port_jobs = jobs.find() with (item.port == port);
+        port_jobs.sort() with (item.result);
+        stretch.delete();
+        reach = 0;
+        foreach (port_jobs[k]) begin
+          if (stretch.size() != 0 && port_jobs[k].result > reach) begin
+            lane_stretch(what, stretch, tally);
+            stretch.delete();
+          end
+          stretch.push_back(port_jobs[k]);
+          end_at = port_jobs[k].decided;
+          if (port_jobs[k].exact && port_jobs[k].due > end_at) end_at = port_jobs[k].due;
+          if (port_jobs[k].result > end_at) end_at = port_jobs[k].result;
+          if (stretch.size() == 1 || end_at > reach) reach = end_at;
+        end
+        if (stretch.size() != 0) lane_stretch(what, stretch, tally);
+      end
+    endfunction
+
+    function string lane_order_text(lane_order_tally_t tally);
+      return $sformatf("%0d busy stretches of the walk lanes, %0d with an answer whose count the ports do not show, %0d that no order keeps, %0d that some order keeps (%0d of them with more than one answer, %0d answers), %0d answers beyond their due cycle in those",
+                       tally.stretches, tally.unknown, tally.open, tally.kept, tally.shared,
+                       tally.answers, tally.late);
+    endfunction
+
     typedef struct {
       string name;
       int rounds;
@@ -30,6 +286,7 @@
       longint signed most_far;
       longint signed most_wait;
       string most_at;
+      lane_order_tally_t order;
     } run_tally_t;
 
     test_space_t run_space;
@@ -41,8 +298,22 @@
 
     function run_tally_t run_tally(string name);
       run_tally_t tally;
-      tally = '{name: name, most: -1000, most_second: -1000, most_far: -1000, most_wait: -1000,
-                most_at: "-", default: 0};
+      tally.name = name;
+      tally.rounds = 0;
+      tally.unbuilt = 0;
+      tally.measured = 0;
+      tally.under = 0;
+      tally.beyond = 0;
+      tally.late = 0;
+      tally.passed = 0;
+      tally.slow = 0;
+      tally.second_beyond = 0;
+      tally.most = -1000;
+      tally.most_second = -1000;
+      tally.most_far = -1000;
+      tally.most_wait = -1000;
+      tally.most_at = "-";
+      tally.order = '{default: 0};
       return tally;
     endfunction
 
@@ -115,42 +386,22 @@
           longint'(trips + forced);
     endfunction
 
-    // Slack count of a waiter when its result is there. The walk's first
-    // request counts 0, a later one the walk's age at its merge in L3,
-    // capped at 15 and less one if the walk had finished by then. We see
-    // the walk's start only when its first request found the block empty,
-    // so the walk started in L3, 3 cycles after that acceptance. Otherwise
-    // the walk may have started from the miss queue and we take 15.
-    function int run_slack(int n, int first, longint unsigned finish);
-      longint unsigned start;
-      longint unsigned merge;
-      longint signed age;
-      if (n == first) return 0;
-      if (others_outstanding(first) != 0) return 15;
-      start = attempts[first].accepted + 3;
-      merge = attempts[n].accepted + 3;
-      age = longint'(((merge < finish) ? merge : finish) - start);
-      if (age > 15) age = 15;
-      if (merge >= finish) age--;
-      return (age < 0) ? 0 : int'(age);
-    endfunction
-
     // Every walk-lane answer of the round against the walker figure, the
     // bound for answers due together and the wait from its result. Returns
     // the lateness of the second load of Z.
     function longint signed run_measure(string what, longint unsigned a, inout run_tally_t tally);
       vt_expect expected;
       vt_axi_read_t reads[$];
+      lane_walk_t walk;
+      lane_due_t due;
+      lane_job_t jobs[$];
       int first;
       int others;
-      int slack;
       longint signed overhead;
       longint signed lateness;
       longint signed bound;
       longint signed second;
       longint signed most;
-      longint unsigned finish;
-      longint unsigned result;
       longint signed waited;
       string most_at;
       string second_at;
@@ -172,10 +423,15 @@
         expected = model.translate(run_is_far(attempts[n].vpn) ? run_far : run_space.ctx,
                                    attempts[n].vpn, load_u());
         run_walk_reads(first, expected.path, reads);
+        walk = lane_walk_of(first, reads);
+        due = lane_due(n, n == first, walk);
         if (expected.path.size() != 0 && reads.size() == 0) begin
+          due.exact = 0;
+          jobs.push_back(lane_job(n, due, run_label(n, a)));
           fail($sformatf("%s: %s, no read of its leaf PTE", what, run_label(n, a)));
           continue;
         end
+        jobs.push_back(lane_job(n, due, run_label(n, a)));
         overhead = run_overhead(n, first, reads);
         lateness = overhead - 3 * ((reads.size() == 0) ? 1 : reads.size());
         others = others_outstanding(n);
@@ -207,23 +463,18 @@
           second_at = a_offset(longint'(attempts[n].answered - a) - lateness);
         end
 
-        // Wait from the result. A walk that reads nothing has its result two
-        // cycles after its start, which we know only for a walk that started
-        // in its first request's L3, so with a context and an entry free.
-        if (reads.size() != 0) finish = reads[reads.size() - 1].r_cycle + 1;
-        else if (others_outstanding(first) <= WALKS - 2) finish = attempts[first].accepted + 5;
-        else continue;
-        result = (attempts[n].accepted + 4 > finish) ? attempts[n].accepted + 4 : finish;
-        slack = run_slack(n, first, finish);
-        waited = longint'(attempts[n].answered) - longint'(result);
-        if (waited - slack > tally.most_wait) tally.most_wait = waited - slack;
-        if (waited > slack + 8) begin
+        // Wait from the result, where the ports show the count or a bound
+        if (!due.bounded) continue;
+        waited = longint'(attempts[n].answered) - longint'(due.result);
+        if (waited - due.count > tally.most_wait) tally.most_wait = waited - due.count;
+        if (attempts[n].answered > due.due + 8) begin
           tally.slow++;
-          fail($sformatf("%s: %s answered %0d cycles after its result in %s, slack count %0d, expected at most %0d",
-                         what, run_label(n, a), waited, a_offset(longint'(result - a)), slack,
-                         slack + 8));
+          fail($sformatf("%s: %s answered %0d cycles after its result in %s, count %0d%s, expected at most %0d",
+                         what, run_label(n, a), waited, a_offset(longint'(due.result - a)),
+                         due.count, due.exact ? "" : " at most", due.count + 8));
         end
       end
+      lane_order_check(what, jobs, tally.order);
 
       if (second > tally.most_second) tally.most_second = second;
       if (second > 0) tally.second_beyond++;
@@ -253,16 +504,17 @@
     endfunction
 
     function void run_total(run_tally_t tally, bit show_far);
-      $display("%s: %0d rounds, %0d not built, %0d answers measured, %0d under the figure's condition, %0d beyond the figure, %0d beyond the bound for answers due together, %0d beyond their slack count plus 8 after the result%s",
+      $display("%s: %0d rounds, %0d not built, %0d answers measured, %0d under the figure's condition, %0d beyond the figure, %0d beyond the bound for answers due together, %0d beyond their count plus 8 after the result%s",
                tally.name, tally.rounds, tally.unbuilt, tally.measured, tally.under, tally.beyond,
                tally.late, tally.slow,
                show_far ? $sformatf(", %0d loads of F passed by a later one", tally.passed) : "");
-      $display("%s: largest lateness %s (%s), second load of Z beyond its figure in %0d rounds, by at most %s%s, largest wait after the result over the slack count %s",
+      $display("%s: largest lateness %s (%s), second load of Z beyond its figure in %0d rounds, by at most %s%s, largest wait after the result over the count %s",
                tally.name, figure_text(tally.most), tally.most_at, tally.second_beyond,
                figure_text(tally.most_second),
                show_far ? $sformatf(", largest lateness of a load of F %s",
                                     figure_text(tally.most_far)) : "",
                figure_text(tally.most_wait));
+      $display("%s: %s", tally.name, lane_order_text(tally.order));
     endfunction
 
     function void run_trace_start();

@@ -1075,6 +1075,58 @@ the block still shows.
        The run prints, for each kind of load, the answers under the
        condition, those later than the figure, the largest lateness and
        those beyond the bound and the largest wait after the result. The ``HYP=0`` builds run the V=0 loads only.
+   * - ``walk_answer_queue_late``
+     - Sixteen contexts take slots as in ``walk_wait_sweep_end``, among them
+       a probe context whose leaf table is in the non-leaf cache and a V=1
+       context whose VS root is beyond the guest range, and a new context K
+       then waits for a reserved slot. K's load L (ID 0) of a 2 MiB page
+       waits in the miss queue, starts in the cycle S in which the slot goes
+       LIVE at the end of the sweep pass and reads two PTEs, so it finishes
+       in F = S+9. The probe's load R (ID 1) reaches L3 in S and starts from
+       the queue in S+1, a cycle that its figure does not count and that its
+       walk has no spare to cover. A load J (ID 2) of the V=1 context, whose
+       walk reads nothing, has its result planned from F-2 to F+3, and R's
+       leaf read takes 5, 7 or 8 cycles (result in F-1, F+1 or F+2), from a
+       fresh reset each time. L's second read takes 3 cycles and every other
+       read 2, because the port holds off a request presented in S+3, and
+       with F = S+8 J's result could not come in F. Every answer must be
+       seen within c + 8 of its result. In a run of lane cycles with an
+       answer to give where some order of one answer a cycle keeps c + 1 for
+       every answer, each answer must keep c + 1, and its figure if its
+       result is there in time. In any other run an answer with its result
+       in time must come at most n cycles after its figure, n being the
+       others outstanding at its acceptance. The figures count each read
+       from its AR handshake, since ARREADY stays high, and L's wait for its
+       slot as round trip. The test also holds R to n cycles after its
+       figure, which the specification does not promise: with R's result in
+       F+1 and J's in F, answering J first (count 0 against L's 1) puts L
+       ahead of R and R two cycles after its figure with n = 1, so that
+       round fails on an RTL that follows the specification. The sweep must
+       reach R's result in F+1 with J's in F+1 and in F, and runs with and
+       without an order that keeps c + 1. ``HYP=1`` builds.
+   * - ``walk_answer_kill_finish``
+     - A load W0 (ID 0) of a cold page on the instruction port starts a walk
+       W of three reads, and a second load X (ID 1) merges onto it at age 10
+       or 13. W's root beat is held while every other context is used again
+       and four new contexts make the slot table retire two slots ahead of
+       time and reserve them, as in ``walk_answer_retry``, and W's other two
+       reads take 2 cycles each, so W finishes in a known cycle F. Six loads
+       of a page whose walk faults at its root wait on a walk that finishes
+       in F-1, and more loads of that page, or in the ``HYP=1`` builds of a
+       V=1 context whose guest root is out of range, follow as IDs free up.
+       A fifth new context accepted in E with no slot FREE evicts W's slot,
+       with the kill in E+1 from F-2 to F+2. An answer of W0 or X given by
+       the kill cycle is W's result, with c = 2 for W0 and the smaller of
+       the age plus 2 and 15 for X, and from E+2 on it must be RETRY with
+       c = 7, so X's RETRY must be seen by E+17. At age 13 X's count from
+       the finish would be 15, so a finish that replaced the stale count
+       would put X's RETRY past E+17 whatever the lane does. Every walk-lane
+       answer of the port is held to c + 8 after its result and, in a run
+       with an order that keeps c + 1, to c + 1, with the counts of the
+       specification for loads that start a walk, join a running one or
+       join a finished one. The scoreboard checks every answer against the
+       reference model, and the final answers of W0 and X after their
+       reissue must be OK with the model's frame.
 
 Corner cases at the ports
 -------------------------

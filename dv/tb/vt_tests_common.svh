@@ -295,6 +295,8 @@
         "walk_answer_mix": test_walk_answer_mix();
         "walk_answer_retry": test_walk_answer_retry();
         "fence_self_level": test_fence_self_level();
+        "walk_answer_queue_late": test_walk_answer_queue_late();
+        "walk_answer_kill_finish": test_walk_answer_kill_finish();
         default: begin
           fail($sformatf("unknown test %s", name));
         end

@@ -68,6 +68,7 @@ package vt_test_pkg;
     `include "vt_tests_lane_mix.svh"
     `include "vt_tests_lane_retry.svh"
     `include "vt_tests_lane_spare.svh"
+    `include "vt_tests_lane_review.svh"
 
   endclass
 

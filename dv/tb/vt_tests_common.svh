@@ -296,6 +296,8 @@
         "walk_answer_retry": test_walk_answer_retry();
         "walk_answer_spare": test_walk_answer_spare();
         "fence_self_level": test_fence_self_level();
+        "walk_answer_queue_late": test_walk_answer_queue_late();
+        "walk_answer_kill_finish": test_walk_answer_kill_finish();
         default: begin
           fail($sformatf("unknown test %s", name));
         end

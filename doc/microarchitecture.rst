@@ -229,8 +229,9 @@ Misses and walks
    * - ``ptw_next_vld``, ``ptw_next_walk``
      - Registered: in the previous cycle the check stage asked for a read
        after the first of the walk in entry ``ptw_next_walk``, the next
-       read of the walk or its first read from the root after a restart.
-       At most one a cycle.
+       read of the walk or its first read from the root after a restart,
+       also when that read then waits a cycle behind a start. At most one a
+       cycle. It can come in the cycle in which the walk is dropped.
    * - ``ptw_res_all``
      - Registered results of all walk entries, each held until its entry
        next finishes a walk.

@@ -162,25 +162,31 @@ review row 39).
 Answers due together
 ~~~~~~~~~~~~~~~~~~~~
 
-When walk answers of one port are due in the same cycles, the walk lane
-answers the oldest due request first, and a younger one can come up to n
-cycles after its figure, n being the requests outstanding at its acceptance
-(``doc/interface.rst``, timing). Which requests are due comes from slack
-counts, which know a merge's offset from its walk's start but not the
-walker's own spare cycles (one a read after the first, less any cycle a
-start took from a read), and count a walk started from the miss queue as due
-at once. So an older waiter whose count has run out can take a finishing
-walk's check cycle although it could still have waited. In the two runs of
-``fence_mark_stream`` on each build, 35 and 33 main misses come one or two
-cycles after the figure this way, each behind an older request's answer, as
-the timing section allows. A walker figure that told the front end each
-walk's spare cycles would order these by their real due cycle.
+The walk lane answers the smallest count first, and the counts hold the
+walk's spare and the start cycles a queued request lost, so a port keeps
+every walk answer figure whenever one answer a cycle in some order can,
+outside the marked RETRYs of a fence after its window
+(``doc/interface.rst``, timing). Two cases fall outside that.
 
-The front end's proof shows the answer order at two IDs a port. At that size
-a stale entry's count never runs out, and the proof does not show that a miss
-merges onto at most one walk, which the oldest-first order of a walk's due
-waiters needs, so both are asserted by the front-end checker in simulation
-alone.
+A queued request can lose more start cycles than its walk has spare, as the
+miss of the sweep-pass end above does. It is then late already when its
+result is there, and its count of 0 makes it due but lets older due entries
+go first, so it can come more than n cycles after its figure.
+``walk_answer_queue_late`` builds the case on the base and ``DEDUP=0``
+builds and is a known failure there: a one-read miss that lost a start to a
+queued leader at a sweep-pass end is seen 2 cycles after its figure with
+one other request outstanding at its acceptance, because the leader, whose
+count reached 0 in the same cycle, is older. It comes one cycle after its
+figure in the rounds where no walk that reads nothing is answered just
+before it.
+
+The ports do not show the start cycles that a queued request lost, so the
+tests check the order by counts only over runs of answers whose counts they
+can work out (``walk_answer_mix`` skips the others and counts them), and the
+bound of c + 8 cycles with the lost cycles taken as 0, which is looser.
+Counts are capped at 15, so a request with more slack can be answered ahead
+of one that needed the cycle more. The review of the change found no case
+where that costs a figure with eight IDs a port, and no test has shown one.
 
 Queued misses and tables cached while they wait
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -266,8 +266,9 @@ The whole case behind each line is in [doc/known_issues.rst](doc/known_issues.rs
 - The equivalence proof of mutant m15 holds only at a reduced size, because it is run at the small size of its unit's proof, where eqy finishes in minutes (`make mutants`).
 - The Spike cross-check runs no misaligned access and of the AMOs only `amoswap.d`, because neither the interface specification nor the model defines a misaligned access.
 - A miss that reaches L3 in the cycle a queued miss takes the walk start at a sweep-pass end starts one cycle late (4 cycles of overhead for one read in `walk_wait_sweep_end`, a known failure), because the front end has one walk start a cycle and gives it to the older miss.
-- When walk answers of a port are due in the same cycles, a younger one can come up to n cycles after its figure, and the slack counts that decide which are due do not see the walker's own spare cycles, so an older waiter sometimes goes first although it could have waited (68 misses of `fence_mark_stream`, each one or two cycles late, on every build).
-- The front end's proof does not reach a due RETRY or the oldest-first order of a walk's due waiters, because it runs at two IDs a port, so the front-end checker asserts both in simulation only.
+- A queued miss that loses more start cycles than its walk has spare, such as the miss of the sweep-pass end above, can come more than n cycles after its walk answer figure (`walk_answer_queue_late`, a known failure on the base and `DEDUP=0` builds, 2 cycles late with one other request outstanding), because it is late when its result is there and older due requests go first.
+- The order of walk-lane answers by counts is checked at the ports only over runs of answers whose counts the tests can work out, because the start cycles that a queued request lost are not visible there.
+- The front end's proof does not reach a stale entry with a count of zero or the oldest-first order of a walk's waiters beyond the check-cycle answer, because it runs at two IDs a port, so the front-end checker asserts both in simulation only.
 - A queued miss walks from the tables cached at its lookup, not from tables cached while it waited, because it keeps the walk start descriptor of its own lookup.
 - A page whose fill the front end drops early (while six or more finished walks hold entries) is walked again, up to 32 of 160 pages behind back-to-back address fences in `walk_again_early_free`, because a walk entry is kept free for every free walker context.
 - The walk caches' replacement is checked only for walks one at a time after a reset, with no fence, retirement or fault between them, because only that case is specified exactly.

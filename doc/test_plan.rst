@@ -742,6 +742,29 @@ the block still shows.
        4,000 cycles the memory slows to 20 to 40 cycles for 150 cycles, so
        that the misses pile up, and six reads must have been outstanding at
        once.
+   * - ``walk_drop_entry``
+     - Random traffic of the common world on both ports with every request
+       ID in use, and three more V=1 contexts (Sv39 over Sv39x4) whose VS
+       root lies beyond the guest-physical range, so that their walks read
+       nothing. Reads return 1 to 4 cycles after their AR handshake, with
+       ARREADY low in 30 % of the cycles and gaps on R in 10 %. A fence
+       comes every 20 to 120 cycles, after a leaf change in half the cases.
+       Four fences in five name the context of a request open at that
+       moment: sfence.vma or hfence.vvma of its page, with the address and
+       the ASID each 7 times in 10, or for a V=1 context hfence.gvma
+       without an address in one case in four. The fifth is a random fence
+       of the world. ARREADY is held low from up to 5 cycles before each
+       fence to 3 to 8 cycles after it, so the walks that the fence cancels
+       or kills in P+2 often have their next read waiting in the block,
+       while the reads already out return in back-to-back cycles and finish
+       other walks. This is the state that the front-end checker's
+       ``p_entry_for_context`` guards: a dropped walk beside five running
+       walks and six finished walks that hold entries, with a walker
+       context free (microarchitecture specification, walk entries and
+       early free). The test relies on that assertion, and every answer is
+       checked by the scoreboard. Six reads must have been outstanding at
+       once, and there must be at least one walk-lane RETRY per fence.
+       ``HYP=1`` builds, ten seeds of about 25,000 cycles.
    * - ``super_slot_mix``
      - 20 V=0 ASIDs of one Sv39 table and, with ``HYP``, 8 ASIDs of one VM
        touch a 2 MiB leaf, a 1 GiB leaf and 4 KiB pages with random

@@ -295,6 +295,7 @@
         "walk_answer_mix": test_walk_answer_mix();
         "walk_answer_retry": test_walk_answer_retry();
         "fence_self_level": test_fence_self_level();
+        "walk_drop_entry": test_walk_drop_entry();
         default: begin
           fail($sformatf("unknown test %s", name));
         end

@@ -289,3 +289,85 @@
       expect_ok(a, frame[7], SIZE_4K, "W1 after Y");
       expect_lane(a, LANE_WALK, "W1 after Y");
     endtask
+
+    // walk_drop_entry: the world with three V=1 contexts whose VS root is
+    // beyond the guest-physical range, reads answered 1 to 4 cycles after
+    // their AR handshake, and a fence every 20 to 120 cycles
+    localparam int DROP_REQUESTS = 1200;
+    localparam int unsigned DROP_LATENCY = 3;
+    localparam int unsigned DROP_STALL_PCT = 30;
+    localparam int unsigned DROP_GAP_PCT = 10;
+
+    // Most fences name the context of a request that is open at the time,
+    // so that they cancel or kill walks in flight. One in five is a random
+    // fence of the world.
+    function vt_fence_t drop_pick_fence();
+      vt_l1_req_t open[$];
+      vt_l1_req_t r;
+      bit use_addr;
+      bit use_id;
+      foreach (l1[p])
+        foreach (l1[p].id_busy[i]) if (l1[p].id_busy[i]) open.push_back(l1[p].id_item[i].req);
+      if (open.size() == 0 || $urandom_range(4) == 0) return random_world_fence();
+      r = open[$urandom_range(open.size() - 1)];
+      use_addr = $urandom_range(9) < 7;
+      use_id = $urandom_range(9) < 7;
+      if (!r.ctx.v) return make_fence(FT_SFENCE, use_addr, r.vpn, use_id, r.ctx.asid);
+      if ($urandom_range(3) == 0) return make_fence(FT_HGVMA, 0, 0, 0, 0, use_id, r.ctx.vmid);
+      return make_fence(FT_HVVMA, use_addr, r.vpn, use_id, r.ctx.asid, 1, r.ctx.vmid);
+    endfunction
+
+    // ARREADY is held low from up to 5 cycles before the fence to 3 to 8
+    // cycles after it, so the next reads of the walks that it cancels or
+    // kills in P+2 are still waiting inside the block.
+    task drop_fence();
+      int unsigned done;
+      mem_configure(0, DROP_LATENCY, 100, DROP_GAP_PCT);
+      wait_cycles($urandom_range(5));
+      done = core.completed;
+      core.requests.push_back(drop_pick_fence());
+      wait_cycles($urandom_range(3, 8));
+      mem_configure(0, DROP_LATENCY, DROP_STALL_PCT, DROP_GAP_PCT);
+      while (core.completed == done) #10;
+    endtask
+
+    task test_walk_drop_entry();
+      vt_context_t rootless;
+      int ci;
+      int fences;
+      if (hyp == 0) begin
+        $display("test %s needs HYP=1, skipped", test_name);
+        return;
+      end
+      build_world();
+      for (int k = 0; k < 3; k++) begin
+        rootless = rootless_context(14'(30 + k), 16'(5 + k));
+        ci = add_world_ctx(rootless, '0, '0);
+        add_target(ci, 52'h1000 + VPN_W'(k));
+        add_target(ci, 52'h9_0000 + VPN_W'(k));
+      end
+      image.seal();
+      st.busy_hint = 1;
+      mem_configure(0, DROP_LATENCY, DROP_STALL_PCT, DROP_GAP_PCT);
+      start_block();
+      start_random(DROP_REQUESTS, 100);
+
+      // fences, half of them after a leaf change
+      fences = 0;
+      while (random_running()) begin
+        wait_cycles($urandom_range(20, 120));
+        if ($urandom_range(1)) change_now();
+        drop_fence();
+        fences++;
+      end
+      wait_idle();
+
+      $display("walk_drop_entry: %0d fences in %0d cycles, %0d walk-lane RETRY answers, at most %0d reads outstanding",
+               fences, st.cycle, st.events[EV_RETRY_IWALK] + st.events[EV_RETRY_DWALK],
+               st.mem_max_outstanding);
+      check(st.mem_max_outstanding >= WALKS,
+            $sformatf("only %0d reads outstanding at most", st.mem_max_outstanding));
+      check(st.events[EV_RETRY_IWALK] + st.events[EV_RETRY_DWALK] >= fences,
+            $sformatf("only %0d walk-lane RETRY answers for %0d fences",
+                      st.events[EV_RETRY_IWALK] + st.events[EV_RETRY_DWALK], fences));
+    endtask

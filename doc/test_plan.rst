@@ -962,16 +962,38 @@ the block still shows.
        after the R beat of a read that was outstanding at a fence
        acknowledge or a walk-lane RETRY (interface specification, timing).
        A miss may come later only as the timing section allows for answers
-       due together: by at most n cycles for n others outstanding at its
-       acceptance, and with its port's walk lane answering a request
+       due together, which it checks as long as the port has had no marked
+       RETRY left after its fence's window since its walk lane was last
+       idle. Every walk-lane answer of the port then counts as a job with a
+       cycle by which it can be answered and a cycle no later than the one
+       in which its count reaches zero. An answer from a walk can be
+       answered one cycle after the walk's finish F, or in the cycle after
+       its L3 for a merge in or after F. Its count is at least 0, at least m
+       for a merge m cycles after a start that came before the leaf read's
+       AR handshake, and at least f - 1 for a merge in or after F. A RETRY
+       of a fence accepted in P can be answered by P+6 and counts to zero no
+       earlier than P+9, unless it was a waiter's answer turned into RETRY
+       by the kill, which then gives the earlier cycles. A late miss must have cycles a to b, b between its
+       finish and its figure, that must give more of these answers than
+       they have cycles, since otherwise an order of one answer a cycle
+       would have kept every count and the miss its figure. It must then
+       come by at most n cycles after its figure for n others outstanding
+       at its acceptance, with its port's walk lane answering a request
        accepted before it in every cycle from its figure to its answer.
-       Every walk-lane RETRY must come between a fence's acceptance and its
-       ``fence_ack``. A late miss is printed with its acceptance, the
-       requests outstanding, its reads and overhead, the nearest fence and
-       the answers on its port's walk lane after its last R beat. Each phase
-       prints the misses measured and under the condition, the late ones,
-       the largest overhead for each read count, the fences and their
-       largest acknowledge time.
+       Misses after their figure beside a marked RETRY after its window are
+       counted and held to no due-together bound. Every main miss must be
+       seen at most c + 8 cycles after its finish, c + 15 while a marked
+       RETRY of its port waits, with c the walk's reads after the first, at
+       most 15. Every walk-lane RETRY must come between a fence's acceptance
+       and its ``fence_ack``. A late miss is printed with its acceptance,
+       the requests outstanding, its reads and overhead, the nearest fence
+       and the answers on its port's walk lane after its last R beat, and a
+       miss late while an order kept every count with the port's answers
+       as jobs. Each phase prints the misses measured and under the
+       condition, the late ones, how many come after their figure by how
+       many cycles (behind older answers due together, beside marks, or
+       while an order kept every count), the largest overhead for each read
+       count, the fences and their largest acknowledge time.
    * - ``fence_ack_busy_lane``
      - Every fence form with targets meets a port whose eight IDs are all in
        use. One to four of them wait on walks of a covered context that the
@@ -987,7 +1009,12 @@ the block still shows.
        56 rounds on alternate ports, in which the fence must be accepted when
        presented and acknowledged within 16 cycles, every placed R beat must
        come in its cycle, and some request must get RETRY, each before
-       ``fence_ack``. The log gives the largest acknowledge of each form
+       ``fence_ack``. Every answer from an unaffected walk or the joined walk
+       must be seen at most c + 8 cycles after its result, or c + 15 while
+       the port's marked RETRYs last (interface specification, timing). c
+       counts from the walk's start, the L3 cycle of its first request, and
+       takes as the walk's spare the reads of the page's path between that
+       start and the leaf beat, less one. The log gives the largest acknowledge of each form
        against the design's worst case of 15 cycles (microarchitecture
        document, worst case of an address fence), the last RETRY and the walk
        answers that waited behind it. The ``HYP=0`` builds run the sfence.vma
@@ -1056,10 +1083,16 @@ the block still shows.
        also by loads of a V=1 context whose guest root is out of range. 23
        alignments of the eviction against the run. The RETRY must be seen
        from E+2 to E+17 (the kill in E+1 and a count of 7), and every
-       walk-lane answer of the port must be the one the order of the
-       microarchitecture specification (walk answers) gives: the oldest due
-       entry, then the oldest ready waiter, then a stale entry, with no idle
-       lane cycle while an entry is due or ready.
+       walk-lane answer of the port must be one that the order of the
+       microarchitecture specification (walk answers) can give: the ready
+       waiter or stale entry with the smallest count, the oldest first among
+       equal counts, with no idle lane cycle while an entry is ready. The
+       walks here read one PTE or none, so their spare is 0. A load that
+       starts a walk counts 0, a merge the walk's age (less one on a
+       finished walk) and the RETRY 7. A count is known to within one cycle,
+       so an answer is out of order only where an entry that must be ready
+       must also have a smaller count, or one no larger and an older
+       acceptance.
    * - ``fence_self_level``
      - Three walks of an Sv48 context end on a 512 GiB leaf in walk entries
        0 to 2, and three loads of a V=1 Sv39 context whose guest root is out

@@ -15,6 +15,7 @@
       int held_back;
       int worst_delay;
       int joins;
+      int beyond;
     } busy_form_t;
 
     // One round on one port. The marked IDs wait on `cancelled` walks, or
@@ -159,6 +160,25 @@
       return beat;
     endfunction
 
+    // Reads of a walk after its first, from the reads of vpn's path that
+    // were on AR after the walk's start and returned by its leaf beat. Reads
+    // of a shared table by a neighbour's walk can count too, so this is at
+    // least the walk's spare.
+    function int busy_spare(int first, test_space_t s, bit [VPN_W-1:0] vpn, longint unsigned start,
+                            longint unsigned beat);
+      vt_expect e;
+      bit on_path[bit [PA_W-4:0]];
+      int n;
+      e = model.translate(s.ctx, vpn, load_u());
+      foreach (e.path[j]) on_path[e.path[j][PA_W-1:3]] = 1;
+      n = 0;
+      for (int k = first; k < st.axi_log.size(); k++)
+        if (on_path.exists(st.axi_log[k].addr[PA_W-1:3]) && st.axi_log[k].ar_cycle > start &&
+            st.axi_log[k].r_cycle <= beat)
+          n++;
+      return (n > 0) ? n - 1 : 0;
+    endfunction
+
     function bit busy_beat_taken(longint unsigned beat[$], longint unsigned from, int count);
       foreach (beat[j]) if (beat[j] >= from && beat[j] < from + longint'(count)) return 1;
       return 0;
@@ -212,7 +232,15 @@
       int held_back;
       int worst_delay;
       int joins;
+      int beyond;
       int latency;
+      int w;
+      longint unsigned walk_start[$];
+      int walk_spare[$];
+      longint unsigned l3;
+      longint unsigned result;
+      longint unsigned limit;
+      longint unsigned count;
       string note;
 
       a = busy_a[busy_a_space(form)];
@@ -345,20 +373,36 @@
       held_back = 0;
       worst_delay = 0;
       joins = 0;
+      beyond = 0;
+
+      // Each unaffected walk and the joined one starts in the L3 cycle of
+      // its first request, sent before the fence.
+      for (int j = 0; j <= walks; j++) begin
+        walk_start.push_back(0);
+        foreach (attempts[n])
+          if (attempts[n].vpn == y[j] && attempts[n].accepted < p &&
+              (walk_start[j] == 0 || attempts[n].accepted + 3 < walk_start[j]))
+            walk_start[j] = attempts[n].accepted + 3;
+        walk_spare.push_back(busy_spare(first, u, y[j], walk_start[j], beat[j]));
+      end
+
       foreach (attempts[n]) begin
         if (attempts[n].port != port || attempts[n].lane != LANE_WALK ||
             attempts[n].status == ST_RETRY)
           continue;
         is_u = 0;
+        w = -1;
         for (int j = 0; j < walks; j++) begin
           if (attempts[n].vpn != y[j] || attempts[n].accepted >= p) continue;
           is_u = 1;
+          w = j;
           natural = beat[j] + 2;
         end
         if (attempts[n].vpn == joined && attempts[n].accepted > p &&
             busy_reads_of(first, leaf[walks]) == 1) begin
           joins++;
           is_u = 1;
+          w = walks;
           natural = beat[walks] + 2;
           if (natural < attempts[n].accepted + 4) natural = attempts[n].accepted + 4;
         end
@@ -367,6 +411,31 @@
           worst_delay = int'(attempts[n].answered - natural);
         if (natural <= p + longint'(last_retry) && attempts[n].answered > p + longint'(last_retry))
           held_back++;
+
+        // Seen at most c + 8 cycles after the result, or c + 15 while the
+        // port's marked RETRYs wait, with c the request's count from the
+        // walk's start, its finish F and its spare.
+        l3 = attempts[n].accepted + 3;
+        result = beat[w] + 1;
+        if (l3 <= walk_start[w]) begin
+          count = walk_spare[w];
+        end else if (l3 < result) begin
+          count = l3 - walk_start[w] + walk_spare[w];
+        end else begin
+          count = result - walk_start[w] + walk_spare[w];
+          if (count > 15) count = 15;
+          count--;
+          result = l3 + 1;
+        end
+        if (count > 15) count = 15;
+        limit = result + count + ((result < p + longint'(last_retry)) ? 15 : 8);
+        if (attempts[n].answered > limit) begin
+          beyond++;
+          fail($sformatf("%s, %s: walk answer port %0d id %0d vpn %h accepted in %s seen in %s, result in %s with count %0d, bound %s",
+                         busy_form_name(form), busy_round_name(r), port, attempts[n].id, attempts[n].vpn,
+                         cycle_from(attempts[n].accepted, p), cycle_from(attempts[n].answered, p),
+                         cycle_from(result, p), count, cycle_from(limit, p)));
+        end
       end
 
       latency = int'(acked - presented);
@@ -381,6 +450,7 @@
       form.late += late;
       form.held_back += held_back;
       form.joins += joins;
+      form.beyond += beyond;
       if (!u_retired) form.spared++;
       form.rounds++;
       check(latency <= 16, $sformatf("%s, %s: acknowledged %0d cycles after presentation",
@@ -460,9 +530,9 @@
         $display("fence_ack_busy_lane: %s, %0d rounds: largest ack %0d cycles (round %0d), ack after N cycles:%s",
                  busy_form_name(forms[m]), forms[m].rounds, forms[m].worst_ack,
                  forms[m].worst_round, line);
-        $display("fence_ack_busy_lane: %s: %0d RETRY answers to exposed requests, %0d at or after fence_ack, last in P+%0d, %0d walk answers behind the last RETRY, walk answers up to %0d cycles late, %0d joined the other port's walk",
+        $display("fence_ack_busy_lane: %s: %0d RETRY answers to exposed requests, %0d at or after fence_ack, last in P+%0d, %0d walk answers behind the last RETRY, walk answers up to %0d cycles late, %0d beyond their count's bound, %0d joined the other port's walk",
                  busy_form_name(forms[m]), forms[m].retried, forms[m].late, forms[m].last_retry,
-                 forms[m].held_back, forms[m].worst_delay, forms[m].joins);
+                 forms[m].held_back, forms[m].worst_delay, forms[m].beyond, forms[m].joins);
         if (forms[m].spared != 0)
           check(forms[m].joins != 0, $sformatf(
                 "%s: no new request joined the other port's walk in %0d rounds",

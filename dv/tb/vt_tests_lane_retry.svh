@@ -37,7 +37,8 @@
     } victim_tally_t;
 
     // One walk-lane entry of a port as the answer order sees it: the cycles
-    // from which it may and must be ready, and may and must be due
+    // from which it may and must be ready, and in which its count may and
+    // must reach zero
     typedef struct {
       int at;
       bit stale;
@@ -87,36 +88,39 @@
     endfunction
 
     // Check the walk-lane answers of a port decided from cycle `from` to
-    // cycle `to` against the answer order: an older due entry is never passed,
-    // a due entry goes before every entry that cannot be due, a ready waiter
-    // that cannot be due goes before younger ready waiters and before stale
-    // entries that cannot be due, and the lane is never idle while something
-    // must be ready. Returns the number of answers out of order.
+    // cycle `to` against the answer order: the port answers the ready entry
+    // with the smallest count, the oldest first among equal counts, and is
+    // never idle while an entry must be ready. An entry's count in cycle d
+    // is its due cycle less d, at least 0. An answer is wrong only where an
+    // entry that must be ready must also have a smaller count than the
+    // answer, or a count no larger and an older acceptance. Returns the
+    // number of answers out of order.
     function int victim_order(victim_entry_t entries[$], int port, longint unsigned from,
                               longint unsigned to, string what, output int early);
       int by_decision[longint unsigned];
       int bad;
       int a;
-      bit sure_due[$];
-      bit may_due[$];
+      longint signed count_lo[$];
+      longint signed count_hi[$];
       bit sure_ready[$];
       bit open[$];
+      bit older;
       string why;
 
       early = 0;
       foreach (entries[k]) by_decision[attempts[entries[k].at].answered - 1] = k;
       bad = 0;
       for (longint unsigned d = from; d <= to; d++) begin
-        sure_due.delete();
-        may_due.delete();
+        count_lo.delete();
+        count_hi.delete();
         sure_ready.delete();
         open.delete();
         foreach (entries[k]) begin
           open.push_back(attempts[entries[k].at].accepted + 4 <= d &&
                          attempts[entries[k].at].answered - 1 >= d);
           sure_ready.push_back(d >= entries[k].ready_hi);
-          sure_due.push_back(d >= entries[k].ready_hi && d >= entries[k].due_hi);
-          may_due.push_back(d >= entries[k].ready_lo && d >= entries[k].due_lo);
+          count_lo.push_back((entries[k].due_lo > d) ? longint'(entries[k].due_lo - d) : 0);
+          count_hi.push_back((entries[k].due_hi > d) ? longint'(entries[k].due_hi - d) : 0);
         end
         a = by_decision.exists(d) ? by_decision[d] : -1;
         why = "";
@@ -127,23 +131,20 @@
                    entries[a].ready_lo + 1);
         end
         foreach (entries[k]) begin
-          if (k == a || !open[k]) continue;
+          if (k == a || !open[k] || !sure_ready[k]) continue;
           if (a < 0) begin
-            if (sure_ready[k])
-              why = {why, $sformatf(" idle while id %0d vpn %h is %s;", attempts[entries[k].at].id,
-                                    attempts[entries[k].at].vpn, entries[k].stale ? string'("stale") : string'("ready"))};
+            why = {why, $sformatf(" idle while id %0d vpn %h is %s;", attempts[entries[k].at].id,
+                                  attempts[entries[k].at].vpn, entries[k].stale ? string'("stale") : string'("ready"))};
             continue;
           end
-          if (sure_due[k] && (!may_due[a] ||
-                              attempts[entries[k].at].accepted < attempts[entries[a].at].accepted))
-            why = {why, $sformatf(" passes id %0d vpn %h, due since %0d and older%s;",
-                                  attempts[entries[k].at].id, attempts[entries[k].at].vpn,
-                                  entries[k].due_hi + 1, may_due[a] ? string'("") : string'(", the answer not due"))};
-          else if (!may_due[a] && !entries[k].stale && sure_ready[k] &&
-                   (entries[a].stale || attempts[entries[k].at].accepted < attempts[entries[a].at].accepted))
-            why = {why, $sformatf(" passes id %0d vpn %h, a ready waiter%s;",
-                                  attempts[entries[k].at].id, attempts[entries[k].at].vpn,
-                                  entries[a].stale ? string'("") : string'(" and older"))};
+          older = attempts[entries[k].at].accepted < attempts[entries[a].at].accepted;
+          if (count_hi[k] < count_lo[a] || (older && count_hi[k] <= count_lo[a]))
+            why = {why, $sformatf(" passes %s id %0d vpn %h with count %0d%s against %0d%s;",
+                                  entries[k].stale ? string'("stale") : string'("ready"),
+                                  attempts[entries[k].at].id, attempts[entries[k].at].vpn, count_lo[k],
+                                  (count_hi[k] != count_lo[k]) ? $sformatf(" or %0d", count_hi[k]) : string'(""),
+                                  count_lo[a],
+                                  (count_hi[a] != count_lo[a]) ? $sformatf(" or %0d", count_hi[a]) : string'(""))};
         end
         if (why == "") continue;
         bad++;
@@ -359,6 +360,10 @@
         entry.at = n;
         entry.stale = 0;
         m = attempts[n].accepted + 3;
+
+        // Every walk here reads one PTE or none, so its spare is 0. A
+        // request that starts a walk, or waits on one that reads nothing,
+        // counts 0, and a merge counts the walk's age.
         if (attempts[n].vpn != VICTIM_Z) begin
           entry.ready_lo = m + 2;
           entry.ready_hi = m + 2;

@@ -47,6 +47,9 @@
     int mark_late_retry;
     int mark_late_first_rule;
     int mark_together;
+    int mark_beside_marks;
+    int mark_kept_order;
+    int mark_beyond_count;
     int mark_behind_stale;
     int mark_hits;
     int mark_retries;
@@ -55,6 +58,17 @@
     int mark_reads[int];
     longint signed mark_most[int];
     int mark_tails[int];
+    int mark_after[int];
+
+    // reads of the block by AR cycle and by PTE, the leaf PTE of every other
+    // context's page, and per port the cycles in which a marked RETRY waits
+    // (any, and after its fence's window)
+    vt_axi_read_t mark_trip[$];
+    int mark_by_leaf[bit [PA_W-4:0]][$];
+    bit [PA_W-1:0] mark_other_leaf[bit [VPN_W-1:0]];
+    bit mark_held[int][longint unsigned];
+    bit mark_late_held[int][longint unsigned];
+    int mark_lane[int][longint unsigned];
 
     // four 2 MiB blocks of the context's own 1 GiB region, in turn
     function bit [VPN_W-1:0] mark_other_page(int owner, int index);
@@ -180,6 +194,116 @@
                        cycle_from(accepted, r.accepted), cycle_from(answered, r.accepted));
     endfunction
 
+    function bit [PA_W-1:0] mark_leaf(bit [VPN_W-1:0] vpn);
+      vt_expect e;
+      if (mark_is_main(vpn)) return mark_path[int'(vpn - MARK_MAIN_BASE)][2];
+      if (!mark_other_leaf.exists(vpn)) begin
+        e = model.translate(mark_others[int'(vpn >> 18) - 2].ctx, vpn, load_u());
+        mark_other_leaf[vpn] = e.path[e.path.size() - 1];
+      end
+      return mark_other_leaf[vpn];
+    endfunction
+
+    // The fence whose span from acceptance to fence_ack holds a cycle, or -1
+    function int mark_fence_of(longint unsigned at);
+      foreach (mark_fence_log[k])
+        if (mark_fence_log[k].accepted <= at && at < mark_fence_log[k].acked) return k;
+      return -1;
+    endfunction
+
+    // One walk-lane answer as a job of the port's lane: a cycle by which it
+    // can be answered, and a cycle no later than the one in which its count
+    // reaches zero. An answer from a walk can be answered one cycle after
+    // the walk's finish F, or in the cycle after its L3 for a merge in or
+    // after F. Its count is at least 0, at least m for a merge m cycles
+    // after the start while the walk runs, and at least f - 1 for a merge
+    // in or after F, where the start comes before the leaf read's AR
+    // handshake. A RETRY of a fence accepted in P is stale by P+6 with a
+    // count of 7 from P+2 on. A RETRY can also be a waiter's answer whose
+    // walk was killed or cancelled as it was taken, so it gets the earlier
+    // bounds of the two.
+    function void mark_job(int n, output longint unsigned ready_at, output longint unsigned zero_at);
+      attempt_t at;
+      bit [PA_W-4:0] leaf;
+      longint unsigned decided;
+      longint unsigned l3;
+      longint unsigned finish;
+      longint unsigned ar;
+      longint unsigned span;
+      longint unsigned stale_by;
+      int k;
+      int found;
+
+      at = attempts[n];
+      decided = at.answered - 1;
+      ready_at = decided;
+      zero_at = at.accepted + 4;
+
+      // as a waiter
+      leaf = mark_leaf(at.vpn) >> 3;
+      found = -1;
+      if (mark_by_leaf.exists(leaf))
+        foreach (mark_by_leaf[leaf][j])
+          if (mark_trip[mark_by_leaf[leaf][j]].r_cycle + 2 <= at.answered) found = mark_by_leaf[leaf][j];
+      if (found >= 0) begin
+        finish = mark_trip[found].r_cycle + 1;
+        ar = mark_trip[found].ar_cycle;
+        l3 = at.accepted + 3;
+        if (l3 >= finish) begin
+          if (l3 + 1 < ready_at) ready_at = l3 + 1;
+          span = finish - ar + 1;
+          zero_at = l3 + ((span > 15) ? 15 : span) - 1;
+        end else begin
+          if (finish + 1 < ready_at) ready_at = finish + 1;
+          span = (l3 >= ar) ? l3 - ar + 1 : 0;
+          zero_at = finish + ((span > 15) ? 15 : span);
+        end
+      end
+      if (at.status != ST_RETRY) return;
+
+      // as a stale entry
+      k = mark_fence_of(at.answered);
+      if (k < 0) begin
+        ready_at = decided;
+        zero_at = at.accepted + 4;
+        return;
+      end
+      stale_by = mark_fence_log[k].accepted + 6;
+      if (found < 0 || ready_at < stale_by) ready_at = (stale_by < decided) ? stale_by : decided;
+      if (found < 0 || mark_fence_log[k].accepted + 9 < zero_at) zero_at = mark_fence_log[k].accepted + 9;
+    endfunction
+
+    // Whether some cycles a to b, with a from `from` and b from first_end to
+    // last_end, must answer more of the port's jobs than they have cycles.
+    // The jobs are the port's walk-lane answers seen up to `seen_to`.
+    function bit mark_overload(int port, longint unsigned from, longint unsigned first_end,
+                               longint unsigned last_end, longint unsigned seen_to, output string line);
+      longint unsigned ready_at[$];
+      longint unsigned zero_at[$];
+      longint unsigned r;
+      longint unsigned d;
+      int demand;
+
+      line = "";
+      for (longint unsigned c = from + 1; c <= seen_to; c++) begin
+        if (!mark_lane[port].exists(c)) continue;
+        mark_job(mark_lane[port][c], r, d);
+        ready_at.push_back(r);
+        zero_at.push_back(d);
+        line = {line, $sformatf(" %0d:%s id %0d vpn %h ready %0d count zero %0d;", c,
+                                status_name(attempts[mark_lane[port][c]].status),
+                                attempts[mark_lane[port][c]].id, attempts[mark_lane[port][c]].vpn,
+                                r, d)};
+      end
+      for (longint unsigned b = first_end; b <= last_end; b++)
+        for (longint unsigned a = from; a <= b; a++) begin
+          demand = 0;
+          foreach (ready_at[j]) if (ready_at[j] >= a && zero_at[j] <= b) demand++;
+          if (demand > int'(b - a + 1)) return 1;
+        end
+      return 0;
+    endfunction
+
     // Walker figure of every main miss of the block, with the reads, round
     // trips and forced waits of overhead_walks
     function void mark_measure(longint unsigned from, longint unsigned to);
@@ -189,7 +313,6 @@
       int id_place[$];
       int by_leaf[bit [PA_W-4:0]][$];
       int leaf_reads[$];
-      int walk_lane[int][longint unsigned];
       bit [PA_W-4:0] leaf;
       bit [PA_W-4:0] upper[2];
       attempt_t at;
@@ -211,9 +334,20 @@
       longint signed head;
       longint signed tail;
       longint signed overhead;
+      longint unsigned finish;
+      longint unsigned bound;
+      longint unsigned busy_from;
+      longint unsigned figure_end;
+      longint signed lateness;
+      bit held;
+      int k;
       string line;
+      string jobs;
 
       collect_attempts();
+      mark_lane.delete();
+      mark_held.delete();
+      mark_late_held.delete();
       stale_moments.delete();
       foreach (mark_fence_log[k]) begin
         stale_moments.push_back(mark_fence_log[k].acked);
@@ -225,7 +359,7 @@
       // Only fences give RETRY here, each between its acceptance and its
       // acknowledge, since five contexts never run out of slots.
       foreach (attempts[n]) begin
-        if (attempts[n].lane == LANE_WALK) walk_lane[attempts[n].port][attempts[n].answered] = n;
+        if (attempts[n].lane == LANE_WALK) mark_lane[attempts[n].port][attempts[n].answered] = n;
         if (attempts[n].status != ST_RETRY || attempts[n].lane != LANE_WALK) continue;
         stale_moments.push_back(attempts[n].answered);
         mark_retries++;
@@ -240,6 +374,14 @@
                          attempts[n].vpn, attempts[n].accepted,
                          mark_fence_line(mark_nearest_fence(attempts[n].answered),
                                          attempts[n].accepted, attempts[n].answered)));
+
+        // Every such RETRY is marked, from P+2 to the cycle before it is seen.
+        k = mark_fence_of(attempts[n].answered);
+        if (k < 0) continue;
+        for (longint unsigned c = mark_fence_log[k].accepted + 2; c < attempts[n].answered; c++) begin
+          mark_held[attempts[n].port][c] = 1;
+          if (c >= mark_fence_log[k].accepted + 6) mark_late_held[attempts[n].port][c] = 1;
+        end
       end
 
       scan_axi(from, to);
@@ -250,6 +392,8 @@
         by_id[int'(trip[k].id)].push_back(k);
         by_leaf[trip[k].addr[PA_W-1:3]].push_back(k);
       end
+      mark_trip = trip;
+      mark_by_leaf = by_leaf;
 
       foreach (attempts[n]) begin
         at = attempts[n];
@@ -313,6 +457,20 @@
         overhead = longint'(at.answered) - longint'(at.accepted + 3) - longint'(trips + forced);
         tail = longint'(at.answered) - longint'(mine[reads - 1].r_cycle);
 
+        // Any request: seen at most c + 8 cycles after its result, c + 15
+        // while marked RETRYs wait, with c at most the walk's spare.
+        finish = mine[reads - 1].r_cycle + 1;
+        held = 0;
+        for (longint unsigned c = finish; c < at.answered; c++) if (mark_held[at.port].exists(c)) held = 1;
+        bound = finish + longint'((reads > 16) ? 15 : reads - 1) + (held ? 15 : 8);
+        if (at.answered > bound) begin
+          mark_beyond_count++;
+          fail($sformatf("%s: main miss port %0d id %0d vpn %h with %0d reads seen in %0d, %0d cycles after its result in %0d, bound %0d%s",
+                         mark_phase_name, at.port, at.id, at.vpn, reads, at.answered,
+                         at.answered - finish, finish, bound - finish,
+                         held ? " with marked RETRYs waiting" : ""));
+        end
+
         mark_measured++;
         if (others > WALKS - 1) continue;
         mark_under++;
@@ -323,14 +481,47 @@
         if (!mark_most.exists(reads) || overhead > mark_most[reads]) mark_most[reads] = overhead;
         if (overhead + longint'(forced) - longint'(forced_first) > 3 * reads) mark_late_first_rule++;
         if (overhead <= 3 * reads) continue;
+        lateness = overhead - 3 * reads;
+        mark_after[int'(lateness)]++;
 
-        // Answers due together (interface specification, timing): a miss
-        // may come after its figure only behind answers of requests accepted
-        // before it, in every cycle from its figure on, and by at most n
-        // cycles for n others outstanding at its acceptance.
+        // Answers due together (interface specification, timing) hold while
+        // the port has no marked RETRY left after its fence's window, here
+        // from the start of the port's busy lane to the miss's answer.
+        busy_from = at.answered - 1;
+        while (mark_lane[at.port].exists(busy_from)) busy_from--;
+        held = 0;
+        for (longint unsigned c = busy_from; c < at.answered; c++)
+          if (mark_late_held[at.port].exists(c)) held = 1;
+        if (held) begin
+          mark_beside_marks++;
+          continue;
+        end
+
+        // A miss comes after its figure only if no order of one answer a
+        // cycle keeps every count of its port. The port answers the
+        // smallest count first, so some cycles a to b, with b from the
+        // miss's finish to its figure, must then hold more answers that
+        // can go no earlier than a and have a count of zero by b than they
+        // have cycles.
+        figure_end = at.answered - 1 - longint'(lateness);
+        if (!mark_overload(at.port, busy_from, finish, figure_end, figure_end + 64, jobs)) begin
+          mark_kept_order++;
+          errors++;
+          $display("ERROR test cycle %0d: %s: main miss port %0d id %0d vpn %h accepted %0d, finished %0d, seen %0d, %0d cycles after its figure, while an order of the port's answers kept every count",
+                   st.cycle, mark_phase_name, at.port, at.id, at.vpn, at.accepted, finish,
+                   at.answered, lateness);
+          $display("  port %0d lane busy from %0d, answers as jobs (seen: ready, count zero):%s", at.port,
+                   busy_from, jobs);
+          continue;
+        end
+
+        // Otherwise a miss may come after its figure only behind answers
+        // of requests accepted before it, in every cycle from its figure
+        // on, and by at most n cycles for n others outstanding at its
+        // acceptance.
         behind_older = overhead - 3 * reads <= others;
         for (longint unsigned c = at.answered - longint'(overhead - 3 * reads); c < at.answered; c++)
-          if (!walk_lane[at.port].exists(c) || attempts[walk_lane[at.port][c]].accepted >= at.accepted)
+          if (!mark_lane[at.port].exists(c) || attempts[mark_lane[at.port][c]].accepted >= at.accepted)
             behind_older = 0;
         if (behind_older) begin
           mark_together++;
@@ -341,12 +532,12 @@
         behind_retry = 0;
         line = "";
         for (longint unsigned c = mine[reads - 1].r_cycle + 1; c < at.answered; c++) begin
-          if (!walk_lane[at.port].exists(c)) continue;
+          if (!mark_lane[at.port].exists(c)) continue;
           line = {line, $sformatf(" %0d:%s id %0d vpn %h", c,
-                                  status_name(attempts[walk_lane[at.port][c]].status),
-                                  attempts[walk_lane[at.port][c]].id,
-                                  attempts[walk_lane[at.port][c]].vpn)};
-          if (attempts[walk_lane[at.port][c]].status == ST_RETRY) behind_retry = 1;
+                                  status_name(attempts[mark_lane[at.port][c]].status),
+                                  attempts[mark_lane[at.port][c]].id,
+                                  attempts[mark_lane[at.port][c]].vpn)};
+          if (attempts[mark_lane[at.port][c]].status == ST_RETRY) behind_retry = 1;
         end
         if (line == "") line = " none";
         mark_late++;
@@ -413,6 +604,7 @@
     task mark_phase(int phase, int misses);
       longint unsigned start;
       string line;
+      string after;
       mark_phase_name = (phase == 0) ? "sfence.vma of other ASIDs" : "address fences";
       mark_copies = (phase == 0) ? 2 : 3;
       mark_measured = 0;
@@ -422,6 +614,9 @@
       mark_late_retry = 0;
       mark_late_first_rule = 0;
       mark_together = 0;
+      mark_beside_marks = 0;
+      mark_kept_order = 0;
+      mark_beyond_count = 0;
       mark_behind_stale = 0;
       mark_hits = 0;
       mark_retries = 0;
@@ -430,6 +625,7 @@
       mark_reads.delete();
       mark_most.delete();
       mark_tails.delete();
+      mark_after.delete();
       start = st.cycle;
 
       mark_stop = 0;
@@ -444,18 +640,23 @@
       line = "";
       foreach (mark_most[reads])
         line = {line, $sformatf(" %0d:%0d/%0d", reads, mark_reads[reads], mark_most[reads])};
-      $display("fence_mark_stream, %s: %0d misses measured, %0d under the figure's condition (%0d with five others outstanding), %0d late (%0d behind walk-lane RETRYs of their port), %0d after the figure behind older answers due together, %0d hits, %0d cycles",
+      $display("fence_mark_stream, %s: %0d misses measured, %0d under the figure's condition (%0d with five others outstanding), %0d late (%0d behind walk-lane RETRYs of their port), %0d after the figure behind older answers due together, %0d after the figure beside marked RETRYs after their window, %0d after the figure although an order kept every count, %0d hits, %0d cycles",
                mark_phase_name, mark_measured, mark_under, mark_five, mark_late, mark_late_retry,
-               mark_together, mark_hits, st.cycle - start);
+               mark_together, mark_beside_marks, mark_kept_order, mark_hits, st.cycle - start);
+      after = "";
+      foreach (mark_after[n]) after = {after, $sformatf(" %0d:%0d", n, mark_after[n])};
+      if (after == "") after = " none";
+      $display("fence_mark_stream, %s: cycles after the figure:misses under the condition:%s",
+               mark_phase_name, after);
       $display("fence_mark_stream, %s: reads:misses/largest overhead under the condition:%s",
                mark_phase_name, line);
       line = "";
       foreach (mark_tails[n]) line = {line, $sformatf(" %0d:%0d", n, mark_tails[n])};
       $display("fence_mark_stream, %s: answer cycles after the last R beat:misses:%s",
                mark_phase_name, line);
-      $display("fence_mark_stream, %s: %0d fences, largest ack %0d cycles after presentation, %0d walk-lane RETRY answers, %0d misses credited with a wait behind a stale read (%0d would be late without that credit)",
+      $display("fence_mark_stream, %s: %0d fences, largest ack %0d cycles after presentation, %0d walk-lane RETRY answers, %0d misses credited with a wait behind a stale read (%0d would be late without that credit), %0d seen beyond c + 8 after their result (c + 15 with marks waiting)",
                mark_phase_name, mark_fences, mark_worst_ack, mark_retries, mark_behind_stale,
-               mark_late_first_rule);
+               mark_late_first_rule, mark_beyond_count);
 
       // the stream must be the one described
       check(mark_under >= misses * 6 / 10, $sformatf("%s: only %0d of %0d misses under the condition",

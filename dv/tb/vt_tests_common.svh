@@ -298,6 +298,7 @@
         "fence_self_level": test_fence_self_level();
         "walk_answer_queue_late": test_walk_answer_queue_late();
         "walk_answer_kill_finish": test_walk_answer_kill_finish();
+        "walk_drop_entry": test_walk_drop_entry();
         default: begin
           fail($sformatf("unknown test %s", name));
         end

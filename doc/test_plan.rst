@@ -1007,7 +1007,7 @@ the block still shows.
        at its acceptance, with its port's walk lane answering a request
        accepted before it in every cycle from its figure to its answer.
        Misses after their figure beside a marked RETRY after its window are
-       counted and held to no due-together bound. Every main miss must be
+       counted and held to the bound of n cycles alone. Every main miss must be
        seen at most c + 8 cycles after its finish, c + 15 while a marked
        RETRY of its port waits, with c the walk's reads after the first, at
        most 15. Every walk-lane RETRY must come between a fence's acceptance

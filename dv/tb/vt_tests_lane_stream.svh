@@ -484,9 +484,10 @@
         lateness = overhead - 3 * reads;
         mark_after[int'(lateness)]++;
 
-        // Answers due together (interface specification, timing) hold while
+        // The order by counts (interface specification, timing) holds while
         // the port has no marked RETRY left after its fence's window, here
-        // from the start of the port's busy lane to the miss's answer.
+        // from the start of the port's busy lane to the miss's answer. The
+        // bound of n cycles holds beside such marks as well.
         busy_from = at.answered - 1;
         while (mark_lane[at.port].exists(busy_from)) busy_from--;
         held = 0;
@@ -494,6 +495,12 @@
           if (mark_late_held[at.port].exists(c)) held = 1;
         if (held) begin
           mark_beside_marks++;
+          if (lateness > longint'(others)) begin
+            errors++;
+            $display("ERROR test cycle %0d: %s: main miss port %0d id %0d vpn %h accepted %0d, seen %0d, %0d cycles after its figure beside marked RETRYs, more than the %0d others outstanding at its acceptance",
+                     st.cycle, mark_phase_name, at.port, at.id, at.vpn, at.accepted, at.answered,
+                     lateness, others);
+          end
           continue;
         end
 

@@ -186,11 +186,12 @@ the notes below the table say otherwise.
 | walker overhead after six walks are cancelled, and at a sweep-pass end | at most 3 cycles a read, with the two waits that the requirements force counted as round trip (`doc/interface.rst`, timing) | at most 6 cycles for 3 reads for requests presented again at once and 50 cycles after an address fence cancelled six walks, and after a slot retirement. Behind a cancelled read held on AR by a low ARREADY for 150 to 300 cycles, a new context's miss took 6 cycles for its 3 reads in all 72 rounds (address fences, fences without an address, fences naming each ASID), and no read of a cancelled walk was presented after its RETRY. At a sweep-pass end, 4 cycles for one read in the two `HYP=1` builds, a miss (known issues), and within the figure in the two `HYP=0` builds | `make test-top` (`walk_wait_cancel`, `walk_wait_cancel_stall`, `walk_wait_sweep_end`) |
 | reads of one walk from the root | 24 for Sv48 over Sv48x4 | 24 in every cold walk of that kind, and no walk reads past its bound (proof at 2 walks) | `make test-top` (`walk_overhead`, `fence_storm_sv48`), `make formal` |
 | reads outstanding on AXI | at most 6, one per ID | 6 reached (`hit_latency`, and `random_fastmem` with 0 to 3 cycles of latency and short slow stretches), at most 6 and one per ID checked by the AXI checker, one per ID proven at 3 walks | `make test-top` (every test, `random_fastmem`), `make formal` |
+| walk entry for a free walker context | an entry free whenever a context is free and at most 6 finished walks hold entries (`doc/microarchitecture.rst`, early free) | asserted by the front-end checker in every top-level run, among them the 10 seeds of `walk_drop_entry` on the default and `DEDUP=0` builds (reads answered within 4 cycles, walks that read nothing, and a fence every 20 to 120 cycles that drops walks whose next reads wait inside the block behind a low ARREADY) | `make test-top` (every test, `walk_drop_entry`) |
 | walks saved by deduplication, 8 contexts of 400 pages, 300 of them identical | at least 40% fewer | 52% fewer (3,371 walks against 7,041 with `DEDUP=0`) | `make dedup-compare` |
 | nested walks under address fences of their own context, outside their regions | every walk ends and fills, with no RETRY | every walk ended and filled with no RETRY, in 16 waves (Sv39 over Sv39x4) and 10 waves (Sv48 over Sv48x4) of six walks under fences 20 to 200 cycles apart for over 20,000 cycles, longest 1,488 cycles from acceptance to answer for 15 reads and 2,304 for 24 | `make test-top` (`fence_storm_sv39`, `fence_storm_sv48`) |
-| walk answers beside a fence's marked RETRYs | at most 3 cycles a read beyond the round trips (`doc/interface.rst`, timing), later only as that section allows for answers due together, with every RETRY of the fence before its `fence_ack` | within the figure in every round of `fence_mark_walk_answer` (a one-read walk whose beat comes 3 to 9 cycles after a fence that marks seven requests of its port, every fence form, overhead 3) and for the walks' own and merged requests of `walk_first_request` and `fence_held_back`. Of the 132,319 misses under the figure's condition in each build's two `fence_mark_stream` runs (memory latency 1 to 3 cycles, a fence every 20 to 80 cycles), 68 came one or two cycles after the figure, each behind answers of older requests due in the same cycles, and none later than that allows. All four builds | `make test-top` (`fence_mark_walk_answer`, `fence_mark_stream`, `walk_first_request`, `fence_held_back`) |
-| walk answers due together on a port | at most n cycles after the walk answer figure, for n other requests outstanding at acceptance (`doc/interface.rst`, timing) | in the example of the interface specification both loads of Z keep their figure, every load of the run comes at most 2 cycles after its figure and none after a load accepted later. 0 answers beyond the bound in the 24 further rounds of `walk_answer_run` (largest 2 cycles), in the 24 rounds of `walk_answer_block` (none after the figure) and in `walk_answer_mix` (6,318 and 6,290 answers under the condition for seeds 1 and 2 on the default build, largest 3 cycles for walks that read nothing and 1 for one-read walks), on every build each test runs | `make test-top` (`walk_answer_run`, `walk_answer_block`, `walk_answer_mix`) |
-| walk-lane answer after its result, any request | at most c + 8 cycles, c the request's slack count, at most 15, and 7 for a RETRY (`doc/interface.rst`, timing) | 0 answers beyond it in `walk_answer_run`, `walk_answer_block` and `walk_answer_mix` (7,734 answers of walks with a read checked in the mix on the default build, largest 3 cycles beyond the count). A RETRY of a slot that the slot table retires while the port's walk lane is busy was seen by E+10 against E+17 in every round of `walk_answer_retry` (23 with loads of a faulting page, and in the `HYP=1` builds 23 with loads that read nothing) | `make test-top` (`walk_answer_run`, `walk_answer_block`, `walk_answer_mix`, `walk_answer_retry`) |
+| walk answers beside a fence's marked RETRYs | at most 3 cycles a read beyond the round trips (`doc/interface.rst`, timing), later only as that section allows for answers due together, with every RETRY of the fence before its `fence_ack` | within the figure in every round of `fence_mark_walk_answer` (a one-read walk whose beat comes 3 to 9 cycles after a fence that marks seven requests of its port, every fence form, overhead 3) and for the walks' own and merged requests of `walk_first_request` and `fence_held_back`. Of the 132,941 misses under the figure's condition in each build's two `fence_mark_stream` runs (memory latency 1 to 3 cycles, a fence every 20 to 80 cycles), 35 came after the figure (34 by one cycle, one by two), each where no order of one answer a cycle kept every count of its port, behind answers of older requests and within the bound of n cycles, and none beside a marked RETRY. All four builds | `make test-top` (`fence_mark_walk_answer`, `fence_mark_stream`, `walk_first_request`, `fence_held_back`) |
+| walk answers due together on a port | every walk answer figure kept where some order of one answer a cycle keeps every count of the port, and otherwise at most n cycles after it, for n other requests outstanding at acceptance (`doc/interface.rst`, timing) | every load within its figure in the 48 rounds of `walk_answer_spare` (a walk of two or three reads, a request merged onto it and a one-read walk that finishes a cycle after it, latencies 1 to 6). In the example of the interface specification both loads of Z keep their figure, and in the 24 further rounds of `walk_answer_run` every load of the run comes at most 2 cycles after its figure and none after a load accepted later. `walk_answer_block`: none after the figure. `walk_answer_mix` (seeds 1 and 2): 0 answers beyond their count in the 9,358 busy stretches of the lanes where some order keeps every count (2,227 stretches skipped because the ports do not show a count, 127 that no order keeps), 0 beyond the bound of n, largest lateness 3 for walks that read nothing and 1 for one-read walks, on the default build and the same counts on `DEDUP=0`. A miss that lost a start cycle in the miss queue beyond its walk's spare came 2 cycles after its figure with n = 1 (`walk_answer_queue_late`, a known failure) | `make test-top` (`walk_answer_spare`, `walk_answer_run`, `walk_answer_block`, `walk_answer_mix`, `walk_answer_queue_late`) |
+| walk-lane answer after its result, any request | at most c + 8 cycles, c the request's count with its walk's spare, at most 15, and 7 for a RETRY (`doc/interface.rst`, timing) | 0 answers beyond it in `walk_answer_run`, `walk_answer_block`, `walk_answer_mix` (12,457 answers checked on the default build, largest 3 cycles beyond the count) and in every main miss of `fence_mark_stream` (c + 15 while marks wait). A RETRY of a slot that the slot table retires while the port's walk lane is busy was seen by E+8 against E+17 in every round of `walk_answer_retry`, and a merged request whose slot is killed 2 cycles before to 2 cycles after its walk's finish got its RETRY at most 8 cycles after it turned stale in every round of `walk_answer_kill_finish` | `make test-top` (`walk_answer_run`, `walk_answer_block`, `walk_answer_mix`, `fence_mark_stream`, `walk_answer_retry`, `walk_answer_kill_finish`) |
 | fence acknowledge | at most 16 cycles after presentation, whatever walks are in flight | at most 16, checked on all 86,576 fences of the 382 top-level runs on the four builds, largest 15 (in `fence_ack_busy_lane` and `fence_held_back`), 14 in `fence_ack_worst` and `fence_mark_stream` and at most 13 in every other test, 10 or 11 cycles for the fences of `fence_retry_ack`, which cancel six walks with fourteen waiters, and 5 to 12 cycles for the 60 fences of `fence_walks_random` in each of three builds, 59 or 60 of them with five or six reads outstanding | `make test-top` (every test, `fence_retry_ack`, `fence_walks_random`, `fence_ack_busy_lane`) |
 | fence acknowledge, proof | at most 16 cycles after presentation | proven at 4 sets, 4 ways and 4 slots | `make formal` |
 | fence acknowledge, design worst case | 15 cycles (eight answers due on one port from the fence's sixth cycle, marked RETRYs among them), 14 for an address fence behind two array operations (`doc/microarchitecture.rst`) | 15 cycles reached and never passed, in `fence_held_back` and `fence_ack_busy_lane` on all four builds. Of the 52 address fences of `fence_ack_worst`, presented during a sweep pass and around a walk's fill, with the ports busy from the fence on, 13 took 14 cycles, 26 took 11 and 13 took 8 (default, `DEDUP=0` and `HYP=0` builds) | `make test-top` (`fence_held_back`, `fence_ack_busy_lane`, `fence_ack_worst`) |

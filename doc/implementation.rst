@@ -228,15 +228,15 @@ is on their worst hold path.
      - ``make pnr PNR_UNITS=vt_nlc``
    * - vt_ptw
      - ``GTLB_ENTRIES`` 4, ``NLC_ENTRIES`` 4
-     - 41,766
-     - 5,027
-     - 19.9%
-     - +184.8 ps
-     - +20.1 ps
-     - +1,003.2 ps
-     - +8.4 ps
+     - 40,522
+     - 4,973
+     - 19.5%
+     - +229.4 ps
+     - +25.2 ps
+     - +1,013.8 ps
+     - +11.6 ps
      - 0
-     - 55 min, 17.5 GB
+     - 64 min, 17.3 GB
      - ``make pnr PNR_UNITS=vt_ptw``
    * - vt_gtlb
      - ``GTLB_ENTRIES`` 32
@@ -285,7 +285,7 @@ peaked at 17.5 GB, so it ran alone beside the continuous-integration run.
 The walker at ``GTLB_ENTRIES`` 16 and ``NLC_ENTRIES`` 8 did not finish a
 layout in three runs on earlier RTL. The last was killed by the kernel for
 lack of memory in its second detailed-routing pass at 22.3 GB. At 4 entries
-in each walk cache it needs 17.5 GB, and detailed routing goes from 10,504
+in each walk cache it needs 17.3 GB, and detailed routing goes from 11,440
 violations after its first pass to none after its seventh. It ran beside
 test builds.
 

@@ -4,15 +4,15 @@ Veldt-TLB implementation
 We implement the block for ASAP7 at 320 MHz (3,125 ps) with Yosys and the
 stock OpenROAD flow scripts. ``make synth`` synthesizes the full-size default
 build and times it at the slow corner (SS, 0.63 V, 100 C) before placement,
-with wire loads ignored. It gives +786.9 ps of slack, on a path from the
+with wire loads ignored. It gives +941.6 ps of slack, on a path from the
 walker's fill flops to the performance event output, where the worst path
-inside a unit has +868.8 ps (in vt_ctx), and 194,506 cells (37,529 um2). That is over the 40,000-cell limit of the
+inside a unit has +958.8 ps (in vt_ctx), and 205,520 cells (38,776 um2). That is over the 40,000-cell limit of the
 layout flow, so the layout is unit by unit.
 
 Layout
 ------
 
-The full design is 4.9 times the 40,000-cell budget of the layout flow on our
+The full design is 5.1 times the 40,000-cell budget of the layout flow on our
 machines, so ``make pnr`` lays it out unit by unit with the stock OpenROAD flow
 scripts for ASAP7. Every run reads the same ``syn/config.mk`` and
 ``syn/vt_tlb.sdc``. ``VT_UNIT`` selects the top, and the size table in

@@ -11,7 +11,7 @@ Veldt-TLB
 Layout of the whole block
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-No layout of the whole block has been run. The full-size design is 4.9 times
+No layout of the whole block has been run. The full-size design is 5.1 times
 the 40,000-cell layout limit, so it is laid out only unit by unit, and the
 G-stage TLB and the walker only at reduced sizes (see
 ``doc/implementation.rst``).

@@ -206,8 +206,8 @@ the notes below the table say otherwise.
 | planted RTL faults | 30, at most two waived | 70 rows (21 of them on the shootdown agent) in the `.ci/run` of this release: 64 killed by their tests, and 6 that no port can show proved equivalent by eqy in the same run (m15 at reduced sizes), 0 waived. The faults of m10 and m11, whose lines were rewritten, are back as m76 and m77, and `dv/mutants.tsv` gives the table's history (rows that left, were redrawn or came back) | `make mutants` |
 | CI run time | about 10 minutes for lint, test and elab, 30 for all six targets, and well inside two hours on two cores | 1,238 s (21 minutes) for this release on all eight cores with nothing else running: lint 18 s, elab 5 s, formal 50 s, build 252 s, test 220 s (1,133 runs), coverage 6 s, and the mutants step 936 s (the six eqy proofs included) as the critical path. Pinned to two cores (`taskset -c 0,1`) with the other six nearly idle, 4,218 s (70 minutes): lint 40 s, elab 14 s, formal 71 s (alone), build 1,000 s, test 897 s, coverage 7 s, mutants 3,147 s (m15's proof 212 s) | `.ci/run` |
 | Murphi model run | at most 5 minutes each | 115 s for the longest TLB message-model run (`protocol`) on a host running a layout job. The six runs of the pipeline model with its second walk entry took up to 211 s each, run one at a time by hand. Shootdown agent: 54 s for the longest (`sda_reset`) at a load average of 15 to 24, 19 minutes for its 19 runs, most of it compiling | `make model`, `make model-sda` |
-| slow-corner slack at 320 MHz, before placement | 0 ps or more | +786.9 ps (the worst path runs from the walker's fill flops to an output port, `perf_event[5]`, and the worst inside a unit has +868.8 ps, in vt_ctx) | `make synth` |
-| cells, full size | layout limit 40,000 | 194,506 (37,529 um2), over the limit, so the layout is unit by unit | `make synth` |
+| slow-corner slack at 320 MHz, before placement | 0 ps or more | +941.6 ps (the worst path runs from the walker's fill flops to an output port, `perf_event[5]`, and the worst inside a unit has +958.8 ps, in vt_ctx) | `make synth` |
+| cells, full size | layout limit 40,000 | 205,520 (38,776 um2), over the limit, so the layout is unit by unit | `make synth` |
 | layout, every unit | every net routed, no router DRC violation | met by all 11 units on the present RTL and SDC (see doc/implementation.rst) | `make pnr` |
 | layout slack at 3,125 ps, slow and fast corners | 0 ps or more, setup and hold | met by all 11 units, worst +184.8 ps setup (the walker, slow corner) and +3.2 ps hold (vt_gtlb, fast corner), with outputs held 20 ps beyond what the next unit's inputs assume (see doc/implementation.rst) | `make pnr` |
 | block past 40,000 cells | laid out at reduced sizes or unit by unit | unit by unit, every unit at full size except vt_gtlb (32 of 64 entries) and the walker with its caches (4 entries in each walk cache, 41,766 cells after layout), which are configured at reduced sizes | `make synth-units`, `make pnr` |
@@ -259,7 +259,7 @@ figures of the `NODES` 64 build.
 
 The whole case behind each line is in [doc/known_issues.rst](doc/known_issues.rst).
 
-- No layout of the whole block has been run, because the full-size design is 4.9 times the 40,000-cell layout limit, so it is laid out unit by unit, and vt_gtlb and the walker only at reduced sizes.
+- No layout of the whole block has been run, because the full-size design is 5.1 times the 40,000-cell layout limit, so it is laid out unit by unit, and vt_gtlb and the walker only at reduced sizes.
 - The formal proofs are bounded or at small sizes, because larger runs did not finish within their time-outs, and the front end's 17-cycle answer bound is checked only to depth 24.
 - A new context's first request accepted in the cycle an address fence is accepted is not tested, because the fence's set operation takes that SRAM cycle and the ports cannot reach the case.
 - With 15 or more contexts on slots, the scoreboard accepts a slot-pressure RETRY where the context may have been retired, because the ports do not show when a context waiting on a reserved slot is used.

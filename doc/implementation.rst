@@ -192,15 +192,15 @@ is on their worst hold path.
      - ``make pnr PNR_UNITS=vt_ctx``
    * - vt_fe
      - full
-     - 29,831
-     - 3,771
-     - 41.5%
-     - +497.1 ps
-     - +29.7 ps
-     - +1,192.9 ps
-     - +12.2 ps
+     - 36,036
+     - 4,477
+     - 41.4%
+     - +409.8 ps
+     - +20.2 ps
+     - +1,158.0 ps
+     - +8.0 ps
      - 0
-     - 47 min, 9.9 GB
+     - 57 min, 11.4 GB
      - ``make pnr PNR_UNITS=vt_fe``
    * - vt_arr
      - full

@@ -293,8 +293,8 @@ test builds.
 Gate-level runs
 ---------------
 
-The gate-level runs use the full-size netlist of ``make synth``, 194,498
-standard cells and 8 ``fakeram_256x128`` macros (194,506 cells). The platform
+The gate-level runs use the full-size netlist of ``make synth``, 205,512
+standard cells and 8 ``fakeram_256x128`` macros (205,520 cells). The platform
 has no simulation model of the fakeram macros, so ``dv/gl/vt_fakeram.v``
 models them with the behavior of ``rtl/vt_ram_1rw.v``. The bound checkers are
 left out because the internals they bind to are gone, and the testbench's
@@ -308,13 +308,13 @@ scoreboard checks every answer.
      - result
      - wall time
    * - ``make gl-test``
-     - ``random``, seed 21, 1,038,881 cycles: 21,301 requests, 72,422 page-table reads (445 answered with an error), 2,453 fences and 128 resets
-     - passed, 19,284 answers checked, no error, with the same counts as the run on the RTL
-     - 518 s build, 105 s run (shared machine)
+     - ``random``, seed 21, 1,069,585 cycles: 21,636 requests, 74,465 page-table reads (388 answered with an error), 2,533 fences and 132 resets
+     - passed, 19,571 answers checked, no error, with the same counts as the run on the RTL
+     - 652 s build, 123 s run (shared machine)
    * - ``make gl-reset``
      - 2 cycles with ``rst_n`` and every input unknown, 8 in reset, 1,000 idle
      - every control output known from the first reset cycle on
-     - 13 s build, 73 s run
+     - 13 s build, 66 s run
 
 The other tests were not run on this netlist.
 

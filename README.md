@@ -211,7 +211,7 @@ the notes below the table say otherwise.
 | layout, every unit | every net routed, no router DRC violation | met by all 11 units on the present RTL and SDC (see doc/implementation.rst) | `make pnr` |
 | layout slack at 3,125 ps, slow and fast corners | 0 ps or more, setup and hold | met by all 11 units, worst +229.4 ps setup (the walker, slow corner) and +3.2 ps hold (vt_gtlb, fast corner), with outputs held 20 ps beyond what the next unit's inputs assume (see doc/implementation.rst) | `make pnr` |
 | block past 40,000 cells | laid out at reduced sizes or unit by unit | unit by unit, every unit at full size except vt_gtlb (32 of 64 entries) and the walker with its caches (4 entries in each walk cache, 40,522 cells after layout), which are configured at reduced sizes | `make synth-units`, `make pnr` |
-| synthesized netlist, one top-level test | passes | `random` seed 21 passed, 1,038,881 cycles and 19,284 answers checked on the full-size netlist, with the same counts as on the RTL (see doc/implementation.rst) | `make gl-test` |
+| synthesized netlist, one top-level test | passes | `random` seed 21 passed, 1,069,585 cycles and 19,571 answers checked on the full-size netlist, with the same counts as on the RTL (see doc/implementation.rst) | `make gl-test` |
 | synthesized netlist from unknown state in Icarus | every control output known after reset | known from the first reset cycle on, ready 258 cycles after the release (see doc/implementation.rst) | `make gl-reset` |
 
 Every figure is of the default build (`DEDUP=1`, `HYP=1`) unless its row

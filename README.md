@@ -178,7 +178,7 @@ the notes below the table say otherwise.
 |---|---|---|---|
 | hit answer, no other request or array work | 3 cycles after presentation | 3 cycles in all 5,526 such hits | `make test-top` (every test) |
 | hit-lane answer after acceptance | 3 cycles | 3 cycles, checked on every hit-lane answer | `make test-top` (every test) |
-| hit answer, any traffic, sweeps included | at most 5 cycles | at most 5, checked on every hit presented after the init pass (135,595 at 3, 57,218 at 4 and 38,946 at 5 cycles). `hit_latency_busy` had 5,216 hits at 4 or 5 cycles during 5 sweep passes on each of the default and `DEDUP=0` builds | `make test-top` (every test) |
+| hit answer, any traffic, sweeps included | at most 5 cycles | at most 5, checked on every hit presented after the init pass (145,738 at 3, 59,328 at 4 and 41,335 at 5 cycles). `hit_latency_busy` had 5,216 hits at 4 or 5 cycles during 5 sweep passes on each of the default and `DEDUP=0` builds | `make test-top` (every test) |
 | hit throughput with six walks in flight | one accepted request a cycle | 200 accepted in 200 cycles, each answered OK on the hit lane 3 cycles later, with the six walks unanswered in every cycle of the window (default and `DEDUP=0` builds) | `make test-top` (`hit_latency`) |
 | walker overhead beyond the AXI round trips, one walk | at most 3 cycles a read | 2n+1 cycles for n reads (3, 7, 9, 11, 31 and 49 cycles for 1, 3, 4, 5, 15 and 24 reads) | `make test-top` (`walk_overhead`) |
 | walker overhead, six walks | at most 3 cycles a read | 2.01 cycles a read on average over 12,085 reads at the walker (2.02 over 7,388 with `HYP=0`), and one more for the lane register. The check leaves out the cycles a read waits for the AR channel behind another walk, and counts the 135 walks (125 with `HYP=0`) that waited apart | `make test-ptw` |
@@ -192,17 +192,17 @@ the notes below the table say otherwise.
 | walk answers beside a fence's marked RETRYs | at most 3 cycles a read beyond the round trips (`doc/interface.rst`, timing), later only as that section allows for answers due together, with every RETRY of the fence before its `fence_ack` | within the figure in every round of `fence_mark_walk_answer` (a one-read walk whose beat comes 3 to 9 cycles after a fence that marks seven requests of its port, every fence form, overhead 3) and for the walks' own and merged requests of `walk_first_request` and `fence_held_back`. Of the 132,941 misses under the figure's condition in each build's two `fence_mark_stream` runs (memory latency 1 to 3 cycles, a fence every 20 to 80 cycles), 35 came after the figure (34 by one cycle, one by two), each where no order of one answer a cycle kept every count of its port, behind answers of older requests and within the bound of n cycles, and none beside a marked RETRY. All four builds | `make test-top` (`fence_mark_walk_answer`, `fence_mark_stream`, `walk_first_request`, `fence_held_back`) |
 | walk answers due together on a port | every walk answer figure kept where some order of one answer a cycle keeps every count of the port, and otherwise at most n cycles after it, for n other requests outstanding at acceptance (`doc/interface.rst`, timing) | every load within its figure in the 48 rounds of `walk_answer_spare` (a walk of two or three reads, a request merged onto it and a one-read walk that finishes a cycle after it, latencies 1 to 6). In the example of the interface specification both loads of Z keep their figure, and in the 24 further rounds of `walk_answer_run` every load of the run comes at most 2 cycles after its figure and none after a load accepted later. `walk_answer_block`: none after the figure. `walk_answer_mix` (seeds 1 and 2): 0 answers beyond their count in the 9,358 busy stretches of the lanes where some order keeps every count (2,227 stretches skipped because the ports do not show a count, 127 that no order keeps), 0 beyond the bound of n, largest lateness 3 for walks that read nothing and 1 for one-read walks, on the default build and the same counts on `DEDUP=0`. A miss that lost a start cycle in the miss queue beyond its walk's spare came 2 cycles after its figure with n = 1 (`walk_answer_queue_late`, a known failure) | `make test-top` (`walk_answer_spare`, `walk_answer_run`, `walk_answer_block`, `walk_answer_mix`, `walk_answer_queue_late`) |
 | walk-lane answer after its result, any request | at most c + 8 cycles, c the request's count with its walk's spare, at most 15, and 7 for a RETRY (`doc/interface.rst`, timing) | 0 answers beyond it in `walk_answer_run`, `walk_answer_block`, `walk_answer_mix` (12,457 answers checked on the default build, largest 3 cycles beyond the count) and in every main miss of `fence_mark_stream` (c + 15 while marks wait). A RETRY of a slot that the slot table retires while the port's walk lane is busy was seen by E+8 against E+17 in every round of `walk_answer_retry`, and a merged request whose slot is killed 2 cycles before to 2 cycles after its walk's finish got its RETRY at most 8 cycles after it turned stale in every round of `walk_answer_kill_finish` | `make test-top` (`walk_answer_run`, `walk_answer_block`, `walk_answer_mix`, `fence_mark_stream`, `walk_answer_retry`, `walk_answer_kill_finish`) |
-| fence acknowledge | at most 16 cycles after presentation, whatever walks are in flight | at most 16, checked on all 86,576 fences of the 382 top-level runs on the four builds, largest 15 (in `fence_ack_busy_lane` and `fence_held_back`), 14 in `fence_ack_worst` and `fence_mark_stream` and at most 13 in every other test, 10 or 11 cycles for the fences of `fence_retry_ack`, which cancel six walks with fourteen waiters, and 5 to 12 cycles for the 60 fences of `fence_walks_random` in each of three builds, 59 or 60 of them with five or six reads outstanding | `make test-top` (every test, `fence_retry_ack`, `fence_walks_random`, `fence_ack_busy_lane`) |
+| fence acknowledge | at most 16 cycles after presentation, whatever walks are in flight | at most 16, checked on all 90,944 fences of the 412 top-level runs on the four builds, largest 15 (in `fence_ack_busy_lane` and `fence_held_back`), 14 in `fence_ack_worst`, `fence_mark_stream`, `random` and `walk_drop_entry` and at most 13 in every other test, 10 or 11 cycles for the fences of `fence_retry_ack`, which cancel six walks with fourteen waiters, and 5 to 12 cycles for the 60 fences of `fence_walks_random` in each of three builds, 59 or 60 of them with five or six reads outstanding | `make test-top` (every test, `fence_retry_ack`, `fence_walks_random`, `fence_ack_busy_lane`) |
 | fence acknowledge, proof | at most 16 cycles after presentation | proven at 4 sets, 4 ways and 4 slots | `make formal` |
 | fence acknowledge, design worst case | 15 cycles (eight answers due on one port from the fence's sixth cycle, marked RETRYs among them), 14 for an address fence behind two array operations (`doc/microarchitecture.rst`) | 15 cycles reached and never passed, in `fence_held_back` and `fence_ack_busy_lane` on all four builds. Of the 52 address fences of `fence_ack_worst`, presented during a sweep pass and around a walk's fill, with the ports busy from the fence on, 13 took 14 cycles, 26 took 11 and 13 took 8 (default, `DEDUP=0` and `HYP=0` builds) | `make test-top` (`fence_held_back`, `fence_ack_busy_lane`, `fence_ack_worst`) |
-| RETRY after a fence | only to requests accepted by P+2 and not answered before P, and before the fence's `fence_ack` | none outside the rules: 223,493 RETRY answers allowed by a fence over 382 runs, none of them in the cycle of the fence's acknowledge or later, and 8,832 in `fence_retry_ack` alone. A RETRY from slot pressure is accepted only where the slot table may retire the context (see Known issues) | `make test-top` (every test, `fence_retry_ack`) |
+| RETRY after a fence | only to requests accepted by P+2 and not answered before P, and before the fence's `fence_ack` | none outside the rules: 244,467 RETRY answers allowed by a fence over 412 runs, none of them in the cycle of the fence's acknowledge or later, and 8,888 in `fence_retry_ack` alone. A RETRY from slot pressure is accepted only where the slot table may retire the context (see Known issues) | `make test-top` (every test, `fence_retry_ack`) |
 | contexts of one ASID with different roots or modes, `DEDUP=0` | each context gets its own translation | every answer of 400 loads by six contexts (ten in the `HYP=1` builds) in pairs that share an ASID, and in the `HYP=1` builds a VMID, but differ in root or mode was the context's own, on all four builds | `make test-top` (`tag_ctx_isolation`) |
 | first request after reset | accepted when the 256-cycle init pass ends | accepted 258 cycles after `rst_n` rose (2 cycles of release and the 256-cycle init pass), and within 256 to 272 cycles of the rise, checked after resets in mid-traffic | `make test-top` (`reset_traffic`, `reset_zero_traffic`) |
 | context slots | 16 | after 16 contexts took slots, 16 more reserved all of them, and a 33rd context was answered RETRY on the hit lane | `make test-top` (`mc_no_slot`) |
 | main array | 2,048 entries, 256 sets of 8 ways | every row and victim checked against a 256-set, 8-way tree-PLRU model (11,493 evictions with seed 1), init pass of 256 cycles | `make test-arr` |
 | superpage array | 32 entries | every entry and victim checked against a 32-entry model (8,748 allocations with seed 1). At the top level, every hit and miss of a full array checked against the replacement rule (397 allocations and 243 evictions with seed 1) | `make test-arr`, `make test-top` (`super_array_full`) |
 | G-stage TLB and VS-stage non-leaf cache | 64 and 32 entries | the AXI reads of every walk were those of caches that keep their last 64 and 32 fills (`doc/interface.rst`, walk caches). With seed 1, 454 walks of ten address spaces made 678 non-leaf cache fills, 552 of them tables read again after eviction, and 496 walks of four VMs made 319 G-stage TLB fills, 199 of them translations walked again after eviction, with 201 hits (seeds 1 and 2, default, `DEDUP=0` and `HYP=0` builds, the last without a G-stage TLB) | `make test-top` (`wcache_capacity`) |
-| RTL line and branch coverage, test-plan cover points | 90% each, every cover point | 99.3% of lines (290 of 292) and 99.8% of branches (498 of 499) over the four builds, every cover point seen | `make coverage` |
+| RTL line and branch coverage, test-plan cover points | 90% each, every cover point | 99.4% of lines (308 of 310) and 99.8% of branches (504 of 505) over the four builds, every cover point seen | `make coverage` |
 | planted RTL faults | 30, at most two waived | 70 rows (21 of them on the shootdown agent) in the `.ci/run` of this release: 64 killed by their tests, and 6 that no port can show proved equivalent by eqy in the same run (m15 at reduced sizes), 0 waived. The faults of m10 and m11, whose lines were rewritten, are back as m76 and m77, and `dv/mutants.tsv` gives the table's history (rows that left, were redrawn or came back) | `make mutants` |
 | CI run time | about 10 minutes for lint, test and elab, 30 for all six targets, and well inside two hours on two cores | 1,238 s (21 minutes) for this release on all eight cores with nothing else running: lint 18 s, elab 5 s, formal 50 s, build 252 s, test 220 s (1,133 runs), coverage 6 s, and the mutants step 936 s (the six eqy proofs included) as the critical path. Pinned to two cores (`taskset -c 0,1`) with the other six nearly idle, 4,218 s (70 minutes): lint 40 s, elab 14 s, formal 71 s (alone), build 1,000 s, test 897 s, coverage 7 s, mutants 3,147 s (m15's proof 212 s) | `.ci/run` |
 | Murphi model run | at most 5 minutes each | 115 s for the longest TLB message-model run (`protocol`) on a host running a layout job. The six runs of the pipeline model with its second walk entry took up to 211 s each, run one at a time by hand. Shootdown agent: 54 s for the longest (`sda_reset`) at a load average of 15 to 24, 19 minutes for its 19 runs, most of it compiling | `make model`, `make model-sda` |
@@ -217,9 +217,10 @@ the notes below the table say otherwise.
 Every figure is of the default build (`DEDUP=1`, `HYP=1`) unless its row
 names another, with the AXI memory model answering after 40 to 120 cycles in
 most tests. The counts of the rows that name `make test-top` without a
-count of their own are sums over the 382 top-level runs of the last
-`.ci/run` on the four builds (132 on the default build, 244 on the other
-three, and the six runs of `walk_wait_sweep_end` that are known failures),
+count of their own are sums over the 412 top-level runs of the last
+`.ci/run` on the four builds (144 on the default build, 260 on the other
+three, and the eight runs of `walk_wait_sweep_end` and
+`walk_answer_queue_late` that are known failures),
 which also ran every other target with no failure. Latencies count from
 the cycle in which a request or fence is first presented, and walker overhead
 from 3 cycles after the acceptance. The proofs of `make formal` are at the

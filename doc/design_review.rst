@@ -919,16 +919,17 @@ the first), so it fell due before its figure and, being older, took the
 finish cycle of a younger walk that needed it. A dropped walk kept its walk
 entry until a cycle whose check stage finished no walk, so a start could
 wait for an entry with a walker context free. Counts now add the walk's
-spare, which the walker reports on ``ptw_next_*``, queued requests carry
-the start cycles they lost as a debt, the lane answers the smallest count
-first, and a dropped walk finishes in its drop cycle on ``ptw_drop``. The
-specification was reviewed once before its RTL. The reviewer worked the
-issue's case, merges before, at and after a finish, queued starts at the
-end of a sweep pass, walks that read nothing, kills in a finish cycle,
-fences in and after the marking window, full tables, and recomputed the
-counts against the figure, the n-cycle and c + 8 bounds, the early-free
-argument with drops and the acknowledge bound, which holds at P+15. It found
-no case where the cap of 15 costs a figure, with eight IDs a port.
+spare, which the walker reports on ``ptw_next_*``, queued requests carry the
+start cycles they lost as a debt, the lane answers the smallest count first,
+and a dropped walk finishes in its drop cycle on ``ptw_drop``. The
+specification was reviewed once before its RTL. The review worked the case
+of the late one-read walk, merges before, at and after a finish, queued
+starts at the end of a sweep pass, walks that read nothing, kills in a
+finish cycle, fences in and after the marking window, full tables, and
+recomputed the counts against the figure, the n-cycle and c + 8 bounds, the
+early-free argument with drops and the acknowledge bound, which holds at
+P+15, and found no case where the cap of 15 costs a figure, with eight IDs a
+port.
 
 .. list-table::
    :header-rows: 1

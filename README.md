@@ -204,7 +204,7 @@ the notes below the table say otherwise.
 | G-stage TLB and VS-stage non-leaf cache | 64 and 32 entries | the AXI reads of every walk were those of caches that keep their last 64 and 32 fills (`doc/interface.rst`, walk caches). With seed 1, 454 walks of ten address spaces made 678 non-leaf cache fills, 552 of them tables read again after eviction, and 496 walks of four VMs made 319 G-stage TLB fills, 199 of them translations walked again after eviction, with 201 hits (seeds 1 and 2, default, `DEDUP=0` and `HYP=0` builds, the last without a G-stage TLB) | `make test-top` (`wcache_capacity`) |
 | RTL line and branch coverage, test-plan cover points | 90% each, every cover point | 99.4% of lines (308 of 310) and 99.8% of branches (504 of 505) over the four builds, every cover point seen | `make coverage` |
 | planted RTL faults | 30, at most two waived | 70 rows (21 of them on the shootdown agent) in the `.ci/run` of this release: 64 killed by their tests, and 6 that no port can show proved equivalent by eqy in the same run (m15 at reduced sizes), 0 waived. The faults of m10 and m11, whose lines were rewritten, are back as m76 and m77, and `dv/mutants.tsv` gives the table's history (rows that left, were redrawn or came back) | `make mutants` |
-| CI run time | about 10 minutes for lint, test and elab, 30 for all six targets, and well inside two hours on two cores | 2,266 s (38 minutes) for this release on all eight cores, with a layout run and the full synthesis beside it: lint 20 s, elab 6 s, formal 56 s, build 396 s, test 293 s (1,163 runs), coverage 6 s, and the mutants step 1,814 s (the six eqy proofs included) as the critical path. The previous release took 1,238 s on a quiet machine. Pinned to two cores (`taskset -c 0,1`) with the other six nearly idle, 4,235 s (71 minutes): lint 47 s, elab 18 s, formal 84 s (alone), build 1,065 s, test 1,016 s, coverage 6 s, mutants 3,086 s (m15's proof 204 s) | `.ci/run` |
+| CI run time | about 10 minutes for lint, test and elab, 30 for all six targets, and well inside two hours on two cores | 2,266 s (38 minutes) for this release on all eight cores, with a layout run and the full synthesis beside it: lint 20 s, elab 6 s, formal 56 s, build 396 s, test 293 s (1,163 runs), coverage 6 s, and the mutants step 1,814 s (the six eqy proofs included) as the critical path. Pinned to two cores (`taskset -c 0,1`) with the other six nearly idle, 4,235 s (71 minutes): lint 47 s, elab 18 s, formal 84 s (alone), build 1,065 s, test 1,016 s, coverage 6 s, mutants 3,086 s (m15's proof 204 s) | `.ci/run` |
 | Murphi model run | at most 5 minutes each | 115 s for the longest TLB message-model run (`protocol`) on a host running a layout job. The six runs of the pipeline model with its second walk entry took up to 211 s each, run one at a time by hand. Shootdown agent: 54 s for the longest (`sda_reset`) at a load average of 15 to 24, 19 minutes for its 19 runs, most of it compiling | `make model`, `make model-sda` |
 | slow-corner slack at 320 MHz, before placement | 0 ps or more | +941.6 ps (the worst path runs from the walker's fill flops to an output port, `perf_event[5]`, and the worst inside a unit has +958.8 ps, in vt_ctx) | `make synth` |
 | cells, full size | layout limit 40,000 | 205,520 (38,776 um2), over the limit, so the layout is unit by unit | `make synth` |
